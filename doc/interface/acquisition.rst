@@ -1,0 +1,93 @@
+Notation: ``x >>> k`` is an arithmetic right shift (floor division by 2^k),
+``sat_w(x)`` clamps x to the w-bit two's complement range and counts a
+saturation when it changes x, and ``rnd_k(x) = (x + 2^(k−1)) >>> k``. Complex
+operations apply to the real and imaginary parts separately unless written as
+a product.
+
+7.1 DC removal
+--------------
+
+Each RX has a DC estimator for I and one for Q, a 32-bit signed accumulator
+``acc`` cleared at every frame start. With K = ``DC_CTRL.SHIFT`` > 0, every
+stored beat (the first N_s beats of an accepted chirp) updates each estimator
+with the raw sample x:
+
+   est = acc >>> K;  y = sat_16(x − est);  acc ← acc + x − est
+
+With K = 0 the output is y = x. Saturations here are not counted. Clipping
+(section 5.3) is judged on the raw sample x.
+
+7.2 Chirp store
+---------------
+
+An accepted chirp's first N_s beats are stored. When the chirp is closed, its
+samples are read RX by RX (RX 0 samples 0 to N_s − 1, then RX 1, and so on).
+A zeroed chirp reads as zeros. An RX over the clipping threshold reads as
+
+   y = sat_16(rnd_15(x · WEIGHT))
+
+with WEIGHT the unsigned ``SAT_CTRL.WEIGHT``. A missing position reads as
+zeros throughout.
+
+7.3 Range FFT
+-------------
+
+The range FFT size N_r is the smallest power of two not below N_s
+(128, 256 or 512), n = log2 N_r. Each RX of each chirp is transformed
+separately.
+
+Window: for sample index i < N_s, with w = ``RANGE_WINDOW[i]`` (signed
+16 bits) from the frame's bank,
+
+   a_0[i] = sat_18(rnd_13(x[i] · w))
+
+and a_0[i] = 0 for N_s ≤ i < N_r. The datapath is 18 bits.
+
+Butterfly stages: the transform is a decimation-in-frequency FFT in n radix-2
+stages s = 0 to n−1, grouped as radix-2² pairs (s = 2m, 2m+1) with a final
+lone radix-2 stage when n is odd. Stage s works on blocks of M_s = N_r / 2^s
+consecutive elements. In each block, for j < M_s/2,
+
+   u = a[j], v = a[j + M_s/2];  a'[j] = u + v;  a'[j + M_s/2] = u − v
+
+After every butterfly output, if bit s of the scale field is set, the value is
+replaced by ``(x + 1) >>> 1``. Then it is saturated with ``sat_18``.
+
+Trivial rotation: after the first stage of a pair (s = 2m), each element at
+block offset j with 3·M_s/4 ≤ j < M_s is multiplied by −j, that is
+(re, im) ← (im, −re), with ``sat_18`` on the negation.
+
+Twiddle: after the second stage of a pair (s = 2m+1), consider blocks of
+M = M_{2m} elements. The element at block offset j = q·M/4 + k
+(q = 0 to 3, k < M/4) is multiplied by W_M^e with e = k·β(q) and
+β(0, 1, 2, 3) = (0, 2, 1, 3). For e = 0 the element passes unchanged.
+Otherwise, with C = clamp(round(32768·cos(2πe/M))) and
+S = clamp(round(−32768·sin(2πe/M))) clamped to [−32,768, 32,767] (round half
+away from zero),
+
+   re' = sat_18(rnd_15(re·C − im·S)),  im' = sat_18(rnd_15(re·S + im·C))
+
+The lone final stage (n odd) has no rotation. The twiddle after a pair with
+M = 4 always has e = 0.
+
+Output: after the last stage, element a[p] holds bin k = bitrev_n(p). The
+cube sample of bin k is ``sat_16(rnd_2(a[p]))``. The range FFT emits the bins
+of an RX in order of p.
+
+The range saturation count (RFFT_SAT) adds one for every ``sat_18`` and
+``sat_16`` in this section that changes a value, and saturates at 65,535.
+
+Equivalence: without scaling, rounding and saturation, the transform equals
+``numpy.fft.fft`` of the windowed input. The reference model's own test holds
+the bit-accurate result, with every scale bit set and uniform random input in
+[−16,384, 16,383], within 3 LSB per part of ``numpy.fft.fft(a_0) / (4·N_r)`` at
+every size.
+
+7.4 Cube writer
+---------------
+
+The range bins of a chirp are written as cube beats (section 6.2) once both
+chirps of the TX's loop pair are known (received or missing). A pair whose
+two chirps are both missing is not written and is read as zeros. The cube is
+complete when every B response of its writes has returned; pass 1 reads it
+only then.

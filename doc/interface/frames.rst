@@ -1,0 +1,179 @@
+5.1 Frame delimiting
+--------------------
+
+A chirp is identified by its loop index l and TX index t, taken from the
+chirp-start beat. Its position in the frame is p = l·N_tx + t. An index with
+l ≥ N_l or t ≥ N_tx is out of range: the chirp is discarded and counted as a
+duplicate. The sizes used for checking are those of the frame the chirp
+belongs to, or, for a chirp that starts a frame, those that frame will take.
+
+A frame starts at a chirp start when ``CTRL.ENABLE`` is 1, no soft reset is in
+progress, ``FATAL`` and ``RING_ERROR`` are clear, and one of the following
+holds:
+
+* no frame is acquiring and the block is not discarding (below), whatever
+  the index; the positions before p count as missing;
+* a frame is acquiring and the index is (0, 0), except that a (0, 0) while
+  the acquiring frame has accepted only its own (0, 0) is a duplicate.
+
+A (0, 0) that starts a new frame ends the acquiring one first, and that frame's
+unreceived positions count as missing.
+
+An acquiring frame ends when
+
+* its last position (l = N_l − 1, t = N_tx − 1) has received its N_s-th beat;
+* no chirp start arrives for ``CHIRP_GAP`` cycles, counted from the last chirp
+  start; or
+* a (0, 0) chirp start begins a new frame.
+
+Every position not accepted when the frame ends counts as missing. A chirp
+that repeats the last index of a frame that ended at its last position is
+discarded, and counted as a duplicate of the next frame.
+
+When a frame is dropped at its start or during acquisition, the block
+discards chirps until a (0, 0) chirp start (which starts a frame), until a
+chirp with the dropped frame's last index (which is discarded, and the next
+chirp start begins a frame), or until ``CHIRP_GAP`` cycles pass without a chirp
+start. Every started frame produces exactly one record, so a radar frame whose
+start is dropped still costs exactly one record.
+
+5.2 Frame start and configuration
+---------------------------------
+
+At a frame start the block assigns the next sequence number (``FRAME_COUNT``
+increments) and decides the outcome in one cycle from the state of the cycle
+before:
+
+1. If ``COMMIT`` is pending and not held back (section 4.5), the staged set is
+   copied into the frame's context and ``COMMIT`` clears; otherwise the frame
+   takes the set of the previous committed frame.
+2. If the set is out of range, the frame is dropped with BAD_CONFIG.
+3. Otherwise, if no descriptor is available (``RING_STATUS.COUNT`` = 0, or
+   records are waiting for descriptors), the frame is dropped with
+   NO_DESCRIPTOR.
+4. Otherwise, if no cube buffer or no context entry is free, the frame is
+   dropped with BUSY.
+5. Otherwise the frame acquires into the free cube buffer with the lower
+   index, claims the descriptor at ``HEAD`` and reads it. A refused
+   descriptor (section 5.5) drops the frame with DESC_ERROR.
+
+A frame dropped at its start acquires nothing. Its record joins the record
+queue at once.
+
+5.3 Chirp errors
+----------------
+
+The table lists the chirp-level conditions. None of them stops the
+pipeline, and each is counted in the frame's record.
+
+=================================  =============================================================
+Condition                          Action
+=================================  =============================================================
+CRC flag on any beat of the chirp  Chirp zeroed, counted in CRC, quality bit CRC
+Short chirp (a chirp start, gap    Chirp zeroed (received beats included), counted in
+or frame end before N_s beats)     SHORT_LONG, quality bit SHORT_LONG
+Long chirp (beats after the N_s-th Extra beats discarded, chirp zeroed, counted in SHORT_LONG,
+and before the next chirp start)   quality bit SHORT_LONG. The frame's last position closes at
+                                   its N_s-th beat, so its extra beats are beats outside any
+                                   chirp.
+Missing position                   Zero chirp substituted, counted in MISSING, quality bit
+                                   MISSING. A frame with more than MAX_MISSING missing positions
+                                   is dropped with MISSING when it ends.
+Duplicate, backward or out-of-     Chirp discarded, counted in DUPLICATE, quality bit DUPLICATE
+range index
+RX clipped above threshold         That RX of that chirp multiplied by SAT_CTRL.WEIGHT (0 zeroes
+                                   it), counted in SAT_RX, quality bit SATURATION
+Beat outside any chirp             Discarded, not counted
+=================================  =============================================================
+
+A chirp is closed (its zeroing decided) at the next chirp start, at the gap
+time-out, or, for the frame's last position, at its N_s-th beat. A sample is
+clipped when its raw I or Q equals −32,768 or +32,767. An RX is over the
+threshold when its clipped-sample count in the chirp exceeds
+``SAT_CTRL.THRESH``.
+
+5.4 Drops
+---------
+
+A drop ends the frame with a drop record. The table gives every drop reason
+with its code.
+
+====  ==============  ==========================================================================
+Code  Reason          Cause
+====  ==============  ==========================================================================
+1     BAD_CONFIG      Staged set out of range at the frame start
+2     INPUT_OVERFLOW  A beat arrived while the chirp store could not take it
+3     BUSY            No free cube buffer or context entry at the frame start
+4     NO_DESCRIPTOR   No descriptor available at the frame start
+5     MISSING         More than MAX_MISSING positions missing at the frame end
+6     AXI_ERROR       SLVERR or DECERR on a cube, cell-map, image, grid or list access
+7     DESC_ERROR      Descriptor not owned by hardware, or a buffer address not 256-byte aligned
+8     WATCHDOG        Pass 1, ego or pass 2 ran longer than WATCHDOG cycles (record names the stage)
+====  ==============  ==========================================================================
+
+A dropped stage stops issuing requests and drains: granted write bursts send
+their remaining beats with strobes off and every outstanding response is
+received and discarded. A stage takes its next frame only when all its
+outstanding requests have returned. A drop after the grid pass of the frame
+has begun restarts the grid: the next frame's decay pass clears every grid
+cell to 0 and that frame's record sets quality bit GRID_RESTART.
+
+An AXI error on a descriptor read or a record write is not a drop. It sets
+``RING_ERROR``, records the index in ``RING_ERROR_INFO`` and raises
+``IRQ.RING_ERROR``; no frame starts until the ring is set up again or a soft
+reset completes. A response outstanding for ``FATAL_TIMEOUT`` cycles sets
+``FATAL`` and ``IRQ.FATAL``; no frame starts until a reset.
+
+5.5 Descriptor ring
+-------------------
+
+The ring is ``RING_SIZE`` descriptors of 128 bytes at ``RING_BASE``
+(128-byte aligned), descriptor i at ``RING_BASE + 128·i``. The host fills a
+descriptor, sets its OWN bit, and writes the number of new descriptors to
+``RING_DOORBELL``. The block claims descriptors in ring order at ``HEAD``.
+
+A claimed descriptor is refused when its OWN bit is 0, or when an image, grid
+or list address is not 256-byte aligned. A refused descriptor still receives
+the frame's record, a DESC_ERROR drop record, and raises ``IRQ.DESC_ERROR``.
+
+Records are written in sequence order, each into its own descriptor, and
+ownership of descriptor i+1 returns only after that of descriptor i. For each
+record the block writes the record body (bytes 64 to 127), waits for its B
+response, and then writes the first word with OWN = 0 and DONE = 1, with only
+the strobes of bytes 0 to 3 on. The interrupt is raised after that word's B
+response. A kept frame's record is written only after every B response of its
+data writes.
+
+5.6 Record queue
+----------------
+
+Drop records that wait for a descriptor are queued in sequence order with
+their reason and start time. The queue keeps full records for at least
+16 frames. Further NO_DESCRIPTOR records are kept as a count, and their
+records are written later with ``START_KEPT`` = 0 and zero times. No record
+is ever lost. Queued records take descriptors, in order, before any new frame.
+
+5.7 Quality word
+----------------
+
+The table lists the quality bits of a record. A bit is set when its condition
+happened at least once in the frame.
+
+===  ================  ============================================================
+Bit  Name              Condition
+===  ================  ============================================================
+0    CRC               A chirp was zeroed for its CRC flag
+1    SHORT_LONG        A chirp was short or long
+2    MISSING           A position was missing
+3    DUPLICATE         A chirp was discarded as duplicate, backward or out of range
+4    SATURATION        An RX of a chirp was over the clipping threshold
+5    INTERFERENCE      An interference burst was mitigated
+6    RFFT_SAT          The range FFT saturated
+7    DFFT_SAT          The Doppler FFT saturated
+8    DET_CAPPED        More than 1,024 CFAR detections
+9    LIST_CAPPED       More targets than the list capacity
+10   EGO_NOT_GOOD      Ego health not good, no DBS azimuths
+11   SPEED_RANGE       Speed outside 1.5 to 40 m/s, no DBS azimuths
+12   CAN_STALE         CAN speed or yaw rate older than CAN_MAX_AGE
+13   GRID_RESTART      The grid was cleared after a drop
+===  ================  ============================================================

@@ -1,0 +1,47 @@
+The table gives the outcome wherever two requests meet on one register,
+table, buffer or resource in the same cycle or the same interval.
+
+.. list-table:: Outcomes of concurrent requests
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Requests
+     - Outcome
+   * - Staged-register write and a frame start in the same cycle
+     - The frame start uses the state of the cycle before. If COMMIT was
+       pending, the write is refused with SLVERR; otherwise it lands in the
+       staged set and the frame takes the previous committed set.
+   * - COMMIT write and a frame start in the same cycle
+     - The commit is pending from the next cycle and applies at the next
+       frame start.
+   * - Table write and a bank swap
+     - Cannot meet: table writes are refused from the COMMIT write until the
+       commit's frame start, and afterwards while the staging bank is
+       referenced or refreshed. A frame always runs with exactly the tables
+       that were committed.
+   * - CAN value write and the ego unit's sample of it
+     - The ego unit samples the visible pair at the start of the ego stage. A
+       value write in that cycle is seen by the next frame.
+   * - CAN timestamp write and value write
+     - The pair becomes visible at the value write; a timestamp written
+       without a value write is not visible.
+   * - Frame start while a frame is acquiring
+     - Only a (0, 0) chirp start begins a frame then (section 5.1); the
+       acquiring frame ends with its missing positions counted.
+   * - Frame start while one frame waits and one is processing
+     - BUSY when both cube buffers are held (section 5.2).
+   * - Drop and a record write
+     - Records are written in sequence order; a drop of a later frame queues
+       its record behind the one being written. An AXI error on a record
+       write is RING_ERROR, not a drop.
+   * - Doorbell write and a descriptor claim in the same cycle
+     - The claim sees the count of the cycle before; the doorbell adds
+       after it.
+   * - RING_SETUP while a frame is live
+     - Refused with SLVERR.
+   * - Soft reset while frames are live
+     - Live frames are abandoned without records, because the ring is reset
+       and must be set up again.
+   * - AXI4-Lite read and write in the same cycle
+     - Both are served; a read of a register written in the same cycle
+       returns the old value.
