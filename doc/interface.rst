@@ -253,3 +253,8 @@ that follows a ``COMMIT`` (section 5.2). *Live* registers act at once.
 =======================
 
 .. include:: interface/ordering.rst
+
+11. Internal interfaces
+=======================
+
+.. include:: interface/internal.rst

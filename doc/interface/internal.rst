@@ -1,0 +1,88 @@
+The units exchange data on valid/ready streams whose payload types are
+defined in ``tdbs_pkg``. A transfer happens in a cycle with valid and ready
+both high; valid, once high, holds with a stable payload until the transfer.
+Event ports (``*_valid`` with a tag and fields) are one-cycle pulses.
+
+11.1 Streams
+------------
+
+The table lists the streams in pipeline order.
+
+=====================  ============  =====================================================================
+Stream                 Type          Content and order
+=====================  ============  =====================================================================
+ingest → itfm          ing_beat_t    DATA beats of a chirp (index = sample number, DC removed), then its
+                                     CHIRP_END with ``zero`` and ``rx_sat``. MISSING tokens for missing
+                                     positions, in position order among the chirps. FRAME_END last, with
+                                     ``drop`` set for a frame dropped during acquisition. A frame
+                                     dropped at its start sends nothing.
+itfm → rfft            smp_t         Per closed chirp: RX 0 to 3 in turn, samples 0 to N_s − 1, zeroing
+                                     and weighting applied, ``last`` on sample N_s − 1 of each RX.
+                                     MISSING and FRAME_END tokens pass in order.
+rfft → cube            rbin_t        Per RX: the N_r bins in bit-reversed order, ``bin`` holding the
+                                     natural bin number, ``last`` on the RX's final bin. Tokens pass in
+                                     order.
+cube → dfft            col_smp_t     Section 8.1 order; ``first``/``last`` mark a column's first and last
+                                     sample.
+dfft → cfar, dbf       dop_smp_t     Bit-reversed Doppler position, then range offset, then channel;
+                                     ``dop`` holds the natural bin. Both consumers take each sample in
+                                     the same cycle.
+cfar → dbf             cfar_dec_t    One decision per cell with its POWER, range then natural Doppler
+                                     order, ``last`` on the frame's final cell.
+dbf → ego              det_t         Detected cells in decision order, all sent before pass 1 reports
+                                     done.
+dbsm → grid            polar_t       One mapped cell per cell of the cell map, in cell-map order.
+dbsm → dma             img_beat_t    75 beats a row (8 pixels a beat, pixel 8i in bits 15:0), rows 0 to
+                                     N_r − 1; ``last`` on the frame's final beat.
+dbsm → dma             list_beat_t   One beat per target entry (``entry`` = 1); the frame's final beat
+                                     has ``last`` = 1 and may be a terminator with ``entry`` = 0.
+grid → dma             grid_beat_t   32 beats a row, rows 0 to 255 of the written grid; ``last`` on the
+                                     final beat.
+=====================  ============  =====================================================================
+
+11.2 DMA clients
+----------------
+
+A write client raises AW (address, length − 1) only when every beat of the
+burst is in its own buffer, and presents the burst's W beats in AW order once
+its AW is taken. B responses return on the client's ``b_valid`` pulse with
+the response code. A read client raises AR (address, length − 1, slot) only
+when it has room for every beat, because R beats are delivered on a
+``r_valid`` pulse with no ready. The cube reader's slot is the AXI ID; the
+cell-map reader always uses ID 16.
+
+11.3 Stage control
+------------------
+
+The table lists the control events between ctl and the units.
+
+============================  ==============================================================
+Event                         Meaning
+============================  ==============================================================
+ctx[tag]                      Valid from the frame start until the frame's record is handed
+                              to the host. Units look sizes, addresses and banks up by tag.
+ingest frame_start            A chirp start began a frame; ctl's ``start_ok`` and
+                              ``start_tag`` of that cycle say whether it acquires and under
+                              which tag.
+ingest frame_end              The acquiring frame ended; carries its counters and the
+                              MISSING decision.
+ingest overflow               A beat could not be stored; ingest has dropped the frame.
+ctl acq_drop                  Drop the acquiring frame now (DESC_ERROR).
+rfft sat, dfft sat            Per-frame saturation counts, at the frame's last output.
+cube cube_done                Every B of the frame's cube writes has returned.
+ctl p1_start                  Read the cube of this tag (pass 1).
+cube rd_done                  Every cube read of the frame has returned; the buffer is free.
+cfar stat                     Detection count and overflow count of the frame.
+dbf p1_done                   Every cell-map B has returned and every detection was sent.
+ctl ego_start, ego valid      Ego stage start and result; the result holds until the next.
+ctl p2_start                  Start pass 2 of this tag (dbsm and grid).
+dbsm p2_done, grid grid_done  Pass-2 streams are complete.
+dma out_done                  Every B of the frame's image, grid and list writes has
+                              returned.
+ctl flush (level)             Drop the stage's frame: consume and discard inputs, issue no new
+                              requests, finish owed W beats with strobes off, receive all
+                              outstanding responses. Held until the stage's units are idle.
+ctl soft_reset (level)        As flush for every unit, then clear all frame state.
+tbl_wr, tbl_refresh           Table word write into a bank; copy the other bank into the
+                              named bank, with ``refresh_busy`` high until done.
+============================  ==============================================================
