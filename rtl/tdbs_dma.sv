@@ -102,60 +102,254 @@ module tdbs_dma
     output logic                  o_idle
 );
 
-  // placeholder body, replaced by the unit owner
-  assign o_m_axi_awvalid = '0;
-  assign o_m_axi_awid = '0;
-  assign o_m_axi_awaddr = '0;
-  assign o_m_axi_awlen = '0;
-  assign o_m_axi_awsize = '0;
-  assign o_m_axi_awburst = '0;
-  assign o_m_axi_awcache = '0;
-  assign o_m_axi_awprot = '0;
-  assign o_m_axi_awlock = '0;
-  assign o_m_axi_wvalid = '0;
-  assign o_m_axi_wdata = '0;
-  assign o_m_axi_wstrb = '0;
-  assign o_m_axi_wlast = '0;
-  assign o_m_axi_bready = '0;
-  assign o_m_axi_arvalid = '0;
-  assign o_m_axi_arid = '0;
-  assign o_m_axi_araddr = '0;
-  assign o_m_axi_arlen = '0;
-  assign o_m_axi_arsize = '0;
-  assign o_m_axi_arburst = '0;
-  assign o_m_axi_arcache = '0;
-  assign o_m_axi_arprot = '0;
-  assign o_m_axi_arlock = '0;
-  assign o_m_axi_rready = '0;
-  assign o_cube_aw_ready = '0;
-  assign o_cube_w_ready = '0;
-  assign o_cube_b_valid = '0;
-  assign o_cube_b_resp = '0;
-  assign o_cmw_aw_ready = '0;
-  assign o_cmw_w_ready = '0;
-  assign o_cmw_b_valid = '0;
-  assign o_cmw_b_resp = '0;
-  assign o_cube_ar_ready = '0;
-  assign o_cube_r_valid = '0;
-  assign o_cube_r = '0;
-  assign o_cmr_ar_ready = '0;
-  assign o_cmr_r_valid = '0;
-  assign o_cmr_r = '0;
-  assign o_img_ready = '0;
-  assign o_grid_ready = '0;
-  assign o_list_ready = '0;
-  assign o_claim_done_valid = '0;
-  assign o_claim_done_tag = '0;
-  assign o_claim_status = CLAIM_OK;
-  assign o_rec_ready = '0;
-  assign o_rec_done_valid = '0;
-  assign o_rec_done_err = '0;
-  assign o_out_done_valid = '0;
-  assign o_out_done_tag = '0;
-  assign o_out_done_err = '0;
-  assign o_list_count = '0;
-  assign o_list_over = '0;
-  assign o_fatal = '0;
-  assign o_idle = '0;
+  localparam int NUM_WR = 6;
+  localparam int CNT_W = $clog2(MAX_OUTSTANDING + 1);
+
+  // ===========================================================================
+  // Write clients, indexed by write ID
+  // ===========================================================================
+  logic    [NUM_WR-1:0] aw_valid;
+  logic    [NUM_WR-1:0] aw_ready;
+  dma_aw_t [NUM_WR-1:0] aw;
+  logic    [NUM_WR-1:0] w_valid;
+  logic    [NUM_WR-1:0] w_ready;
+  dma_w_t  [NUM_WR-1:0] w;
+  logic    [NUM_WR-1:0] b_valid;
+  logic    [1:0]        b_resp;
+  logic    [CNT_W-1:0]  wr_outstanding;
+  logic                 w_pending;
+  logic                 b_event;
+
+  assign aw_valid[WID_CUBE] = i_cube_aw_valid;
+  assign aw[WID_CUBE]       = i_cube_aw;
+  assign w_valid[WID_CUBE]  = i_cube_w_valid;
+  assign w[WID_CUBE]        = i_cube_w;
+  assign o_cube_aw_ready    = aw_ready[WID_CUBE];
+  assign o_cube_w_ready     = w_ready[WID_CUBE];
+  assign o_cube_b_valid     = b_valid[WID_CUBE];
+  assign o_cube_b_resp      = b_resp;
+
+  assign aw_valid[WID_CMAP] = i_cmw_aw_valid;
+  assign aw[WID_CMAP]       = i_cmw_aw;
+  assign w_valid[WID_CMAP]  = i_cmw_w_valid;
+  assign w[WID_CMAP]        = i_cmw_w;
+  assign o_cmw_aw_ready     = aw_ready[WID_CMAP];
+  assign o_cmw_w_ready      = w_ready[WID_CMAP];
+  assign o_cmw_b_valid      = b_valid[WID_CMAP];
+  assign o_cmw_b_resp       = b_resp;
+
+  tdbs_dma_wr #(
+      .NUM_CLIENTS(NUM_WR)
+  ) u_wr (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_aw_valid   (aw_valid),
+      .o_aw_ready   (aw_ready),
+      .i_aw         (aw),
+      .i_w_valid    (w_valid),
+      .o_w_ready    (w_ready),
+      .i_w          (w),
+      .o_b_valid    (b_valid),
+      .o_b_resp     (b_resp),
+      .o_awvalid    (o_m_axi_awvalid),
+      .i_awready    (i_m_axi_awready),
+      .o_awid       (o_m_axi_awid),
+      .o_awaddr     (o_m_axi_awaddr),
+      .o_awlen      (o_m_axi_awlen),
+      .o_wvalid     (o_m_axi_wvalid),
+      .i_wready     (i_m_axi_wready),
+      .o_wdata      (o_m_axi_wdata),
+      .o_wstrb      (o_m_axi_wstrb),
+      .o_wlast      (o_m_axi_wlast),
+      .i_bvalid     (i_m_axi_bvalid),
+      .o_bready     (o_m_axi_bready),
+      .i_bid        (i_m_axi_bid),
+      .i_bresp      (i_m_axi_bresp),
+      .o_outstanding(wr_outstanding),
+      .o_w_pending  (w_pending),
+      .o_b_event    (b_event)
+  );
+
+  assign o_m_axi_awsize  = 3'd4;
+  assign o_m_axi_awburst = 2'b01;
+  assign o_m_axi_awcache = 4'b0011;
+  assign o_m_axi_awprot  = 3'b000;
+  assign o_m_axi_awlock  = 1'b0;
+  assign o_m_axi_arsize  = 3'd4;
+  assign o_m_axi_arburst = 2'b01;
+  assign o_m_axi_arcache = 4'b0011;
+  assign o_m_axi_arprot  = 3'b000;
+  assign o_m_axi_arlock  = 1'b0;
+
+  // ===========================================================================
+  // Read clients
+  // ===========================================================================
+  logic             desc_ar_valid;
+  logic             desc_ar_ready;
+  dma_ar_t          desc_ar;
+  logic             desc_r_valid;
+  dma_r_t           desc_r;
+  logic [CNT_W-1:0] rd_outstanding;
+  logic             r_event;
+
+  tdbs_dma_rd u_rd (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_cube_ar_valid(i_cube_ar_valid),
+      .o_cube_ar_ready(o_cube_ar_ready),
+      .i_cube_ar      (i_cube_ar),
+      .o_cube_r_valid (o_cube_r_valid),
+      .o_cube_r       (o_cube_r),
+      .i_cmr_ar_valid (i_cmr_ar_valid),
+      .o_cmr_ar_ready (o_cmr_ar_ready),
+      .i_cmr_ar       (i_cmr_ar),
+      .o_cmr_r_valid  (o_cmr_r_valid),
+      .o_cmr_r        (o_cmr_r),
+      .i_desc_ar_valid(desc_ar_valid),
+      .o_desc_ar_ready(desc_ar_ready),
+      .i_desc_ar      (desc_ar),
+      .o_desc_r_valid (desc_r_valid),
+      .o_desc_r       (desc_r),
+      .o_arvalid      (o_m_axi_arvalid),
+      .i_arready      (i_m_axi_arready),
+      .o_arid         (o_m_axi_arid),
+      .o_araddr       (o_m_axi_araddr),
+      .o_arlen        (o_m_axi_arlen),
+      .i_rvalid       (i_m_axi_rvalid),
+      .o_rready       (o_m_axi_rready),
+      .i_rid          (i_m_axi_rid),
+      .i_rdata        (i_m_axi_rdata),
+      .i_rresp        (i_m_axi_rresp),
+      .i_rlast        (i_m_axi_rlast),
+      .o_outstanding  (rd_outstanding),
+      .o_r_event      (r_event)
+  );
+
+  // ===========================================================================
+  // Output writers
+  // ===========================================================================
+  logic                  desc_wr_valid;
+  logic [TAG_W-1:0]      desc_wr_tag;
+  logic [AXI_ADDR_W-1:0] desc_img;
+  logic [AXI_ADDR_W-1:0] desc_grid;
+  logic [AXI_ADDR_W-1:0] desc_list;
+  logic [LIST_CAP_W-1:0] desc_cap;
+  logic                  out_idle;
+  logic                  out_flush;
+
+  assign out_flush = i_out_flush || i_soft_reset;
+
+  tdbs_dma_out u_out (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_flush         (out_flush),
+      .i_desc_wr_valid (desc_wr_valid),
+      .i_desc_wr_tag   (desc_wr_tag),
+      .i_desc_img      (desc_img),
+      .i_desc_grid     (desc_grid),
+      .i_desc_list     (desc_list),
+      .i_desc_cap      (desc_cap),
+      .i_img_valid     (i_img_valid),
+      .o_img_ready     (o_img_ready),
+      .i_img           (i_img),
+      .i_grid_valid    (i_grid_valid),
+      .o_grid_ready    (o_grid_ready),
+      .i_grid          (i_grid),
+      .i_list_valid    (i_list_valid),
+      .o_list_ready    (o_list_ready),
+      .i_list          (i_list),
+      .o_aw_valid      (aw_valid[WID_LIST:WID_IMAGE]),
+      .i_aw_ready      (aw_ready[WID_LIST:WID_IMAGE]),
+      .o_aw            (aw[WID_LIST:WID_IMAGE]),
+      .o_w_valid       (w_valid[WID_LIST:WID_IMAGE]),
+      .i_w_ready       (w_ready[WID_LIST:WID_IMAGE]),
+      .o_w             (w[WID_LIST:WID_IMAGE]),
+      .i_b_valid       (b_valid[WID_LIST:WID_IMAGE]),
+      .i_b_resp        (b_resp),
+      .o_out_done_valid(o_out_done_valid),
+      .o_out_done_tag  (o_out_done_tag),
+      .o_out_done_err  (o_out_done_err),
+      .o_list_count    (o_list_count),
+      .o_list_over     (o_list_over),
+      .o_idle          (out_idle)
+  );
+
+  // ===========================================================================
+  // Descriptor ring
+  // ===========================================================================
+  logic ring_idle;
+
+  tdbs_dma_ring u_ring (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_ring_base       (i_ring_base),
+      .i_claim_valid     (i_claim_valid),
+      .i_claim_tag       (i_claim_tag),
+      .i_claim_index     (i_claim_index),
+      .o_claim_done_valid(o_claim_done_valid),
+      .o_claim_done_tag  (o_claim_done_tag),
+      .o_claim_status    (o_claim_status),
+      .o_ar_valid        (desc_ar_valid),
+      .i_ar_ready        (desc_ar_ready),
+      .o_ar              (desc_ar),
+      .i_r_valid         (desc_r_valid),
+      .i_r               (desc_r),
+      .o_desc_wr_valid   (desc_wr_valid),
+      .o_desc_wr_tag     (desc_wr_tag),
+      .o_desc_img        (desc_img),
+      .o_desc_grid       (desc_grid),
+      .o_desc_list       (desc_list),
+      .o_desc_cap        (desc_cap),
+      .i_rec_valid       (i_rec_valid),
+      .o_rec_ready       (o_rec_ready),
+      .i_rec_index       (i_rec_index),
+      .i_rec             (i_rec),
+      .o_rec_done_valid  (o_rec_done_valid),
+      .o_rec_done_err    (o_rec_done_err),
+      .o_aw_valid        (aw_valid[WID_RECORD]),
+      .i_aw_ready        (aw_ready[WID_RECORD]),
+      .o_aw              (aw[WID_RECORD]),
+      .o_w_valid         (w_valid[WID_RECORD]),
+      .i_w_ready         (w_ready[WID_RECORD]),
+      .o_w               (w[WID_RECORD]),
+      .i_b_valid         (b_valid[WID_RECORD]),
+      .i_b_resp          (b_resp),
+      .o_idle            (ring_idle)
+  );
+
+  // ===========================================================================
+  // Fatal time-out
+  // ===========================================================================
+  // The timer counts cycles without any response while requests are
+  // outstanding. A response lost among live traffic is found once the rest
+  // of the traffic has stopped, which costs at most one frame.
+  logic        outstanding;
+  logic [23:0] stall_count_r;
+
+  assign outstanding = (wr_outstanding != '0) || (rd_outstanding != '0) || w_pending;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stall_count_r <= '0;
+      o_fatal       <= 1'b0;
+    end else begin
+      if (!outstanding || b_event || r_event) stall_count_r <= '0;
+      else if (stall_count_r != '1) stall_count_r <= stall_count_r + 1'b1;
+      o_fatal <= outstanding && (stall_count_r >= i_fatal_timeout) && (i_fatal_timeout != '0);
+    end
+  end
+
+  assign o_idle = !outstanding && out_idle && ring_idle;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+`ifndef SYNTHESIS
+  a_cube_b_resp_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cube_b_valid |-> !$isunknown(o_cube_b_resp));
+  a_claim_status_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_claim_done_valid |-> !$isunknown(o_claim_status));
+`endif
 
 endmodule

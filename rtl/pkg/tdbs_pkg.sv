@@ -80,13 +80,13 @@ package tdbs_pkg;
   localparam logic [AXI_ID_W-1:0] RID_CMAP = 5'd16;
   localparam logic [AXI_ID_W-1:0] RID_DESC = 5'd17;
 
-  // Write IDs
-  localparam logic [AXI_ID_W-1:0] WID_CUBE = 5'd0;
-  localparam logic [AXI_ID_W-1:0] WID_CMAP = 5'd1;
-  localparam logic [AXI_ID_W-1:0] WID_IMAGE = 5'd2;
-  localparam logic [AXI_ID_W-1:0] WID_GRID = 5'd3;
-  localparam logic [AXI_ID_W-1:0] WID_LIST = 5'd4;
-  localparam logic [AXI_ID_W-1:0] WID_RECORD = 5'd5;
+  // Write IDs, also the dma's write client indices
+  localparam int WID_CUBE = 0;
+  localparam int WID_CMAP = 1;
+  localparam int WID_IMAGE = 2;
+  localparam int WID_GRID = 3;
+  localparam int WID_LIST = 4;
+  localparam int WID_RECORD = 5;
 
   // ===========================================================================
   // Output buffers
