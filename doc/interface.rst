@@ -173,7 +173,8 @@ The table lists the IDs.
 3.1 Hardware reset
 ------------------
 
-There is one clock domain. While ``i_rst_n`` is low, no port accepts a
+There is one clock domain. From the first rising edge of ``i_clk`` with
+``i_rst_n`` low until ``i_rst_n`` rises, no port accepts a
 transfer (``o_s_axis_tready``, ``o_s_axil_awready``, ``o_s_axil_wready``,
 ``o_s_axil_arready``, ``o_m_axi_bready`` and ``o_m_axi_rready`` are low) and
 no valid is driven (``o_s_axil_bvalid``, ``o_s_axil_rvalid``,
