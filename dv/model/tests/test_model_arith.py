@@ -1,0 +1,240 @@
+# =============================================================================
+# test_model_arith.py : model arithmetic against NumPy
+# =============================================================================
+
+import math
+
+import numpy as np
+import pytest
+
+from dv.model import pass2
+from dv.model.config import Config
+from dv.model.cube import cube_addr
+from dv.model.fft import fft_exact, fft_fixed, window_input
+from dv.model.fixed import LOG_LUT, log2q, log2q_array, twiddle
+from dv.model.pass1 import beamform, cfar, dfft
+
+RNG_SEED = 20240601
+
+
+# =============================================================================
+# FFT structure and bounds
+# =============================================================================
+@pytest.mark.parametrize("n_fft", [4, 8, 16, 32, 64, 128, 256, 512])
+def test_fft_structure_is_exact_dft(n_fft):
+    rng = np.random.default_rng(RNG_SEED + n_fft)
+    a = rng.normal(size=(4, n_fft)) + 1j * rng.normal(size=(4, n_fft))
+    out = fft_exact(a.real, a.imag)
+    assert np.max(np.abs(out - np.fft.fft(a, axis=-1))) < 1e-9 * n_fft
+
+
+@pytest.mark.parametrize("n_s", [128, 200, 256, 300, 512])
+def test_range_fft_within_3_lsb(n_s):
+    rng = np.random.default_rng(RNG_SEED + n_s)
+    n_r = 1 << (n_s - 1).bit_length()
+    x_re = rng.integers(-16384, 16384, size=(64, n_s))
+    x_im = rng.integers(-16384, 16384, size=(64, n_s))
+    window = rng.integers(-32768, 32768, size=512)
+    re, im = fft_fixed(x_re, x_im, window, n_r, (1 << 9) - 1)
+    a_re, a_im = window_input(x_re, x_im, window, n_r)
+    ref = np.fft.fft(a_re + 1j * a_im, axis=-1) / (4 * n_r)
+    assert np.max(np.abs(re - ref.real)) <= 3
+    assert np.max(np.abs(im - ref.imag)) <= 3
+
+
+@pytest.mark.parametrize("n_l", [32, 33, 64, 100, 128, 129, 256])
+def test_doppler_fft_within_3_lsb(n_l):
+    rng = np.random.default_rng(RNG_SEED + 7 * n_l)
+    cfg = Config(n_l=n_l, n_tx=3, dfft_scale=0xFF)
+    cfg.doppler_window = list(rng.integers(-32768, 32768, size=256))
+    cube_re = np.zeros((8, cfg.n_d, 12), dtype=np.int64)
+    cube_im = np.zeros((8, cfg.n_d, 12), dtype=np.int64)
+    cube_re[:, :n_l] = rng.integers(-16384, 16384, size=(8, n_l, 12))
+    cube_im[:, :n_l] = rng.integers(-16384, 16384, size=(8, n_l, 12))
+    re, im, _ = dfft(cfg, cube_re, cube_im)
+    x_re = np.moveaxis(cube_re, 1, 2)
+    x_im = np.moveaxis(cube_im, 1, 2)
+    a_re, a_im = window_input(x_re, x_im, cfg.doppler_window[:cfg.n_d], cfg.n_d)
+    ref = np.moveaxis(np.fft.fft(a_re + 1j * a_im, axis=-1) / (4 * cfg.n_d), 2, 1)
+    assert np.max(np.abs(re - ref.real)) <= 3
+    assert np.max(np.abs(im - ref.imag)) <= 3
+
+
+def test_fft_saturation_counted():
+    n = 128
+    x = np.full((1, n), 32767)
+    window = np.full(512, 32767)
+    counter = type("C", (), {"count": 0, "add": lambda self, k: setattr(self, "count", self.count + int(k))})()
+    re, im = fft_fixed(x, x, window, n, 0, counter)
+    assert counter.count > 0
+    assert re.max() <= 32767 and re.min() >= -32768
+
+
+# =============================================================================
+# Fixed-point helpers
+# =============================================================================
+def test_twiddles_clamped_and_rounded():
+    for length in (8, 32, 128, 512, 1536):
+        for e in range(length):
+            c, s = twiddle(e, length)
+            assert -32768 <= c <= 32767 and -32768 <= s <= 32767
+            assert abs(c - 32768 * math.cos(2 * math.pi * e / length)) <= 1.0
+            assert abs(s + 32768 * math.sin(2 * math.pi * e / length)) <= 1.0
+    assert twiddle(0, 32) == (32767, 0)
+
+
+def test_log2q_against_log2():
+    assert LOG_LUT[0] == 0 and LOG_LUT[255] == 255
+    rng = np.random.default_rng(RNG_SEED)
+    values = np.concatenate([np.arange(1, 5000), rng.integers(1, 1 << 41, size=20000)])
+    got = log2q_array(values)
+    exact = 256 * np.log2(values.astype(np.float64))
+    # truncation of the mantissa to 8 bits costs at most log2(1 + 1/256)
+    assert np.all(got - exact <= 0.5 + 1e-9)
+    assert np.all(exact - got <= 256 * math.log2(1 + 1 / 256) + 0.5 + 1e-9)
+    assert np.all(np.diff(log2q_array(np.arange(1, 70000))) >= 0)
+    for e in range(41):
+        assert log2q(1 << e) == 256 * e
+    assert log2q(0) == 0
+    assert all(log2q(int(v)) == int(g) for v, g in zip(values[:3000], got[:3000]))
+
+
+# =============================================================================
+# CFAR against a direct loop
+# =============================================================================
+def cfar_direct(cfg, power):
+    n_r, n_d = power.shape
+    g = cfg.cfar_guard
+    out = np.zeros_like(power, dtype=bool)
+    kept = 0
+    for r in range(n_r):
+        for d in range(n_d):
+            ref = [power[r, (d + i) % n_d] for i in range(g + 1, g + 13)]
+            ref += [power[r, (d - i) % n_d] for i in range(g + 1, g + 13)]
+            t_os = sorted(ref)[cfg.cfar_rank - 1]
+            t_ca = sum(power[min(max(r + i, 0), n_r - 1), d] for i in (-4, -3, -2, -1, 1, 2, 3, 4)) >> 3
+            if power[r, d] > t_os + cfg.cfar_os_alpha and power[r, d] > t_ca + cfg.cfar_ca_alpha:
+                kept += 1
+                out[r, d] = kept <= 1024
+    return out
+
+
+@pytest.mark.parametrize("rank,guard", [(1, 0), (18, 1), (24, 3), (12, 2)])
+def test_cfar_matches_direct(rank, guard):
+    rng = np.random.default_rng(RNG_SEED + rank)
+    cfg = Config(cfar_rank=rank, cfar_guard=guard, cfar_os_alpha=0x100, cfar_ca_alpha=0x80)
+    power = rng.integers(0, 4000, size=(24, 32))
+    power[5, 7] = 9000
+    power[0, 0] = 9000
+    kept, _, _ = cfar(cfg, power)
+    assert np.array_equal(kept, cfar_direct(cfg, power))
+
+
+def test_cfar_cap_at_1024():
+    cfg = Config(cfar_rank=1, cfar_guard=0, cfar_os_alpha=0, cfar_ca_alpha=0)
+    power = np.zeros((64, 64), dtype=np.int64)
+    power[:, ::2] = 1000
+    power[::2, :] += 10
+    kept, detected, over = cfar(cfg, power)
+    assert kept.sum() == min(1024, detected.sum())
+    assert over == detected.sum() - kept.sum()
+    first = np.flatnonzero(detected.reshape(-1))[:1024]
+    assert np.array_equal(np.flatnonzero(kept.reshape(-1)), first)
+
+
+# =============================================================================
+# Beamformer bound (section 8.9)
+# =============================================================================
+def beam_trials(n_tx, n_l, trials, seed, snr_db=20.0, sigma_max=0.9):
+    rng = np.random.default_rng(seed)
+    cfg = Config(n_tx=n_tx, n_l=n_l, calibration=[(16384, 0)] * 12)
+    n_d = cfg.n_d
+    sigma = rng.uniform(-sigma_max, sigma_max, trials)
+    d = rng.integers(0, n_d, trials)
+    d_s = np.where(d < n_d // 2, d, d - n_d)
+    choices = {1: [0], 2: [0, 1], 3: [0, 1, -1]}[n_tx]
+    k = rng.choice(choices, trials)
+    v = np.arange(4 * n_tx)
+    t = v // 4
+    amplitude = 8000.0
+    phase = (np.pi * v[None, :] * sigma[:, None]
+             + 2 * np.pi * t[None, :] * (d_s + k * n_d)[:, None] / (n_d * n_tx)
+             + rng.uniform(0, 2 * np.pi, trials)[:, None])
+    noise_rms = amplitude / 10 ** (snr_db / 20)
+    noise = (rng.normal(size=phase.shape) + 1j * rng.normal(size=phase.shape)) * noise_rms / np.sqrt(2)
+    x = amplitude * np.exp(1j * phase) + noise
+    alias, conf, sine = beamform(cfg, np.round(x.real).astype(np.int64), np.round(x.imag).astype(np.int64), d)
+    return alias, k, np.abs(sine - 1024 * sigma)
+
+
+@pytest.mark.parametrize("n_tx", [2, 3])
+@pytest.mark.parametrize("n_l", [32, 256])
+def test_beamformer_bound(n_tx, n_l):
+    alias, k, err = beam_trials(n_tx, n_l, 3000, RNG_SEED + n_tx + n_l)
+    assert err.max() <= 24, f"SINE error {err.max():.1f} LSB"
+    assert np.array_equal(alias, k)
+
+
+@pytest.mark.xfail(reason="section 8.9 bound of 24 LSB is below the noise of a 4-element aperture "
+                          "at 20 dB (about 10 LSB RMS); see the proposed 48-LSB bound for N_tx = 1",
+                   strict=True)
+def test_beamformer_bound_one_tx_as_specified():
+    alias, k, err = beam_trials(1, 64, 3000, RNG_SEED + 1)
+    assert err.max() <= 24
+
+
+def test_beamformer_bound_one_tx_proposed():
+    alias, k, err = beam_trials(1, 64, 3000, RNG_SEED + 1)
+    assert err.max() <= 48
+    assert np.sqrt(np.mean(err ** 2)) <= 12
+    assert np.all(alias == 0)
+
+
+@pytest.mark.parametrize("n_tx", [1, 2, 3])
+def test_beamformer_noise_free(n_tx):
+    cfg = Config(n_tx=n_tx, n_l=64, calibration=[(16384, 0)] * 12)
+    sigma = np.linspace(-0.9, 0.9, 721)
+    v = np.arange(4 * n_tx)
+    x = 8000 * np.exp(1j * np.pi * v[None, :] * sigma[:, None])
+    _, conf, sine = beamform(cfg, np.round(x.real).astype(np.int64), np.round(x.imag).astype(np.int64),
+                             np.zeros(len(sigma), dtype=np.int64))
+    assert np.max(np.abs(sine - 1024 * sigma)) <= 4
+    if n_tx == 1:
+        assert not conf.any()
+
+
+# =============================================================================
+# Cube layout
+# =============================================================================
+@pytest.mark.parametrize("n_s,n_l,n_tx", [(128, 32, 1), (200, 33, 2), (512, 256, 3), (300, 47, 3)])
+def test_cube_layout_bijective(n_s, n_l, n_tx):
+    cfg = Config(n_s=n_s, n_l=n_l, n_tx=n_tx)
+    addrs = set()
+    for r in range(cfg.n_r):
+        for l in range(cfg.n_l_even):
+            for t in range(n_tx):
+                addrs.add(cube_addr(cfg, 0, r, l, t))
+    n = cfg.n_r * cfg.n_l_even * n_tx
+    assert len(addrs) == n
+    assert max(addrs) + 16 <= cfg.cube_bytes
+    assert all(a % 16 == 0 for a in addrs)
+    # a burst (one TX, one loop pair, eight bins) fills one 256-byte block
+    for r in range(0, cfg.n_r, 8):
+        for l in range(0, cfg.n_l_even, 2):
+            block = {cube_addr(cfg, 0, r + j, l + p, 0) // 256 for j in range(8) for p in range(2)}
+            assert len(block) == 1
+
+
+def test_full_size_span():
+    assert Config(n_s=512, n_l=256, n_tx=3).cube_bytes == 6_291_456
+
+
+# =============================================================================
+# Section 9
+# =============================================================================
+@pytest.mark.xfail(reason="interface specification section 9 (arcsine bound) is not written",
+                   raises=pass2.NotSpecified, strict=True)
+def test_arcsine_bound():
+    x = np.linspace(-0.99, 0.99, 10001)
+    got = np.array([pass2.arcsine(v) for v in x])
+    assert np.max(np.abs(got - np.degrees(np.arcsin(x)))) <= 0.01

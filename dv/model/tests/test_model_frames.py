@@ -1,0 +1,213 @@
+# =============================================================================
+# test_model_frames.py : frame delimiting, chirp checks and records
+# =============================================================================
+
+import numpy as np
+import pytest
+
+from dv.model import ingest as ing
+from dv.model.config import REG, Config
+from dv.model.records import Descriptor
+from dv.model.top import CTRL_COMMIT, CTRL_ENABLE, CTRL_RING_SETUP, OKAY, SLVERR, TopModel, staged_writes
+from dv.scene.scene import Scene, quantize
+from dv.scene.objects import point
+from dv.scene.stream import Defects, Stream, chirp_period
+
+
+def time_of(cycle):
+    return 1_000_000 + 3 * cycle
+
+
+def make_model(cfg, descriptors=8):
+    model = TopModel(time_of)
+    for addr, value in staged_writes(cfg):
+        assert model.reg_write(0, addr, value) == OKAY
+    model.reg_write(0, REG["RING_BASE_LO"], 0x10000)
+    model.reg_write(0, REG["RING_SIZE"], 16)
+    model.reg_write(0, REG["CTRL"], CTRL_RING_SETUP)
+    for i in range(descriptors):
+        model.set_descriptor(i, Descriptor(True, 0x100000, 0x200000, 0x300000, 64))
+    model.reg_write(0, REG["RING_DOORBELL"], descriptors)
+    model.reg_write(0, REG["CTRL"], CTRL_ENABLE | CTRL_COMMIT)
+    return model
+
+
+def small_cfg(**kw):
+    cfg = Config(n_s=128, n_l=32, n_tx=2, rfft_scale=0x1FF, dfft_scale=0xFF, chirp_gap=2000, max_missing=8)
+    cfg.range_window = [16384] * 512
+    cfg.doppler_window = [16384] * 256
+    for key, value in kw.items():
+        setattr(cfg, key, value)
+    return cfg
+
+
+def samples_for(cfg, seed=3):
+    scene = Scene(seed=seed, noise_rms=20.0)
+    scene.add(point(12.0, 3.0))
+    return quantize(scene.chirps(cfg.n_s, cfg.n_l, cfg.n_tx))     # [l, t, rx, n, 2]
+
+
+def run(model, stream, end_idle=5000):
+    cycles, tusers, data = stream.arrays()
+    for c, u, d in zip(cycles, tusers, data):
+        model.beat(int(c), int(u), d)
+    model.finish(int(cycles[-1]) + end_idle)
+    return model.frames
+
+
+def one_frame(defects=None, cfg=None, **kw):
+    cfg = cfg or small_cfg(**kw)
+    model = make_model(cfg)
+    samples = samples_for(cfg)
+    stream = Stream()
+    stream.frame(samples, cfg.n_tx, chirp_period(cfg.n_s), defects)
+    return model, run(model, stream), samples, stream
+
+
+def test_clean_frame():
+    model, frames, samples, stream = one_frame()
+    assert len(frames) == 1
+    f = frames[0]
+    assert f.kept and f.end_kind == "last"
+    assert f.received[:32].all() and f.missing == 0 and f.quality == 0
+    assert np.array_equal(f.samples_re[:32], samples[..., 0])
+    assert f.t_start == time_of(stream.cycles[0])
+    assert f.t_last == time_of(stream.cycles[-1])
+    rec = f.expect_record(with_pass1=False)
+    assert rec.dropped == 0 and rec.seq == 0
+
+
+def test_lost_first_and_last():
+    _, frames, _, _ = one_frame(Defects(lose_first=1, lose_last=1))
+    f = frames[0]
+    assert f.missing == 2 and f.kept and f.end_kind == "gap"
+    assert not f.received[0, 0] and not f.received[31, 1]
+
+
+def test_missing_above_limit_drops():
+    missing = {(l, 0) for l in range(3, 13)}
+    _, frames, _, _ = one_frame(Defects(missing=missing))
+    assert frames[0].drop == ing.DROP_MISSING and frames[0].missing == 10
+
+
+def test_duplicate_backward_short_long_crc():
+    d = Defects(duplicate={(2, 1)}, backward={(5, 0): (3, 1)}, short={(7, 0): 100}, long={(8, 1): 140},
+                crc={(9, 0): 50})
+    _, frames, samples, _ = one_frame(d)
+    f = frames[0]
+    assert f.duplicate == 2 and f.short_long == 2 and f.crc == 1 and f.missing == 0
+    for l, t in [(7, 0), (8, 1), (9, 0)]:
+        assert not f.samples_re[l, t].any()
+    assert np.array_equal(f.samples_re[2, 1], samples[2, 1, ..., 0])
+    bits = (1 << ing.Q_DUPLICATE) | (1 << ing.Q_SHORT_LONG) | (1 << ing.Q_CRC)
+    assert f.quality == bits
+
+
+def test_long_last_chirp_not_counted():
+    _, frames, _, _ = one_frame(Defects(long={(31, 1): 150}))
+    assert frames[0].short_long == 0 and frames[0].kept
+
+
+def test_repeat_last_counts_for_next_frame():
+    cfg = small_cfg()
+    model = make_model(cfg)
+    samples = samples_for(cfg)
+    stream = Stream()
+    stream.frame(samples, cfg.n_tx, chirp_period(cfg.n_s), Defects(repeat_last=True))
+    stream.frame(samples, cfg.n_tx, chirp_period(cfg.n_s))
+    frames = run(model, stream)
+    assert len(frames) == 2
+    assert frames[0].duplicate == 0 and frames[1].duplicate == 1
+    assert [f.seq for f in frames] == [0, 1]
+
+
+def test_restart_on_loop_zero():
+    cfg = small_cfg()
+    model = make_model(cfg)
+    samples = samples_for(cfg)
+    stream = Stream()
+    stream.frame(samples, cfg.n_tx, chirp_period(cfg.n_s), Defects(lose_last=5))
+    stream.frame(samples, cfg.n_tx, chirp_period(cfg.n_s))
+    frames = run(model, stream)
+    assert frames[0].end_kind == "restart" and frames[0].missing == 5
+    assert frames[1].kept and frames[1].missing == 0
+
+
+def test_dc_removal_recursion():
+    cfg = small_cfg(dc_shift=4)
+    model, frames, samples, _ = one_frame(cfg=cfg)
+    f = frames[0]
+    acc = np.zeros((4, 2), dtype=np.int64)
+    for l in range(cfg.n_l):
+        for t in range(cfg.n_tx):
+            for n in range(cfg.n_s):
+                x = samples[l, t, :, n, :]
+                est = acc >> 4
+                y = np.clip(x - est, -32768, 32767)
+                acc = acc + x - est
+                assert np.array_equal(f.samples_re[l, t, :, n], y[:, 0])
+                assert np.array_equal(f.samples_im[l, t, :, n], y[:, 1])
+
+
+def test_saturation_weighting():
+    cfg = small_cfg(sat_thresh=3, sat_weight=0x4000)
+    samples = samples_for(cfg)
+    samples[4, 0, 2, :10, 0] = 32767
+    model = make_model(cfg)
+    stream = Stream()
+    stream.frame(samples, cfg.n_tx, chirp_period(cfg.n_s))
+    f = run(model, stream)[0]
+    assert f.sat_rx == 1 and f.quality == 1 << ing.Q_SATURATION
+    x = samples[4, 0, 2, :, 0]
+    assert np.array_equal(f.samples_re[4, 0, 2], np.clip((x * 0x4000 + (1 << 14)) >> 15, -32768, 32767))
+
+
+def test_bad_config_and_no_descriptor():
+    cfg = small_cfg(n_s=100)
+    model = make_model(cfg, descriptors=1)
+    samples = samples_for(small_cfg())
+    stream = Stream()
+    stream.frame(samples, 2, chirp_period(128))
+    frames = run(model, stream)
+    assert frames[0].drop == ing.DROP_BAD_CONFIG and not frames[0].acquiring
+    # the rest of the radar frame is discarded, so one record only
+    assert len(frames) == 1
+
+    model = make_model(small_cfg(), descriptors=1)
+    stream = Stream()
+    for _ in range(3):
+        stream.frame(samples, 2, chirp_period(128))
+    frames = run(model, stream)
+    assert [f.drop for f in frames] == [0, ing.DROP_NO_DESCRIPTOR, ing.DROP_NO_DESCRIPTOR]
+    assert frames[1].desc_index is None
+
+
+def test_staged_write_refused_while_commit_pending():
+    model = TopModel(time_of)
+    assert model.reg_write(0, REG["CTRL"], CTRL_COMMIT) == OKAY
+    assert model.reg_write(1, REG["FRAME_SIZE"], 0x1020_0080) == SLVERR
+    assert model.reg_read(REG["FRAME_SIZE"]) == 0x3100_0200
+    assert model.reg_read(REG["IRQ_STATUS"]) == 1 << 5
+
+
+def test_record_body_layout():
+    _, frames, _, _ = one_frame(Defects(crc={(3, 0): 2}))
+    rec = frames[0].expect_record(with_pass1=False)
+    body = rec.body()
+    assert len(body) == 64
+    assert int.from_bytes(body[0:4], "little") == rec.seq
+    assert int.from_bytes(body[36:40], "little") == (1 << 10)
+    assert rec.word0() == 2
+
+
+@pytest.mark.parametrize("n_s,n_l,n_tx", [(128, 32, 1), (200, 33, 3)])
+def test_cube_and_pass1_run(n_s, n_l, n_tx):
+    cfg = small_cfg(n_s=n_s, n_l=n_l, n_tx=n_tx)
+    _, frames, _, _ = one_frame(cfg=cfg)
+    f = frames[0]
+    bursts = f.expect_cube(0x4000_0000)
+    n_bursts = (cfg.n_r // 8) * (cfg.n_l_even // 2) * n_tx
+    assert len(bursts) == n_bursts
+    p1 = f.expect_pass1()
+    assert p1.words.shape == (cfg.n_r, cfg.n_d)
+    assert p1.det_count >= 1

@@ -1,0 +1,444 @@
+# =============================================================================
+# top.py : register file, frame sequencer and whole-block expectations
+# =============================================================================
+
+from dataclasses import dataclass, field
+
+import numpy as np
+
+from . import ingest as ing
+from .config import CALIBRATION, DOPPLER_WINDOW, RANGE_WINDOW, REG, RESET, STAGED, STAGED_MASK, Config
+from .cube import cube_read, cube_writes, rfft_frame
+from .pass1 import pass1
+from .records import Descriptor, Record
+
+OKAY = 0
+SLVERR = 2
+
+# CTRL, STATUS and IRQ bits
+CTRL_ENABLE = 1 << 0
+CTRL_COMMIT = 1 << 1
+CTRL_SOFT_RESET = 1 << 2
+CTRL_RING_SETUP = 1 << 3
+IRQ_FRAME = 1 << 0
+IRQ_DROP = 1 << 1
+IRQ_DESC_ERROR = 1 << 2
+IRQ_RING_ERROR = 1 << 3
+IRQ_FATAL = 1 << 4
+IRQ_TABLE_BUSY = 1 << 5
+IRQ_MASK = 0x3F
+
+# The first frame after a reset takes sequence number SEQ_BASE.
+SEQ_BASE = 0
+QUEUE_KEPT = 16
+
+# quality bits that depend on section 9 (ego, mapper, grid)
+PASS2_QUALITY = ((1 << ing.Q_LIST_CAPPED) | (1 << ing.Q_EGO_NOT_GOOD) | (1 << ing.Q_SPEED_RANGE)
+                 | (1 << ing.Q_CAN_STALE))
+PASS2_FIELDS = {"list_count", "ego_speed", "ego_heading", "ego_health"}
+
+TABLE_RANGES = {
+    "RANGE_WINDOW": (RANGE_WINDOW, 512),
+    "DOPPLER_WINDOW": (DOPPLER_WINDOW, 256),
+    "CALIBRATION": (CALIBRATION, 12),
+}
+NAME_OF = {offset: name for name, offset in REG.items()}
+
+
+def s16(value):
+    value &= 0xFFFF
+    return value - 0x10000 if value & 0x8000 else value
+
+
+def table_value(name, word):
+    if name == "CALIBRATION":
+        return (s16(word), s16(word >> 16))
+    return s16(word)
+
+
+@dataclass
+class FrameModel(ing.AcqFrame):
+    ring_pos: int = None
+    desc_index: int = None
+    descriptor: Descriptor = None
+    queued_at_start: bool = False
+    queue_position: int = 0
+    start_cycle_record: int = None
+    interference: bool = False
+    record_unknown: set = field(default_factory=set)
+    _expect: dict = field(default_factory=dict)
+
+    @property
+    def kept(self):
+        return self.acquiring and self.drop == ing.DROP_NONE
+
+    # expected data of a kept frame
+    def expect_cube(self, base):
+        if "cube" not in self._expect:
+            re, im, sat = rfft_frame(self.cfg, self.samples_re, self.samples_im)
+            self._expect["bins"] = (re, im)
+            self._expect["rfft_sat"] = sat
+            self._expect["cube"] = {}
+        if base not in self._expect["cube"]:
+            re, im = self._expect["bins"]
+            self._expect["cube"][base] = cube_writes(self.cfg, base, re, im, self.received)
+        return self._expect["cube"][base]
+
+    def rfft_sat(self):
+        self.expect_cube(0)
+        return self._expect["rfft_sat"]
+
+    def expect_pass1(self):
+        if "pass1" not in self._expect:
+            self.expect_cube(0)
+            re, im = self._expect["bins"]
+            cre, cim = cube_read(self.cfg, re, im, self.received)
+            self._expect["pass1"] = pass1(self.cfg, cre, cim)
+        return self._expect["pass1"]
+
+    def expect_record(self, with_pass1=True):
+        rec = Record(seq=self.seq, t_start=self.t_start, start_kept=1)
+        rec.missing = self.missing
+        rec.crc = self.crc
+        rec.short_long = self.short_long
+        rec.duplicate = self.duplicate
+        rec.sat_rx = self.sat_rx
+        rec.quality = self.quality
+        rec.t_last = self.t_last
+        if self.drop != ing.DROP_NONE:
+            rec.dropped = 1
+            rec.reason = self.drop
+            rec.stage = 0
+            if not self.acquiring:
+                # dropped at its start: nothing ran
+                rec.t_last = 0
+                rec.unknown |= {"t_last"} if self.drop == ing.DROP_DESC_ERROR else set()
+                if self.queue_position >= QUEUE_KEPT:
+                    rec.unknown |= {"start_kept", "t_start"}
+            else:
+                rec.unknown |= {"rfft_sat"}
+                rec.quality_unknown |= 1 << ing.Q_RFFT_SAT
+            if self.drop in (ing.DROP_INPUT_OVERFLOW, ing.DROP_DESC_ERROR, ing.DROP_AXI_ERROR,
+                             ing.DROP_WATCHDOG, ing.DROP_BUSY):
+                rec.unknown |= {"missing", "crc", "short_long", "duplicate", "sat_rx", "t_last",
+                                "rfft_sat", "stage"}
+                rec.quality_unknown |= 0xFFFF
+            rec.unknown |= self.record_unknown
+            return rec
+        rec.rfft_sat = self.rfft_sat()
+        if rec.rfft_sat:
+            rec.quality |= 1 << ing.Q_RFFT_SAT
+        if with_pass1:
+            p1 = self.expect_pass1()
+            rec.dfft_sat = p1.dfft_sat
+            rec.det_count = p1.det_count
+            if p1.dfft_sat:
+                rec.quality |= 1 << ing.Q_DFFT_SAT
+            if p1.det_over:
+                rec.quality |= 1 << ing.Q_DET_CAPPED
+        else:
+            rec.unknown |= {"dfft_sat", "det_count"}
+            rec.quality_unknown |= (1 << ing.Q_DFFT_SAT) | (1 << ing.Q_DET_CAPPED)
+        # section 9 is not specified yet
+        rec.unknown |= PASS2_FIELDS
+        rec.quality_unknown |= PASS2_QUALITY
+        if self.interference:
+            rec.quality_unknown |= 1 << ing.Q_INTERFERENCE
+        rec.unknown |= self.record_unknown
+        return rec
+
+
+# =============================================================================
+# Block model
+# =============================================================================
+class TopModel:
+    """Transaction-level model of the block.
+
+    Feed it, in cycle order, the register writes (reg_write), the transferred
+    ADC beats (beat) and the host's descriptors (set_descriptor), then call
+    finish(). `oracle(seq)` may return the observed drop reason of a frame
+    for the outcomes that depend on processing time (BUSY, INPUT_OVERFLOW);
+    `record_cycle(seq)` returns the cycle a frame's record was handed back.
+    """
+
+    def __init__(self, time_of, oracle=None, record_cycle=None):
+        self.time_of = time_of
+        self.oracle = oracle or (lambda seq: None)
+        self.record_cycle = record_cycle or (lambda seq: None)
+        self.reset()
+
+    # reset state
+    def reset(self):
+        self.regs = {name: RESET[name] for name in RESET}
+        self.staged = {name: RESET[name] for name in STAGED}
+        self.tables_staging = {
+            "RANGE_WINDOW": [0] * 512,
+            "DOPPLER_WINDOW": [0] * 256,
+            "CALIBRATION": [(0, 0)] * 12,
+        }
+        self.tables_written = set()
+        self.tables_active = {k: list(v) for k, v in self.tables_staging.items()}
+        self.active = None
+        self.enable = False
+        self.commit = False
+        self.irq_status = 0
+        self.irq_enable = 0
+        self.ring_base = 0
+        self.ring_size = 0
+        self.ring_ready = False
+        self.count = 0
+        self.claims = 0
+        self.frame_count = 0
+        self.drop_count = 0
+        self.can_shadow = {"CAN_SPEED_TS_LO": 0, "CAN_SPEED_TS_HI": 0, "CAN_YAW_TS_LO": 0, "CAN_YAW_TS_HI": 0}
+        self.can_visible = {"CAN_SPEED_TS_LO": 0, "CAN_SPEED_TS_HI": 0, "CAN_SPEED": 0,
+                            "CAN_YAW_TS_LO": 0, "CAN_YAW_TS_HI": 0, "CAN_YAW": 0}
+        self.can_log = []
+        self.descriptors = {}
+        self.frames = []
+        self.queue = []
+        self.ingest = ing.Ingest(self, self.time_of)
+        self.quiet = True
+
+    # register writes
+    def reg_write(self, cycle, addr, data):
+        """Apply a host write; returns the expected response (OKAY/SLVERR), or
+        None where it depends on processing time."""
+        self.ingest.advance(cycle)
+        addr &= 0xFFFC
+        for name, (base, entries) in TABLE_RANGES.items():
+            if base <= addr < base + 4 * entries:
+                if self.commit:
+                    self.irq_status |= IRQ_TABLE_BUSY
+                    return SLVERR
+                if not self.quiet:
+                    return None
+                self.tables_staging[name][(addr - base) // 4] = table_value(name, data)
+                self.tables_written.add(name)
+                return OKAY
+        name = NAME_OF.get(addr)
+        if name is None:
+            return OKAY
+        if name in STAGED_MASK:
+            if self.commit:
+                self.irq_status |= IRQ_TABLE_BUSY
+                return SLVERR
+            self.staged[name] = data & STAGED_MASK[name]
+            return OKAY
+        if name == "CTRL":
+            if data & CTRL_RING_SETUP:
+                if not self.quiet:
+                    return None
+                self.ring_base = (self.regs["RING_BASE_HI"] << 32) | self.regs["RING_BASE_LO"]
+                self.ring_size = self.regs["RING_SIZE"]
+                self.count = 0
+                self.claims = 0
+                self.ring_ready = True
+            self.enable = bool(data & CTRL_ENABLE)
+            if data & CTRL_COMMIT:
+                self.commit = True
+            if data & CTRL_SOFT_RESET:
+                self.soft_reset(cycle)
+            return OKAY
+        if name == "IRQ_STATUS":
+            self.irq_status &= ~data & IRQ_MASK
+            return OKAY
+        if name == "IRQ_ENABLE":
+            self.irq_enable = data & IRQ_MASK
+            return OKAY
+        if name == "RING_DOORBELL":
+            n = data & 0x1FF
+            if self.count + n > self.ring_size:
+                return SLVERR
+            self.count += n
+            self._drain_queue(cycle)
+            return OKAY
+        if name in ("RING_BASE_LO", "RING_BASE_HI", "RING_SIZE"):
+            self.regs[name] = data
+            return OKAY
+        if name == "FATAL_TIMEOUT":
+            self.regs[name] = data & 0xFF_FFFF
+            return OKAY
+        if name in self.can_shadow:
+            self.can_shadow[name] = data
+            return OKAY
+        if name in ("CAN_SPEED", "CAN_YAW"):
+            lo, hi = f"{name}_TS_LO", f"{name}_TS_HI"
+            self.can_visible[lo] = self.can_shadow[lo]
+            self.can_visible[hi] = self.can_shadow[hi]
+            self.can_visible[name] = data
+            self.can_log.append((cycle, name, data, (self.can_shadow[hi] << 32) | self.can_shadow[lo]))
+            return OKAY
+        return OKAY
+
+    def reg_read(self, addr):
+        """Expected read value, or None where it depends on processing time."""
+        addr &= 0xFFFC
+        for base, entries in TABLE_RANGES.values():
+            if base <= addr < base + 4 * entries:
+                return 0
+        name = NAME_OF.get(addr)
+        if name is None:
+            return 0
+        if name in ("ID", "VERSION"):
+            return RESET[name]
+        if name in STAGED_MASK:
+            return self.staged[name]
+        if name == "CTRL":
+            return int(self.enable) | (int(self.commit) << 1)
+        if name == "IRQ_ENABLE":
+            return self.irq_enable
+        if name == "RING_DOORBELL":
+            return 0
+        if name in ("RING_BASE_LO", "RING_BASE_HI", "RING_SIZE", "FATAL_TIMEOUT"):
+            return self.regs[name]
+        if name in self.can_visible:
+            return self.can_visible[name]
+        if not self.quiet:
+            return None
+        if name == "STATUS":
+            return int(self.commit) << 2
+        if name == "IRQ_STATUS":
+            return self.irq_status
+        if name == "RING_STATUS":
+            head = self.claims % max(self.ring_size, 1) if self.ring_size else 0
+            return (self.count << 16) | (head << 8) | head
+        if name == "FRAME_COUNT":
+            return self.frame_count
+        if name == "DROP_COUNT":
+            return self.drop_count
+        if name == "RING_ERROR_INFO":
+            return 0
+        return None
+
+    # host side
+    def set_descriptor(self, index, descriptor):
+        self.descriptors[index] = descriptor
+
+    def set_quiet(self, quiet=True):
+        """The host saw every started frame's record: nothing is live."""
+        self.quiet = quiet
+
+    def soft_reset(self, cycle):
+        self.ingest = ing.Ingest(self, self.time_of)
+        self.count = 0
+        self.claims = 0
+        self.ring_ready = False
+        self.frame_count = 0
+        self.queue = []
+
+    # stream
+    def beat(self, cycle, tuser, data):
+        self.ingest.beat(cycle, tuser, data)
+
+    def overflow(self, cycle):
+        self.ingest.overflow(cycle)
+
+    def finish(self, cycle):
+        self.ingest.finish(cycle)
+
+    # frame start (called by ingest)
+    def frame_start(self, cycle, loop, tx):
+        if not self.enable or not self.ring_ready:
+            return None
+        seq = SEQ_BASE + self.frame_count
+        self.frame_count += 1
+        self.quiet = False
+
+        if self.commit or self.active is None:
+            tables = {}
+            for name in TABLE_RANGES:
+                if name in self.tables_written or self.active is None:
+                    self.tables_active[name] = list(self.tables_staging[name])
+                tables[name] = self.tables_active[name]
+            self.tables_written = set()
+            self.active = Config.from_regs(self.staged, tables)
+            self.commit = False
+        cfg = self.active.copy()
+
+        frame = FrameModel(seq=seq, cfg=cfg, start_cycle=cycle, t_start=self.time_of(cycle))
+        self.frames.append(frame)
+        observed = self.oracle(seq)
+
+        if not cfg.valid():
+            self._drop_at_start(frame, ing.DROP_BAD_CONFIG, cycle)
+        elif self.count == 0 or self.queue:
+            self._drop_at_start(frame, ing.DROP_NO_DESCRIPTOR, cycle)
+        elif observed == ing.DROP_BUSY and self._busy_possible(cycle):
+            self._drop_at_start(frame, ing.DROP_BUSY, cycle)
+        else:
+            self._claim(frame)
+            frame.acquiring = True
+            if frame.descriptor is not None and frame.descriptor.refused():
+                frame.acquiring = False
+                frame.drop = ing.DROP_DESC_ERROR
+                self.irq_status |= IRQ_DESC_ERROR
+                self.drop_count += 1
+        return frame
+
+    def _busy_possible(self, cycle):
+        held = 0
+        for frame in self.frames[:-1]:
+            if not frame.acquiring:
+                continue
+            done = self.record_cycle(frame.seq)
+            if done is None or done >= cycle:
+                held += 1
+        return held >= 2
+
+    def _claim(self, frame):
+        frame.ring_pos = self.claims
+        frame.desc_index = self.claims % self.ring_size
+        frame.descriptor = self.descriptors.get(frame.desc_index)
+        self.claims += 1
+        self.count -= 1
+
+    def _drop_at_start(self, frame, reason, cycle):
+        frame.acquiring = False
+        frame.drop = reason
+        frame.queue_position = len(self.queue)
+        self.drop_count += 1
+        self.queue.append(frame)
+        self._drain_queue(cycle)
+
+    def _drain_queue(self, cycle):
+        while self.queue and self.count > 0:
+            self._claim(self.queue.pop(0))
+
+    def frame_end(self, frame):
+        observed = self.oracle(frame.seq)
+        if frame.drop == ing.DROP_NONE and observed == ing.DROP_INPUT_OVERFLOW:
+            frame.drop = ing.DROP_INPUT_OVERFLOW
+        if frame.drop != ing.DROP_NONE:
+            self.drop_count += 1
+
+    # results
+    def started(self):
+        return list(self.frames)
+
+    def kept(self):
+        return [f for f in self.frames if f.kept]
+
+    def by_seq(self, seq):
+        for frame in self.frames:
+            if frame.seq == seq:
+                return frame
+        return None
+
+
+def staged_writes(cfg):
+    """Register writes (offset, value) that stage `cfg`, tables included."""
+    writes = [(REG[name], value) for name, value in cfg.to_regs().items()]
+    for i, w in enumerate(cfg.range_window):
+        writes.append((RANGE_WINDOW + 4 * i, w & 0xFFFF))
+    for i, w in enumerate(cfg.doppler_window):
+        writes.append((DOPPLER_WINDOW + 4 * i, w & 0xFFFF))
+    for i, (cr, ci) in enumerate(cfg.calibration):
+        writes.append((CALIBRATION + 4 * i, (cr & 0xFFFF) | ((ci & 0xFFFF) << 16)))
+    return writes
+
+
+def beats_from_arrays(cycles, tusers, data):
+    """Iterate (cycle, tuser, data[4, 2]) from logged arrays."""
+    for c, u, d in zip(cycles, tusers, np.asarray(data)):
+        yield int(c), int(u), d

@@ -1,0 +1,126 @@
+# =============================================================================
+# scene.py : targets, ego motion and mount pose to ADC samples
+# =============================================================================
+
+from dataclasses import dataclass, field
+
+import numpy as np
+
+from .radar import Radar
+
+
+@dataclass
+class Mount:
+    x: float = 3.7        # vehicle frame, metres
+    y: float = 0.9
+    yaw: float = np.radians(45.0)
+
+
+@dataclass
+class Ego:
+    speed: float = 10.0   # along vehicle x, m/s
+    yaw_rate: float = 0.0 # rad/s, counter-clockwise
+
+
+@dataclass
+class Scene:
+    radar: Radar = field(default_factory=Radar)
+    mount: Mount = field(default_factory=Mount)
+    ego: Ego = field(default_factory=Ego)
+    scatterers: list = field(default_factory=list)
+    amplitude: float = 2000.0      # peak sample amplitude of a unit target at ref_range
+    ref_range: float = 10.0
+    noise_rms: float = 4.0         # per part, LSB
+    seed: int = 1
+
+    def add(self, objects):
+        self.scatterers.extend(objects)
+        return self
+
+    # geometry
+    def sensor_velocity(self):
+        """Sensor velocity over ground, in the sensor frame (vx, vy)."""
+        v = self.ego.speed
+        w = self.ego.yaw_rate
+        vx = v - w * self.mount.y
+        vy = w * self.mount.x
+        c, s = np.cos(-self.mount.yaw), np.sin(-self.mount.yaw)
+        return c * vx - s * vy, s * vx + c * vy
+
+    def to_sensor(self, x, y):
+        dx, dy = x - self.mount.x, y - self.mount.y
+        c, s = np.cos(-self.mount.yaw), np.sin(-self.mount.yaw)
+        return c * dx - s * dy, s * dx + c * dy
+
+    def targets(self):
+        """Per scatterer: range, sin(azimuth), radial velocity, amplitude."""
+        out = []
+        svx, svy = self.sensor_velocity()
+        c, s = np.cos(-self.mount.yaw), np.sin(-self.mount.yaw)
+        for sc in self.scatterers:
+            px, py = self.to_sensor(sc.x, sc.y)
+            rng = float(np.hypot(px, py))
+            if rng < 0.5:
+                continue
+            ux, uy = px / rng, py / rng
+            tvx = c * sc.vx - s * sc.vy
+            tvy = s * sc.vx + c * sc.vy
+            v_r = (tvx - svx) * ux + (tvy - svy) * uy
+            amp = sc.rcs * self.amplitude * min(4.0, (self.ref_range / rng) ** 2)
+            out.append((rng, uy, v_r, amp))
+        return out
+
+    # ADC samples
+    def chirps(self, n_s, n_l, n_tx, rx_count=4):
+        """Complex float samples [loop, tx, rx, n] of one frame."""
+        rng = np.random.default_rng(self.seed)
+        radar = self.radar
+        n_r = 1 << (n_s - 1).bit_length()
+        n = np.arange(n_s)
+        loops = np.arange(n_l)
+        out = np.zeros((n_l, n_tx, rx_count, n_s), dtype=np.complex128)
+        for distance, sine, v_r, amp in self.targets():
+            f_beat = radar.range_bin(distance, n_r) / n_r        # cycles per sample
+            f_dop = 2.0 * v_r / radar.wavelength                 # Hz, positive receding
+            phase0 = rng.uniform(0, 2 * np.pi)
+            fast = np.exp(2j * np.pi * f_beat * n)
+            for t in range(n_tx):
+                times = (loops * n_tx + t) * radar.loop_time / n_tx
+                slow = np.exp(2j * np.pi * f_dop * times)
+                for rx in range(rx_count):
+                    v = 4 * t + rx
+                    ch = np.exp(1j * (np.pi * v * sine + phase0))
+                    out[:, t, rx, :] += amp * ch * slow[:, None] * fast[None, :]
+        noise = rng.normal(size=out.shape + (2,)) * self.noise_rms
+        out += noise[..., 0] + 1j * noise[..., 1]
+        return out
+
+    def can(self, time_ns):
+        """CAN speed and yaw rate in Q16.16 with their timestamp."""
+        speed = int(round(self.ego.speed * 65536)) & 0xFFFF_FFFF
+        yaw = int(round(self.ego.yaw_rate * 65536)) & 0xFFFF_FFFF
+        return {"speed": speed, "yaw": yaw, "ts": int(time_ns)}
+
+
+def quantize(samples):
+    """Complex float to int16 I/Q with clipping: int array [..., 2]."""
+    re = np.clip(np.round(samples.real), -32768, 32767).astype(np.int64)
+    im = np.clip(np.round(samples.imag), -32768, 32767).astype(np.int64)
+    return np.stack([re, im], axis=-1)
+
+
+def road_scene(seed=1, speed=10.0, yaw_rate=0.0, movers=True):
+    """Guardrail, parked cars, points and (optionally) moving vehicles."""
+    from .objects import guardrail, parked_car, point, vehicle
+    rng = np.random.default_rng(seed)
+    scene = Scene(ego=Ego(speed, yaw_rate), seed=seed)
+    scene.add(guardrail(y=-4.0, x0=0.0, x1=60.0, spacing=2.5))
+    scene.add(guardrail(y=8.0, x0=5.0, x1=50.0, spacing=3.0))
+    for i in range(4):
+        scene.add(parked_car(10.0 + 7.0 * i, 5.5, rng=rng))
+    for _ in range(6):
+        scene.add(point(float(rng.uniform(5, 40)), float(rng.uniform(-10, 20)), rcs=float(rng.uniform(0.3, 1.5))))
+    if movers:
+        scene.add(vehicle(25.0, 12.0, vx=-8.0, vy=0.0, rng=rng))
+        scene.add(vehicle(15.0, 20.0, vx=0.0, vy=-5.0, rng=rng))
+    return scene
