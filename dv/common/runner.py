@@ -1,0 +1,119 @@
+# =============================================================================
+# runner.py : build and run a cocotb testbench on Verilator
+# =============================================================================
+
+import inspect
+import zlib
+from pathlib import Path
+
+from cocotb_tools import runner as cocotb_runner
+from cocotb_tools.runner import get_results, get_runner
+
+ROOT = Path(__file__).resolve().parents[2]
+SIM_FILELIST = ROOT / "rtl" / "tdbs.f"
+SIM_BUILD = ROOT / "build" / "sim"
+
+# Machine budget: two compile jobs per build
+cocotb_runner.MAX_PARALLEL_BUILD_JOBS = 2
+
+# Random initial state: X assignments and uninitialised flops get random
+# values, so nothing can rely on a power-up value.
+BUILD_ARGS = [
+    "--assert",
+    "--x-assign",
+    "unique",
+    "--x-initial",
+    "unique",
+]
+
+
+# =============================================================================
+# File lists
+# =============================================================================
+def read_filelist(path=SIM_FILELIST):
+    """Return the absolute paths listed in a .f file (one path a line)."""
+    files = []
+    for line in Path(path).read_text().splitlines():
+        line = line.split("//")[0].split("#")[0].strip()
+        if line:
+            files.append(ROOT / line)
+    return files
+
+
+def common_files():
+    """Package, common primitives and macro models from the simulation list."""
+    keep = ("rtl/pkg/", "rtl/common/", "rtl/macros/")
+    return [f for f in read_filelist() if str(f.relative_to(ROOT)).startswith(keep)]
+
+
+# =============================================================================
+# Build and run
+# =============================================================================
+def _caller_module():
+    frame = inspect.stack()[2]
+    path = Path(frame.filename).resolve().relative_to(ROOT)
+    return ".".join(path.with_suffix("").parts)
+
+
+def run(
+    toplevel,
+    name=None,
+    sources=None,
+    parameters=None,
+    defines=None,
+    seed=None,
+    test_module=None,
+    testcase=None,
+    build_args=(),
+    plusargs=(),
+    extra_env=None,
+    waves=False,
+):
+    """Build `toplevel` under build/sim/<name> and run the cocotb tests.
+
+    sources     list of HDL files; the whole simulation file list by default
+    parameters  top-level parameter overrides
+    defines     preprocessor defines
+    seed        fixed seed for cocotb and Verilator; derived from name if None
+    test_module dotted module with the cocotb tests; the caller's by default
+    Raises AssertionError unless at least one test ran and none failed.
+    """
+    parameters = dict(parameters or {})
+    if name is None:
+        name = "_".join([toplevel] + [f"{k}{v}" for k, v in sorted(parameters.items())])
+    if seed is None:
+        seed = zlib.crc32(name.encode()) & 0x7FFFFFFF or 1
+    if test_module is None:
+        test_module = _caller_module()
+    if sources is None:
+        sources = read_filelist()
+
+    build_dir = SIM_BUILD / name
+    sim = get_runner("verilator")
+    sim.build(
+        sources=[str(s) for s in sources],
+        hdl_toplevel=toplevel,
+        parameters=parameters,
+        defines=dict(defines or {}),
+        build_args=BUILD_ARGS + list(build_args),
+        build_dir=build_dir,
+        timescale=("1ns", "1ps"),
+        waves=waves,
+        always=True,
+    )
+    results = sim.test(
+        hdl_toplevel=toplevel,
+        test_module=test_module,
+        testcase=testcase,
+        build_dir=build_dir,
+        test_dir=build_dir,
+        seed=seed,
+        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"] + list(plusargs),
+        extra_env=dict(extra_env or {}),
+        waves=waves,
+        results_xml=str(build_dir / "results.xml"),
+    )
+    tests, failed = get_results(results)
+    assert tests > 0, f"{name}: no cocotb test ran"
+    assert failed == 0, f"{name}: {failed} of {tests} cocotb tests failed"
+    return results

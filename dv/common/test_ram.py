@@ -1,0 +1,109 @@
+# =============================================================================
+# test_ram.py : RAM wrapper random write and read tests
+# =============================================================================
+
+import os
+import random
+
+import cocotb
+import pytest
+from cocotb.triggers import FallingEdge
+
+from dv.common.runner import common_files, run
+from dv.common.tb import start_clock
+
+CYCLES = 6000
+
+
+def macro_scope(dut):
+    """True when the wrapper elaborated its macro tiles."""
+    try:
+        dut.g_macros._discover_all()
+        return True
+    except AttributeError:
+        return False
+
+
+@cocotb.test()
+async def random_access(dut):
+    """Random reads and writes checked against a dictionary model."""
+    depth = int(os.environ["TB_DEPTH"])
+    tiled = os.environ["TB_TILED"] == "1"
+    one_port = os.environ["TB_KIND"] == "tdbs_ram_sp"
+    width = len(dut.i_wdata)
+    start_clock(dut)
+
+    # hot region so that reads hit written words often
+    hot = random.sample(range(depth), min(depth, 64))
+    model = {}
+    expect = None
+    checked = 0
+
+    def pick():
+        return random.choice(hot) if random.random() < 0.8 else random.randrange(depth)
+
+    if one_port:
+        dut.i_en.value = 0
+    else:
+        dut.i_wen.value = 0
+        dut.i_ren.value = 0
+    await FallingEdge(dut.i_clk)
+    assert macro_scope(dut) == tiled, "wrapper did not pick the expected implementation"
+
+    for _ in range(CYCLES):
+        if expect is not None:
+            got = int(dut.o_rdata.value)
+            assert got == expect, f"read {got:#x} expected {expect:#x}"
+            checked += 1
+            expect = None
+
+        data = random.getrandbits(width)
+        if one_port:
+            op = random.choice(("read", "write", "idle"))
+            addr = pick()
+            dut.i_en.value = int(op != "idle")
+            dut.i_we.value = int(op == "write")
+            dut.i_addr.value = addr
+            dut.i_wdata.value = data
+            if op == "write":
+                model[addr] = data
+            elif op == "read" and addr in model:
+                expect = model[addr]
+        else:
+            write = random.random() < 0.6
+            read = random.random() < 0.6
+            waddr = pick()
+            raddr = pick()
+            if write and read and waddr == raddr:
+                read = False
+            dut.i_wen.value = int(write)
+            dut.i_waddr.value = waddr
+            dut.i_wdata.value = data
+            dut.i_ren.value = int(read)
+            dut.i_raddr.value = raddr
+            if read and raddr in model:
+                expect = model[raddr]
+            if write:
+                model[waddr] = data
+        await FallingEdge(dut.i_clk)
+    assert checked > CYCLES // 5, f"only {checked} reads checked"
+
+
+# (toplevel, DEPTH, WIDTH, tiled from macros)
+CONFIGS = [
+    ("tdbs_ram_sp", 100, 24, False),
+    ("tdbs_ram_sp", 600, 24, True),
+    ("tdbs_ram_sp", 4096, 48, True),
+    ("tdbs_ram_1r1w", 64, 32, False),
+    ("tdbs_ram_1r1w", 600, 40, True),
+]
+
+
+@pytest.mark.parametrize("toplevel,depth,width,tiled", CONFIGS)
+def test_ram(toplevel, depth, width, tiled):
+    run(
+        toplevel,
+        sources=common_files(),
+        parameters={"DEPTH": depth, "WIDTH": width},
+        extra_env={"TB_DEPTH": str(depth), "TB_TILED": str(int(tiled)), "TB_KIND": toplevel},
+    )

@@ -1,0 +1,14 @@
+// =============================================================================
+// fakeram7_128x64.sv : blackbox of the ASAP7 one-port RAM macro
+// =============================================================================
+
+(* blackbox *)
+module fakeram7_128x64 (
+    input  logic        clk,
+    input  logic        ce_in,
+    input  logic        we_in,
+    input  logic [ 6:0] addr_in,
+    input  logic [63:0] wd_in,
+    output logic [63:0] rd_out
+);
+endmodule
