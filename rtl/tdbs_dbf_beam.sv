@@ -1,0 +1,508 @@
+// =============================================================================
+// tdbs_dbf_beam.sv : beam spectra, hypothesis powers and peaks
+// =============================================================================
+
+module tdbs_dbf_beam
+  import tdbs_pkg::*;
+  import tdbs_dbf_pkg::*;
+(
+    input  logic                    i_clk,
+    input  logic                    i_rst_n,
+    input  logic                    i_clear,
+    input  logic                    i_valid,
+    input  logic signed [ROT_W-1:0] i_u_re [LANES][ROTS],
+    input  logic signed [ROT_W-1:0] i_u_im [LANES][ROTS],
+    input  smp_info_t               i_info,
+    output logic                    o_valid,
+    output hyp_peak_t               o_peaks[LANES][HYPS],
+    output cell_info_t              o_cell,
+    output logic                    o_busy
+);
+
+  localparam int PROD_W = SUM_W + 16;
+  localparam int SQ_W = 2 * BEAM_W - 1;
+
+  typedef struct packed {
+    logic       valid;
+    logic [1:0] hyp;
+    logic [1:0] group;
+    comb_e      comb;
+    logic       parity;
+    logic       last_cell;
+    cell_info_t cell_info;
+  } seq_ctl_t;
+
+  // ===========================================================================
+  // Accumulation across one TX group
+  // ===========================================================================
+  logic [TX_W-1:0] tx;
+  logic [RX_W-1:0] rx;
+  logic            group_done;
+  logic            cell_done;
+
+  assign tx         = i_info.ch[CH_W-1:RX_W];
+  assign rx         = i_info.ch[RX_W-1:0];
+  assign group_done = i_valid && rx == RX_W'(NUM_RX - 1);
+  assign cell_done  = group_done && {1'b0, tx} == 3'(i_info.cell_info.n_tx) - 3'd1;
+
+  logic signed [ACC_W-1:0] acc_re_r[LANES][NUM_BEAMS];
+  logic signed [ACC_W-1:0] acc_im_r[LANES][NUM_BEAMS];
+  logic signed [ACC_W-1:0] acc_re_nxt[LANES][NUM_BEAMS];
+  logic signed [ACC_W-1:0] acc_im_nxt[LANES][NUM_BEAMS];
+  logic signed [ACC_W-1:0] hold_re_r[LANES][HYPS-1][NUM_BEAMS];
+  logic signed [ACC_W-1:0] hold_im_r[LANES][HYPS-1][NUM_BEAMS];
+  logic signed [ACC_W-1:0] proc_re_r[LANES][HYPS][NUM_BEAMS];
+  logic signed [ACC_W-1:0] proc_im_r[LANES][HYPS][NUM_BEAMS];
+
+  // Bin b takes the rotation (ch * b) mod 32: W32 index from the low three
+  // bits, then (-j)^q from the top two as an add or subtract of re or im.
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      for (int b = 0; b < NUM_BEAMS; b++) begin
+        logic [4:0] turn;
+        logic signed [ROT_W-1:0] sel_re;
+        logic signed [ROT_W-1:0] sel_im;
+        logic signed [ACC_W-1:0] base_re;
+        logic signed [ACC_W-1:0] base_im;
+        turn    = 5'(i_info.ch * 5'(b));
+        sel_re  = i_u_re[lane][turn[2:0]];
+        sel_im  = i_u_im[lane][turn[2:0]];
+        base_re = (rx == '0) ? '0 : acc_re_r[lane][b];
+        base_im = (rx == '0) ? '0 : acc_im_r[lane][b];
+        case (turn[4:3])
+          2'd0: begin
+            acc_re_nxt[lane][b] = base_re + ACC_W'(sel_re);
+            acc_im_nxt[lane][b] = base_im + ACC_W'(sel_im);
+          end
+          2'd1: begin
+            acc_re_nxt[lane][b] = base_re + ACC_W'(sel_im);
+            acc_im_nxt[lane][b] = base_im - ACC_W'(sel_re);
+          end
+          2'd2: begin
+            acc_re_nxt[lane][b] = base_re - ACC_W'(sel_re);
+            acc_im_nxt[lane][b] = base_im - ACC_W'(sel_im);
+          end
+          default: begin
+            acc_re_nxt[lane][b] = base_re - ACC_W'(sel_im);
+            acc_im_nxt[lane][b] = base_im + ACC_W'(sel_re);
+          end
+        endcase
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_valid) begin
+      acc_re_r <= acc_re_nxt;
+      acc_im_r <= acc_im_nxt;
+    end
+  end
+
+  // group results, the final group goes straight to the processing set
+  always_ff @(posedge i_clk) begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      for (int group = 0; group < HYPS - 1; group++) begin
+        if (group_done && !cell_done && tx == TX_W'(group)) begin
+          hold_re_r[lane][group] <= acc_re_nxt[lane];
+          hold_im_r[lane][group] <= acc_im_nxt[lane];
+        end
+      end
+      if (cell_done) begin
+        for (int group = 0; group < HYPS - 1; group++) begin
+          if (tx == TX_W'(group)) begin
+            proc_re_r[lane][group] <= acc_re_nxt[lane];
+            proc_im_r[lane][group] <= acc_im_nxt[lane];
+          end else begin
+            proc_re_r[lane][group] <= hold_re_r[lane][group];
+            proc_im_r[lane][group] <= hold_im_r[lane][group];
+          end
+        end
+        proc_re_r[lane][HYPS-1] <= acc_re_nxt[lane];
+        proc_im_r[lane][HYPS-1] <= acc_im_nxt[lane];
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Sequencer: eight bins of one hypothesis a cycle
+  // ===========================================================================
+  logic             seq_active_r;
+  logic       [3:0] seq_count_r;
+  logic             seq_parity_r;
+  cell_info_t       seq_cell_r;
+  logic       [3:0] seq_last_count;
+  seq_ctl_t         issue;
+
+  assign seq_last_count = {seq_cell_r.n_tx, 2'b11};
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      seq_active_r <= 1'b0;
+      seq_count_r  <= '0;
+      seq_parity_r <= 1'b0;
+    end else if (cell_done) begin
+      seq_active_r <= 1'b1;
+      seq_count_r  <= '0;
+      seq_parity_r <= !seq_parity_r;
+    end else if (seq_active_r) begin
+      seq_count_r <= seq_count_r + 4'd1;
+      if (seq_count_r == seq_last_count - 4'd4) begin
+        seq_active_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (cell_done) begin
+      seq_cell_r <= i_info.cell_info;
+    end
+  end
+
+  always_comb begin
+    issue.valid     = seq_active_r;
+    issue.hyp       = seq_count_r[3:2];
+    issue.group     = seq_count_r[1:0];
+    issue.parity    = seq_parity_r;
+    issue.last_cell = seq_count_r == seq_last_count - 4'd4;
+    issue.cell_info = seq_cell_r;
+    case ({
+      seq_cell_r.n_tx, seq_count_r[3:2]
+    })
+      {2'd2, 2'd1} : issue.comb = COMB_DIFF;
+      {2'd3, 2'd1} : issue.comb = COMB_PLUS;
+      {2'd3, 2'd2} : issue.comb = COMB_MINUS;
+      default:       issue.comb = COMB_SUM;
+    endcase
+  end
+
+  // ===========================================================================
+  // Control pipeline, stages I (select) to P (group peak)
+  // ===========================================================================
+  localparam int ST_I = 0;
+  localparam int ST_J = 1;
+  localparam int ST_N = 5;
+  localparam int ST_P = 7;
+  localparam int CTL_STAGES = 8;
+
+  seq_ctl_t ctl_r[CTL_STAGES];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      for (int stage = 0; stage < CTL_STAGES; stage++) begin
+        ctl_r[stage].valid <= 1'b0;
+      end
+    end else begin
+      ctl_r[ST_I].valid <= issue.valid;
+      for (int stage = 1; stage < CTL_STAGES; stage++) begin
+        ctl_r[stage].valid <= ctl_r[stage-1].valid;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    {ctl_r[ST_I].hyp, ctl_r[ST_I].group, ctl_r[ST_I].comb, ctl_r[ST_I].parity,
+     ctl_r[ST_I].last_cell, ctl_r[ST_I].cell_info} <=
+        {
+      issue.hyp, issue.group, issue.comb, issue.parity, issue.last_cell, issue.cell_info
+    };
+    for (int stage = 1; stage < CTL_STAGES; stage++) begin
+      {ctl_r[stage].hyp, ctl_r[stage].group, ctl_r[stage].comb, ctl_r[stage].parity,
+       ctl_r[stage].last_cell, ctl_r[stage].cell_info} <=
+          {
+        ctl_r[stage-1].hyp,
+        ctl_r[stage-1].group,
+        ctl_r[stage-1].comb,
+        ctl_r[stage-1].parity,
+        ctl_r[stage-1].last_cell,
+        ctl_r[stage-1].cell_info
+      };
+    end
+  end
+
+  // ===========================================================================
+  // Lane datapaths
+  // ===========================================================================
+  logic       out_valid_r;
+  cell_info_t out_cell_r;
+  logic       done_valid_r;
+  logic       done_parity_r;
+  cell_info_t done_cell_r;
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    logic signed [     ACC_W-1:0] s0_re_i      [  GROUP_BINS];
+    logic signed [     ACC_W-1:0] s0_im_i      [  GROUP_BINS];
+    logic signed [     SUM_W-1:0] a_re_i       [  GROUP_BINS];
+    logic signed [     SUM_W-1:0] a_im_i       [  GROUP_BINS];
+    logic signed [     SUM_W-1:0] d_re_i       [  GROUP_BINS];
+    logic signed [     SUM_W-1:0] d_im_i       [  GROUP_BINS];
+    logic signed [     ACC_W-1:0] s0_re_j      [  GROUP_BINS];
+    logic signed [     ACC_W-1:0] s0_im_j      [  GROUP_BINS];
+    logic signed [     SUM_W-1:0] a_re_j       [  GROUP_BINS];
+    logic signed [     SUM_W-1:0] a_im_j       [  GROUP_BINS];
+    logic signed [    PROD_W-1:0] s3_re_prod_j [  GROUP_BINS];
+    logic signed [    PROD_W-1:0] s3_im_prod_j [  GROUP_BINS];
+    logic signed [    BEAM_W-1:0] beam_re_k    [  GROUP_BINS];
+    logic signed [    BEAM_W-1:0] beam_im_k    [  GROUP_BINS];
+    logic        [      SQ_W-1:0] sq_re_l      [  GROUP_BINS];
+    logic        [      SQ_W-1:0] sq_im_l      [  GROUP_BINS];
+    logic        [     POW_W-1:0] power_m      [  GROUP_BINS];
+    logic        [     POW_W-1:0] power_n      [  GROUP_BINS];
+    logic        [    LEAD_W-1:0] lead_n       [  GROUP_BINS];
+    logic        [     POW_W-1:0] max1_val_n   [GROUP_BINS/2];
+    logic        [           2:0] max1_idx_n   [GROUP_BINS/2];
+    logic        [     POW_W-1:0] max2_val_o   [GROUP_BINS/4];
+    logic        [           2:0] max2_idx_o   [GROUP_BINS/4];
+    logic        [     POW_W-1:0] max3_val_p;
+    logic        [           2:0] max3_idx_p;
+    logic        [     POW_W-1:0] best_val_r;
+    logic        [BEAM_BIN_W-1:0] best_bin_r;
+    logic        [     POW_W-1:0] best_val_nxt;
+    logic        [BEAM_BIN_W-1:0] best_bin_nxt;
+    logic        [     POW_W-1:0] peak_val_r   [        HYPS];
+    logic        [BEAM_BIN_W-1:0] peak_bin_r   [        HYPS];
+    logic        [     LOG_W-1:0] log_r        [           2] [HYPS][NUM_BEAMS];
+    logic        [           7:0] frac_o       [  GROUP_BINS];
+    logic        [           7:0] mant_o       [  GROUP_BINS];
+    hyp_peak_t                    peaks_r      [        HYPS];
+
+    // stage I: select eight bins and form the TX-group sum and difference
+    always_ff @(posedge i_clk) begin
+      for (int i = 0; i < GROUP_BINS; i++) begin
+        logic signed [ACC_W-1:0] s1_re;
+        logic signed [ACC_W-1:0] s1_im;
+        logic signed [ACC_W-1:0] s2_re;
+        logic signed [ACC_W-1:0] s2_im;
+        logic [BEAM_BIN_W-1:0] bin;
+        bin   = {issue.group, 3'(i)};
+        s1_re = (seq_cell_r.n_tx >= 2'd2) ? proc_re_r[lane][1][bin] : '0;
+        s1_im = (seq_cell_r.n_tx >= 2'd2) ? proc_im_r[lane][1][bin] : '0;
+        s2_re = (seq_cell_r.n_tx == 2'd3) ? proc_re_r[lane][2][bin] : '0;
+        s2_im = (seq_cell_r.n_tx == 2'd3) ? proc_im_r[lane][2][bin] : '0;
+        s0_re_i[i] <= proc_re_r[lane][0][bin];
+        s0_im_i[i] <= proc_im_r[lane][0][bin];
+        a_re_i[i]  <= SUM_W'(s1_re) + SUM_W'(s2_re);
+        a_im_i[i]  <= SUM_W'(s1_im) + SUM_W'(s2_im);
+        d_re_i[i]  <= SUM_W'(s1_re) - SUM_W'(s2_re);
+        d_im_i[i]  <= SUM_W'(s1_im) - SUM_W'(s2_im);
+      end
+    end
+
+    // stage J: sqrt(3)/2 products
+    always_ff @(posedge i_clk) begin
+      for (int i = 0; i < GROUP_BINS; i++) begin
+        s3_re_prod_j[i] <= PROD_W'(d_re_i[i]) * PROD_W'(S3_CONST);
+        s3_im_prod_j[i] <= PROD_W'(d_im_i[i]) * PROD_W'(S3_CONST);
+        s0_re_j[i]      <= s0_re_i[i];
+        s0_im_j[i]      <= s0_im_i[i];
+        a_re_j[i]       <= a_re_i[i];
+        a_im_j[i]       <= a_im_i[i];
+      end
+    end
+
+    // stage K: hypothesis spectrum
+    always_ff @(posedge i_clk) begin
+      for (int i = 0; i < GROUP_BINS; i++) begin
+        logic signed [BEAM_W-1:0] s0_re;
+        logic signed [BEAM_W-1:0] s0_im;
+        logic signed [BEAM_W-1:0] a_re;
+        logic signed [BEAM_W-1:0] a_im;
+        logic signed [BEAM_W-1:0] s3_re;
+        logic signed [BEAM_W-1:0] s3_im;
+        s0_re = BEAM_W'(s0_re_j[i]);
+        s0_im = BEAM_W'(s0_im_j[i]);
+        a_re  = BEAM_W'(a_re_j[i]);
+        a_im  = BEAM_W'(a_im_j[i]);
+        s3_re = BEAM_W'((s3_re_prod_j[i] + PROD_W'(16384)) >>> 15);
+        s3_im = BEAM_W'((s3_im_prod_j[i] + PROD_W'(16384)) >>> 15);
+        case (ctl_r[ST_J].comb)
+          COMB_SUM: begin
+            beam_re_k[i] <= s0_re + a_re;
+            beam_im_k[i] <= s0_im + a_im;
+          end
+          COMB_DIFF: begin
+            beam_re_k[i] <= s0_re - a_re;
+            beam_im_k[i] <= s0_im - a_im;
+          end
+          COMB_PLUS: begin
+            beam_re_k[i] <= s0_re - (a_re >>> 1) + s3_im;
+            beam_im_k[i] <= s0_im - (a_im >>> 1) - s3_re;
+          end
+          default: begin
+            beam_re_k[i] <= s0_re - (a_re >>> 1) - s3_im;
+            beam_im_k[i] <= s0_im - (a_im >>> 1) + s3_re;
+          end
+        endcase
+      end
+    end
+
+    // stage L: squares
+    always_ff @(posedge i_clk) begin
+      for (int i = 0; i < GROUP_BINS; i++) begin
+        logic signed [SQ_W-1:0] wide_re;
+        logic signed [SQ_W-1:0] wide_im;
+        wide_re = SQ_W'(beam_re_k[i]);
+        wide_im = SQ_W'(beam_im_k[i]);
+        sq_re_l[i] <= SQ_W'(wide_re * wide_re);
+        sq_im_l[i] <= SQ_W'(wide_im * wide_im);
+      end
+    end
+
+    // stage M: power
+    always_ff @(posedge i_clk) begin
+      for (int i = 0; i < GROUP_BINS; i++) begin
+        power_m[i] <= POW_W'(sq_re_l[i]) + POW_W'(sq_im_l[i]);
+      end
+    end
+
+    // stage N: first max level and leading one
+    always_ff @(posedge i_clk) begin
+      for (int i = 0; i < GROUP_BINS / 2; i++) begin
+        if (power_m[2*i] >= power_m[2*i+1]) begin
+          max1_val_n[i] <= power_m[2*i];
+          max1_idx_n[i] <= 3'(2 * i);
+        end else begin
+          max1_val_n[i] <= power_m[2*i+1];
+          max1_idx_n[i] <= 3'(2 * i + 1);
+        end
+      end
+      for (int i = 0; i < GROUP_BINS; i++) begin
+        logic [LEAD_W-1:0] lead;
+        lead = '0;
+        for (int bit_index = 0; bit_index < POW_W; bit_index++) begin
+          if (power_m[i][bit_index]) begin
+            lead = LEAD_W'(bit_index);
+          end
+        end
+        lead_n[i]  <= lead;
+        power_n[i] <= power_m[i];
+      end
+    end
+
+    // stage O: second max level and log2q
+    for (genvar i = 0; i < GROUP_BINS; i++) begin : g_log
+      assign mant_o[i] = 8'((power_n[i] << (LEAD_W'(POW_W - 1) - lead_n[i])) >> (POW_W - 9));
+
+      tdbs_dbf_log_lut u_lut (
+          .i_mant(mant_o[i]),
+          .o_frac(frac_o[i])
+      );
+    end
+
+    always_ff @(posedge i_clk) begin
+      for (int i = 0; i < GROUP_BINS / 4; i++) begin
+        if (max1_val_n[2*i] >= max1_val_n[2*i+1]) begin
+          max2_val_o[i] <= max1_val_n[2*i];
+          max2_idx_o[i] <= max1_idx_n[2*i];
+        end else begin
+          max2_val_o[i] <= max1_val_n[2*i+1];
+          max2_idx_o[i] <= max1_idx_n[2*i+1];
+        end
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (ctl_r[ST_N].valid) begin
+        for (int i = 0; i < GROUP_BINS; i++) begin
+          log_r[ctl_r[ST_N].parity][ctl_r[ST_N].hyp][int'(ctl_r[ST_N].group)*GROUP_BINS+i] <=
+              (power_n[i] == '0) ? '0 : {2'b00, lead_n[i], frac_o[i]};
+        end
+      end
+    end
+
+    // stage P: group maximum, earlier bin on a tie
+    always_ff @(posedge i_clk) begin
+      if (max2_val_o[0] >= max2_val_o[1]) begin
+        max3_val_p <= max2_val_o[0];
+        max3_idx_p <= max2_idx_o[0];
+      end else begin
+        max3_val_p <= max2_val_o[1];
+        max3_idx_p <= max2_idx_o[1];
+      end
+    end
+
+    // stage Q: running peak of the hypothesis
+    always_comb begin
+      best_val_nxt = best_val_r;
+      best_bin_nxt = best_bin_r;
+      if (ctl_r[ST_P].group == 2'd0 || max3_val_p > best_val_r) begin
+        best_val_nxt = max3_val_p;
+        best_bin_nxt = {ctl_r[ST_P].group, max3_idx_p};
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (ctl_r[ST_P].valid) begin
+        best_val_r <= best_val_nxt;
+        best_bin_r <= best_bin_nxt;
+        if (ctl_r[ST_P].group == 2'd3) begin
+          peak_val_r[ctl_r[ST_P].hyp] <= best_val_nxt;
+          peak_bin_r[ctl_r[ST_P].hyp] <= best_bin_nxt;
+        end
+      end
+    end
+
+    // stage R: log powers around each peak
+    always_ff @(posedge i_clk) begin
+      if (done_valid_r) begin
+        for (int hyp = 0; hyp < HYPS; hyp++) begin
+          peaks_r[hyp].power  <= peak_val_r[hyp];
+          peaks_r[hyp].bin    <= peak_bin_r[hyp];
+          peaks_r[hyp].below  <= log_r[done_parity_r][hyp][peak_bin_r[hyp]-5'd1];
+          peaks_r[hyp].center <= log_r[done_parity_r][hyp][peak_bin_r[hyp]];
+          peaks_r[hyp].above  <= log_r[done_parity_r][hyp][peak_bin_r[hyp]+5'd1];
+        end
+      end
+    end
+
+    assign o_peaks[lane] = peaks_r;
+  end
+
+  // ===========================================================================
+  // Cell completion
+  // ===========================================================================
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      done_valid_r <= 1'b0;
+      out_valid_r  <= 1'b0;
+    end else begin
+      done_valid_r <= ctl_r[ST_P].valid && ctl_r[ST_P].group == 2'd3 && ctl_r[ST_P].last_cell;
+      out_valid_r  <= done_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    done_parity_r <= ctl_r[ST_P].parity;
+    done_cell_r   <= ctl_r[ST_P].cell_info;
+    if (done_valid_r) begin
+      out_cell_r <= done_cell_r;
+    end
+  end
+
+  assign o_valid = out_valid_r;
+  assign o_cell  = out_cell_r;
+
+  always_comb begin
+    o_busy = seq_active_r || done_valid_r || out_valid_r;
+    for (int stage = 0; stage < CTL_STAGES; stage++) begin
+      o_busy = o_busy || ctl_r[stage].valid;
+    end
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+`ifndef SYNTHESIS
+  a_cell_start_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+                   cell_done |-> !seq_active_r || issue.last_cell);
+
+  a_tx_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_valid |-> {1'b0, tx} < 3'(i_info.cell_info.n_tx));
+
+  a_ntx_legal :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_valid |-> i_info.cell_info.n_tx != 2'd0);
+`endif
+
+endmodule

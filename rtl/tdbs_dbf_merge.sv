@@ -1,0 +1,296 @@
+// =============================================================================
+// tdbs_dbf_merge.sv : cell words, cell-map writes and detections
+// =============================================================================
+
+module tdbs_dbf_merge
+  import tdbs_pkg::*;
+  import tdbs_dbf_pkg::*;
+(
+    input logic               i_clk,
+    input logic               i_rst_n,
+    input logic               i_flush,
+    input ctx_t [NUM_CTX-1:0] i_ctx,
+
+    // beamformer results
+    input logic                   i_res_valid,
+    input logic      [SLOT_W-1:0] i_res_slot,
+    input logic      [       1:0] i_res_rsub,
+    input logic      [ DOP_W-1:0] i_res_dop,
+    input beam_res_t              i_res      [LANES],
+
+    // block hand-over
+    input  logic i_block_avail,
+    output logic o_block_merged,
+
+    // CFAR decisions
+    input  logic      i_dec_valid,
+    output logic      o_dec_ready,
+    input  cfar_dec_t i_dec,
+
+    // cell-map write client
+    output logic          o_cm_aw_valid,
+    input  logic          i_cm_aw_ready,
+    output dma_aw_t       o_cm_aw,
+    output logic          o_cm_w_valid,
+    input  logic          i_cm_w_ready,
+    output dma_w_t        o_cm_w,
+    input  logic          i_cm_b_valid,
+    input  logic    [1:0] i_cm_b_resp,
+
+    // detections and completion
+    output logic             o_det_valid,
+    input  logic             i_det_ready,
+    output det_t             o_det,
+    output logic             o_p1_done_valid,
+    output logic [TAG_W-1:0] o_p1_done_tag,
+    output logic             o_p1_done_err,
+    output logic             o_idle
+);
+
+  localparam int RAM_DEPTH = SLOTS * 4 * MAX_ND;
+  localparam int RAM_ADDR_W = SLOT_W + 2 + DOP_W;
+  localparam int RES_W = $bits(beam_res_t);
+  localparam int DET_DEPTH = 4;
+  localparam int DET_CNT_W = $clog2(DET_DEPTH + 1);
+
+  typedef enum logic [1:0] {
+    ST_IDLE,
+    ST_RUN,
+    ST_CLOSE
+  } state_e;
+
+  // ===========================================================================
+  // Beamformer result store, three blocks
+  // ===========================================================================
+  logic [ RAM_ADDR_W-1:0] ram_waddr;
+  logic [ RAM_ADDR_W-1:0] ram_raddr;
+  logic [LANES*RES_W-1:0] ram_wdata;
+  logic [LANES*RES_W-1:0] ram_rdata;
+  logic                   accept;
+  logic [     SLOT_W-1:0] slot_r;
+
+  assign ram_waddr = {i_res_slot, i_res_rsub, i_res_dop};
+  assign ram_wdata = {i_res[1], i_res[0]};
+  assign ram_raddr = {slot_r, i_dec.range_bin[1:0], i_dec.dop};
+
+  tdbs_ram_1r1w #(
+      .DEPTH(RAM_DEPTH),
+      .WIDTH(LANES * RES_W)
+  ) u_store (
+      .i_clk  (i_clk),
+      .i_wen  (i_res_valid),
+      .i_waddr(ram_waddr),
+      .i_wdata(ram_wdata),
+      .i_ren  (accept),
+      .i_raddr(ram_raddr),
+      .o_rdata(ram_rdata)
+  );
+
+  // ===========================================================================
+  // Decision acceptance
+  // ===========================================================================
+  state_e                    state_r;
+  logic      [    TAG_W-1:0] tag_r;
+  logic                      m1_valid_r;
+  cfar_dec_t                 m1_dec_r;
+  logic                      row_end;
+  logic                      block_end;
+  logic      [    DOP_W-1:0] last_dop;
+  logic                      cmw_room;
+  logic                      cmw_idle;
+  logic                      cmw_err;
+  logic                      det_room;
+  logic      [DET_CNT_W-1:0] det_count;
+  logic                      done;
+
+  assign last_dop    = DOP_W'((1 << i_ctx[i_dec.tag].log2_nd) - 1);
+  assign row_end     = i_dec.dop == last_dop;
+  assign block_end   = row_end && i_dec.range_bin[2:0] == 3'd7;
+
+  assign o_dec_ready = i_flush || (state_r != ST_CLOSE && i_block_avail && cmw_room && det_room);
+  assign accept      = i_dec_valid && o_dec_ready && !i_flush;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      state_r    <= ST_IDLE;
+      slot_r     <= '0;
+      m1_valid_r <= 1'b0;
+    end else begin
+      m1_valid_r <= accept;
+      if (accept) begin
+        if (block_end) begin
+          slot_r <= (slot_r == SLOT_W'(SLOTS - 1)) ? '0 : slot_r + 1'b1;
+        end
+        state_r <= i_dec.last ? ST_CLOSE : ST_RUN;
+      end else if (done) begin
+        state_r <= ST_IDLE;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (accept) begin
+      m1_dec_r <= i_dec;
+      if (state_r == ST_IDLE) begin
+        tag_r <= i_dec.tag;
+      end
+    end
+  end
+
+  assign o_block_merged = accept && block_end;
+
+  // ===========================================================================
+  // Cell word
+  // ===========================================================================
+  beam_res_t res;
+  cell_t     word;
+
+  assign res             = m1_dec_r.range_bin[2] ? ram_rdata[RES_W+:RES_W] : ram_rdata[RES_W-1:0];
+  assign word.det        = m1_dec_r.det;
+  assign word.alias_conf = res.conf;
+  assign word.alias_idx  = res.alias_idx;
+  assign word.sine       = res.sine;
+  assign word.power      = m1_dec_r.power;
+
+  tdbs_dbf_cmw u_cmw (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_flush     (i_flush),
+      .i_start     (accept && state_r == ST_IDLE),
+      .i_base      (i_ctx[i_dec.tag].cfg.cmap_base),
+      .i_cell_valid(m1_valid_r),
+      .i_cell      (word),
+      .o_room      (cmw_room),
+      .o_aw_valid  (o_cm_aw_valid),
+      .i_aw_ready  (i_cm_aw_ready),
+      .o_aw        (o_cm_aw),
+      .o_w_valid   (o_cm_w_valid),
+      .i_w_ready   (i_cm_w_ready),
+      .o_w         (o_cm_w),
+      .i_b_valid   (i_cm_b_valid),
+      .i_b_resp    (i_cm_b_resp),
+      .o_err       (cmw_err),
+      .o_idle      (cmw_idle)
+  );
+
+  // ===========================================================================
+  // Detections
+  // ===========================================================================
+  // Each detection waits in a holding register until the next one or the
+  // frame's final decision, so that the frame's final detection carries last.
+  logic hold_valid_r;
+  det_t hold_r;
+  logic final_pending_r;
+  logic new_det;
+  logic push_held;
+  logic push_final;
+  det_t push_data;
+  logic fifo_ready;
+  logic unused_fifo_ready;
+
+  assign new_det    = m1_valid_r && m1_dec_r.det;
+  assign push_held  = new_det && hold_valid_r;
+  assign push_final = final_pending_r && !m1_valid_r && hold_valid_r;
+
+  always_comb begin
+    push_data      = hold_r;
+    push_data.last = push_final;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      hold_valid_r    <= 1'b0;
+      final_pending_r <= 1'b0;
+    end else begin
+      if (new_det) begin
+        hold_valid_r <= 1'b1;
+      end else if (push_final) begin
+        hold_valid_r <= 1'b0;
+      end
+      if (m1_valid_r && m1_dec_r.last) begin
+        final_pending_r <= 1'b1;
+      end else if (!m1_valid_r) begin
+        final_pending_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (new_det) begin
+      hold_r.tag       <= m1_dec_r.tag;
+      hold_r.range_bin <= m1_dec_r.range_bin;
+      hold_r.dop       <= m1_dec_r.dop;
+      hold_r.word      <= word;
+      hold_r.last      <= 1'b0;
+    end
+  end
+
+  tdbs_fifo #(
+      .WIDTH($bits(det_t)),
+      .DEPTH(DET_DEPTH)
+  ) u_det_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(push_held || push_final),
+      .o_ready(fifo_ready),
+      .i_data (push_data),
+      .o_valid(o_det_valid),
+      .i_ready(i_det_ready),
+      .o_data (o_det),
+      .o_count(det_count)
+  );
+
+  assign det_room = det_count <= DET_CNT_W'(DET_DEPTH - 2);
+  assign unused_fifo_ready = fifo_ready;
+
+  // ===========================================================================
+  // Completion
+  // ===========================================================================
+  assign done = state_r == ST_CLOSE && !m1_valid_r && !hold_valid_r && !final_pending_r &&
+      det_count == '0 && cmw_idle;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_p1_done_valid <= 1'b0;
+    end else begin
+      o_p1_done_valid <= done && !i_flush;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    o_p1_done_tag <= tag_r;
+    o_p1_done_err <= cmw_err;
+  end
+
+  assign o_idle = state_r == ST_IDLE && !m1_valid_r && !hold_valid_r && det_count == '0 && cmw_idle;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+`ifndef SYNTHESIS
+  a_det_push_has_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) push_held || push_final |-> fifo_ready);
+
+  a_one_frame_at_a_time :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   accept && state_r == ST_RUN |-> i_dec.tag == tag_r);
+
+  a_decision_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   accept && state_r == ST_RUN |->
+                   {i_dec.range_bin, i_dec.dop} != {m1_dec_r.range_bin, m1_dec_r.dop});
+
+  a_dec_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_dec_valid && !o_dec_ready |=> i_dec_valid && $stable(
+      i_dec
+  ));
+
+  a_det_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_det_valid && !i_det_ready |=> o_det_valid && $stable(
+      o_det
+  ));
+`endif
+
+endmodule
