@@ -48,6 +48,8 @@ REG = {
     "DBS_XTOL": 0x094,
     "GRID_DECAY": 0x098,
     "WATCHDOG": 0x09C,
+    "VEL_SPAN": 0x0A0,
+    "RANGE_BIN": 0x0A4,
     "CAN_SPEED_TS_LO": 0x100,
     "CAN_SPEED_TS_HI": 0x104,
     "CAN_SPEED": 0x108,
@@ -103,6 +105,8 @@ RESET = {
     "DBS_XTOL": 0x0000_0148,
     "GRID_DECAY": 0x0000_0040,
     "WATCHDOG": 0x0040_0000,
+    "VEL_SPAN": 0x0020_7230,
+    "RANGE_BIN": 0x0000_199A,
     "CAN_SPEED_TS_LO": 0,
     "CAN_SPEED_TS_HI": 0,
     "CAN_SPEED": 0,
@@ -136,6 +140,8 @@ STAGED_MASK = {
     "DBS_XTOL": 0xFFFF,
     "GRID_DECAY": 0xFFFF,
     "WATCHDOG": 0xFF_FFFF,
+    "VEL_SPAN": 0xFF_FFFF,
+    "RANGE_BIN": 0xFFFF,
 }
 STAGED = list(STAGED_MASK)
 
@@ -178,6 +184,8 @@ class Config:
     dbs_xtol: int = 0x148
     grid_decay: int = 0x40
     watchdog: int = 0x40_0000
+    vel_span: int = 0x20_7230
+    range_bin: int = 0x199A
     # tables of the frame's bank
     range_window: list = field(default_factory=lambda: [0] * 512)
     doppler_window: list = field(default_factory=lambda: [0] * 256)
@@ -250,6 +258,8 @@ class Config:
             "DBS_XTOL": self.dbs_xtol,
             "GRID_DECAY": self.grid_decay,
             "WATCHDOG": self.watchdog,
+            "VEL_SPAN": self.vel_span,
+            "RANGE_BIN": self.range_bin,
         }
         return regs
 
@@ -286,6 +296,8 @@ class Config:
             dbs_xtol=g("DBS_XTOL") & 0xFFFF,
             grid_decay=g("GRID_DECAY") & 0xFFFF,
             watchdog=g("WATCHDOG") & 0xFF_FFFF,
+            vel_span=g("VEL_SPAN") & 0xFF_FFFF,
+            range_bin=g("RANGE_BIN") & 0xFFFF,
         )
         if tables is not None:
             cfg.range_window = list(tables["RANGE_WINDOW"])

@@ -1,27 +1,410 @@
 # =============================================================================
-# pass2.py : ego, mapper and grid arithmetic
+# pass2.py : ego first form, mapper, image, target list and grid
 # =============================================================================
 
-# Section 9 of the interface specification is not written yet, so the model
-# raises here and the tests that need it are listed as expected failures.
-SPEC_READY = False
+import math
+from dataclasses import dataclass, field
+
+import numpy as np
+
+from .fixed import log2q_array, rnd, round_half_away, sat
+
+SPEC_READY = True
+
+ATAN24 = [round_half_away(2 ** 24 * math.atan(2.0 ** -i) / (2 * math.pi)) for i in range(24)]
+COMP = 159188
+TURN24 = 1 << 24
+SPEED_MIN = 98_304
+SPEED_MAX = 2_621_440
+ASIN_T = np.array([round_half_away(32768 * math.asin(s / 1024) / math.pi) for s in range(1025)],
+                  dtype=np.int64)
+COS_T = np.array([min(32767, round_half_away(32768 * math.sqrt(1 - (s / 1024) ** 2))) for s in range(1025)],
+                 dtype=np.int64)
+EXP_T = np.array([round_half_away(256 * 2 ** (m / 256)) for m in range(256)], dtype=np.int64)
+OFF = {1: 0, 2: 256, 3: 171}
+
+# health bits
+H_GOOD = 1 << 0
+H_IN_RANGE = 1 << 1
+H_SPEED_FRESH = 1 << 2
+H_YAW_FRESH = 1 << 3
+H_SRC_CAN = 1 << 4
 
 
 class NotSpecified(NotImplementedError):
     pass
 
 
-def ego(cfg, detections, can):
-    raise NotSpecified("interface specification section 9 (ego) is not written")
+def signed(value, width):
+    value = int(value) & ((1 << width) - 1)
+    return value - (1 << width) if value >> (width - 1) else value
 
 
-def dbsm(cfg, cellmap, ego_result):
-    raise NotSpecified("interface specification section 9 (mapper) is not written")
+def s24(z):
+    """24-bit angle as a signed value (array or scalar)."""
+    z = np.asarray(z, dtype=np.int64) & (TURN24 - 1)
+    return np.where(z >= (1 << 23), z - TURN24, z)
 
 
-def grid(cfg, polar, ego_result, state):
-    raise NotSpecified("interface specification section 9 (grid) is not written")
+def wrap16(a):
+    a = np.asarray(a, dtype=np.int64) & 0xFFFF
+    return np.where(a >= 32768, a - 65536, a)
 
 
-def arcsine(x):
-    raise NotSpecified("interface specification section 9 (arcsine) is not written")
+def wrap11(a):
+    return ((np.asarray(a, dtype=np.int64) + 1024) % 2048) - 1024
+
+
+def comp(v, s):
+    return rnd(np.asarray(v, dtype=np.int64) * COMP, s)
+
+
+# =============================================================================
+# CORDIC (section 9.2)
+# =============================================================================
+def cordic_rot(x, y, z, n):
+    """ROT(x, y, z, N): turn (x, y) by the 24-bit angle z. Arrays broadcast."""
+    x = np.array(x, dtype=np.int64)
+    y = np.array(y, dtype=np.int64)
+    z = np.asarray(z, dtype=np.int64) & (TURN24 - 1)
+    x, y, z = np.broadcast_arrays(x, y, z)
+    x = x.copy()
+    y = y.copy()
+    flip = ((z >> 23) & 1) != ((z >> 22) & 1)
+    x = np.where(flip, -x, x)
+    y = np.where(flip, -y, y)
+    z = s24(np.where(flip, z + (1 << 23), z))
+    for i in range(n):
+        d = np.where(z >= 0, 1, -1)
+        x, y = x - d * (y >> i), y + d * (x >> i)
+        z = z - d * ATAN24[i]
+    return x, y, z
+
+
+def cordic_vec(x, y, n):
+    """VEC(x, y, N): returns (x, z) with z the angle modulo 2^24."""
+    x = np.array(x, dtype=np.int64)
+    y = np.array(y, dtype=np.int64)
+    neg = x < 0
+    z = np.where(neg, 1 << 23, 0).astype(np.int64)
+    x = np.where(neg, -x, x)
+    y = np.where(neg, -y, y)
+    for i in range(n):
+        d = np.where(y < 0, 1, -1)
+        x, y = x - d * (y >> i), y + d * (x >> i)
+        z = z - d * ATAN24[i]
+    return x, z & (TURN24 - 1)
+
+
+def arcsine(x_c):
+    """Double-rotation arcsine of section 9.9: x_c Q2.22 -> 24-bit angle A."""
+    x_c = np.asarray(x_c, dtype=np.int64)
+    big_x = np.full(x_c.shape, 1 << 24, dtype=np.int64)
+    big_y = np.zeros(x_c.shape, dtype=np.int64)
+    t = 4 * x_c
+    e = -t
+    z = np.zeros(x_c.shape, dtype=np.int64)
+    for i in range(1, 23):
+        d = np.where(big_x >= 0, np.where(e < 0, 1, -1), np.where(big_y >= 0, -1, 1))
+        xs = big_x >> (i - 1)
+        ys = big_y >> (i - 1)
+        nx = big_x - (big_x >> (2 * i)) - d * ys
+        ny = big_y - (big_y >> (2 * i)) + d * xs
+        ne = e + d * xs - (big_y >> (2 * i)) - (t >> (2 * i))
+        t = t + (t >> (2 * i))
+        big_x, big_y, e = nx, ny, ne
+        z = z + 2 * d * ATAN24[i]
+    return z
+
+
+# =============================================================================
+# Ego first form (sections 9.3, 9.4)
+# =============================================================================
+@dataclass
+class EgoResult:
+    vx: int
+    vy: int
+    speed: int
+    heading: int
+    health: int
+    good: bool
+    in_range: bool
+    yaw: int
+
+    def quality(self):
+        from .ingest import Q_CAN_STALE, Q_EGO_NOT_GOOD, Q_SPEED_RANGE
+        q = 0
+        if not self.good:
+            q |= 1 << Q_EGO_NOT_GOOD
+        if not self.in_range:
+            q |= 1 << Q_SPEED_RANGE
+        if not (self.health & H_SPEED_FRESH) or not (self.health & H_YAW_FRESH):
+            q |= 1 << Q_CAN_STALE
+        return q
+
+
+def fresh(ts, t, max_age):
+    ts &= (1 << 64) - 1
+    t &= (1 << 64) - 1
+    return ts <= t and (t - ts) <= max_age
+
+
+def ego(cfg, can, t_last):
+    """can: dict speed, speed_ts, yaw, yaw_ts (register values); t_last: frame T_LAST."""
+    v_c = int(sat(signed(can["speed"], 32), 24))
+    omega = int(sat(signed(can["yaw"], 32), 24))
+    u_x = int(sat(v_c - int(rnd(omega * cfg.mount_y, 8)), 24))
+    u_y = int(sat(int(rnd(omega * cfg.mount_x, 8)), 24))
+    x_r, y_r, _ = cordic_rot(16 * u_x, 16 * u_y, -256 * cfg.mount_yaw, 20)
+    v_x = int(sat(comp(x_r, 22), 24))
+    v_y = int(sat(comp(y_r, 22), 24))
+    x_v, z_v = cordic_vec(16 * v_x, 16 * v_y, 20)
+    speed = min((1 << 24) - 1, int(comp(x_v, 22)))
+    heading = int(rnd(int(z_v), 8)) % 65536
+
+    speed_fresh = fresh(can["speed_ts"], t_last, cfg.can_max_age)
+    yaw_fresh = fresh(can["yaw_ts"], t_last, cfg.can_max_age)
+    good = speed_fresh and yaw_fresh
+    in_range = SPEED_MIN <= speed <= SPEED_MAX
+    health = (H_GOOD * good) | (H_IN_RANGE * in_range) | (H_SPEED_FRESH * speed_fresh) \
+        | (H_YAW_FRESH * yaw_fresh) | H_SRC_CAN
+    return EgoResult(v_x, v_y, speed, heading, health, good, in_range, omega)
+
+
+# =============================================================================
+# Mapper (sections 9.6 to 9.12)
+# =============================================================================
+def v_pred(vx10, vy10, sigma):
+    sigma = np.asarray(sigma, dtype=np.int64)
+    return -rnd(vx10 * COS_T[np.abs(sigma)] + vy10 * 32 * sigma, 9)
+
+
+@dataclass
+class MapResult:
+    v_r: np.ndarray
+    k: np.ndarray
+    sigma: np.ndarray
+    theta_c: np.ndarray
+    theta_out: np.ndarray
+    dbs: np.ndarray
+    mover: np.ndarray
+    listed: np.ndarray
+    image: np.ndarray          # [r, 600] uint16
+    entries: list = field(default_factory=list)
+    dbs_cells: int = 0
+
+
+def map_cells(cfg, words, ego_result, seq):
+    """Pass 2 over the cell map words [r, d]."""
+    words = np.asarray(words, dtype=np.int64)
+    n_r, n_d = words.shape
+    n_bits = n_d.bit_length() - 1
+    g = bool(ego_result.good)
+    in_range = bool(ego_result.in_range)
+    power = words & 0xFFFF
+    sine = (words >> 16) & 0xFFF
+    sine = np.where(sine >= 2048, sine - 4096, sine)
+    code = (words >> 28) & 3
+    k_s = np.where(code == 1, 1, np.where(code == 3, -1, 0))
+    conf = (words >> 30) & 1
+    det = (words >> 31) & 1
+
+    d = np.broadcast_to(np.arange(n_d), (n_r, n_d))
+    d_s = np.where(d < n_d // 2, d, d - n_d)
+    span = cfg.vel_span
+    v0 = rnd(d_s * span, n_bits)
+    vx10 = int(rnd(ego_result.vx, 6))
+    vy10 = int(rnd(ego_result.vy, 6))
+    vp0 = v_pred(vx10, vy10, wrap11(sine))
+
+    # unwrap
+    if not g:
+        k = k_s.copy()
+    else:
+        allowed = {}
+        full = np.ones(words.shape, dtype=bool)
+        if cfg.n_tx == 3:
+            restrict = conf == 1
+            allowed[0] = np.where(restrict, k_s == 0, full)
+            allowed[1] = np.where(restrict, k_s == 1, full)
+            allowed[-1] = np.where(restrict, k_s == -1, full)
+        elif cfg.n_tx == 2:
+            restrict = conf == 1
+            allowed[0] = np.where(restrict, k_s == 0, full)
+            allowed[1] = np.where(restrict, k_s != 0, full)
+            allowed[-1] = np.where(restrict, k_s != 0, full)
+        else:
+            allowed = {0: full, 1: full, -1: full}
+        best = np.full(words.shape, np.iinfo(np.int64).max, dtype=np.int64)
+        k = np.zeros(words.shape, dtype=np.int64)
+        for cand in (0, 1, -1):
+            dist = np.abs(v0 + cand * span - vp0)
+            take = allowed[cand] & (dist < best)
+            k = np.where(take, cand, k)
+            best = np.where(take, dist, best)
+    v_r = v0 + k * span
+
+    if cfg.n_tx == 3:
+        h = ((k - k_s + 4) % 3) - 1
+    elif cfg.n_tx == 2:
+        h = (k - k_s) % 2
+    else:
+        h = np.zeros_like(k)
+    sigma = wrap11(sine - h * OFF[cfg.n_tx])
+    theta_c = np.sign(sigma) * ASIN_T[np.abs(sigma)]
+    vpred = v_pred(vx10, vy10, sigma)
+
+    mover = g & (np.abs(v_r - vpred) > 256 * cfg.dbs_vtol)
+    if in_range:
+        recip = (1 << 40) // ego_result.speed
+        x = sat(rnd(-v_r * recip, 18), 25)
+        x_c = np.clip(x, -(1 << 22), 1 << 22)
+        a16 = rnd(arcsine(x_c), 8)
+        psi = ego_result.heading
+        theta_p = (psi + (16384 - a16)) & 0xFFFF
+        theta_m = (psi - (16384 - a16)) & 0xFFFF
+        dp = np.abs(wrap16(theta_p - theta_c))
+        dm = np.abs(wrap16(theta_m - theta_c))
+        theta_d = np.where(dp <= dm, theta_p, theta_m)
+        delta = np.minimum(dp, dm)
+        x_ok = np.abs(x) <= (1 << 22) + 128 * cfg.dbs_xtol
+        a_ok = delta <= cfg.dbs_atol
+        dbs = g & (~mover) & x_ok & a_ok
+        theta_out = np.where(dbs, wrap16(theta_d), theta_c)
+    else:
+        dbs = np.zeros(words.shape, dtype=bool)
+        theta_out = theta_c.copy()
+
+    image = splat(power, theta_out)
+    listed = (det == 1) & ((g & mover) | (not g))
+    entries = []
+    for r, dd in zip(*np.nonzero(listed)):
+        kk = int(k[r, dd])
+        flags = (int(g and mover[r, dd])) | ((not g) << 1) | (int(conf[r, dd]) << 2) \
+            | (int(dbs[r, dd]) << 3) | ((kk == 1) << 4) | ((kk == -1) << 5)
+        entries.append(list_entry(int(r), int(dd), int(rnd(v_r[r, dd], 8)), int(theta_out[r, dd]),
+                                  int(power[r, dd]), int(sigma[r, dd]), flags, seq))
+    return MapResult(v_r, k, sigma, theta_c, theta_out, dbs, mover, listed, image, entries,
+                     min(65535, int(dbs.sum())))
+
+
+def contribution(power, weight):
+    power = np.asarray(power, dtype=np.int64)
+    return ((EXP_T[power & 0xFF] * weight) << (power >> 8)) >> 16
+
+
+def splat(power, theta_out):
+    """Image rows [r, 600] of log2q pixels from POWER and θ_out per cell."""
+    power = np.asarray(power, dtype=np.int64)
+    n_r = power.shape[0]
+    u = 1440 * np.asarray(theta_out, dtype=np.int64) + 300 * 65536 - 32768
+    j0 = u >> 16
+    f = (u >> 8) & 0xFF
+    acc = np.zeros((n_r, 600), dtype=np.int64)
+    rows = np.broadcast_to(np.arange(n_r)[:, None], power.shape)
+    for j, w in ((j0, 256 - f), (j0 + 1, f)):
+        ok = (j >= 0) & (j < 600)
+        np.add.at(acc, (rows[ok], j[ok]), contribution(power[ok], w[ok]))
+    return log2q_array(acc)
+
+
+def list_entry(r, d, v_r8, azimuth, power, sigma, flags, seq):
+    data = bytearray(16)
+    data[0:2] = (r & 0xFFFF).to_bytes(2, "little")
+    data[2:4] = (d & 0xFFFF).to_bytes(2, "little")
+    data[4:6] = (v_r8 & 0xFFFF).to_bytes(2, "little")
+    data[6:8] = (azimuth & 0xFFFF).to_bytes(2, "little")
+    data[8:10] = (power & 0xFFFF).to_bytes(2, "little")
+    data[10:12] = (sigma & 0xFFFF).to_bytes(2, "little")
+    data[12] = flags & 0xFF
+    data[13] = 0
+    data[14:16] = (seq & 0xFFFF).to_bytes(2, "little")
+    return bytes(data)
+
+
+def image_bytes(image):
+    """Image rows as written: 600 pixels then 80 zero bytes, pitch 1280."""
+    n_r = image.shape[0]
+    out = np.zeros((n_r, 640), dtype="<u2")
+    out[:, :600] = image
+    return out.tobytes()
+
+
+# =============================================================================
+# Grid (sections 9.13, 9.14)
+# =============================================================================
+class Grid:
+    """Grid pose and storage across frames."""
+
+    def __init__(self):
+        self.started = False
+        self.restart_pending = False
+
+    def restart(self):
+        self.started = False
+        self.restart_pending = True
+
+    def frame(self, cfg, ego_result, t_last, cells):
+        """Advance, decay, map `cells` (r, θ_out, POWER arrays) and return the rows."""
+        first = not self.started
+        restart_flag = first and self.restart_pending
+        if first:
+            self.px = 1280 * cfg.mount_x
+            self.py = 1280 * cfg.mount_y
+            self.phi = 256 * cfg.mount_yaw
+            self.store = np.zeros((256, 256), dtype=np.int64)      # [a (x), b (y)]
+            self.started = True
+            self.restart_pending = False
+            old_wx, old_wy = self.origin()
+        else:
+            old_wx, old_wy = self.origin()
+            dt = t_last - self.t_prev
+            dt = 0 if dt < 0 else min(dt, (1 << 30) - 1)
+            tau = int(rnd(dt * 18014399, 30))
+            if ego_result.good:
+                dist = int(rnd(5 * ego_result.speed * tau, 24))
+                dphi = int(rnd(int(rnd(ego_result.yaw * tau, 16)) * 2670177, 24))
+            else:
+                dist = 0
+                dphi = 0
+            x, y, _ = cordic_rot(dist, 0, self.phi + 256 * ego_result.heading, 16)
+            self.px += int(comp(x, 18))
+            self.py += int(comp(y, 18))
+            self.phi = (self.phi + dphi) & (TURN24 - 1)
+            new_wx, new_wy = self.origin()
+            a = np.arange(256)
+            col_old = old_wx + ((a - old_wx) % 256)
+            col_new = new_wx + ((a - new_wx) % 256)
+            row_old = old_wy + ((a - old_wy) % 256)
+            row_new = new_wy + ((a - new_wy) % 256)
+            keep = (col_old == col_new)[:, None] & (row_old == row_new)[None, :]
+            self.store = np.where(keep, np.maximum(self.store - cfg.grid_decay, 0), 0)
+        self.t_prev = t_last
+
+        r, theta, power = cells
+        wx, wy = self.origin()
+        rho = rnd(5 * np.asarray(r, dtype=np.int64) * cfg.range_bin, 8)
+        x, y, _ = cordic_rot(rho, 0, self.phi + 256 * np.asarray(theta, dtype=np.int64), 16)
+        qx = (self.px >> 8) + comp(x, 18)
+        qy = (self.py >> 8) + comp(y, 18)
+        i = qx >> 8
+        j = qy >> 8
+        inside = (i >= wx) & (i <= wx + 255) & (j >= wy) & (j <= wy + 255)
+        for ii, jj, p in zip(i[inside], j[inside], np.asarray(power)[inside]):
+            a, b = int(ii) % 256, int(jj) % 256
+            if p > self.store[a, b]:
+                self.store[a, b] = p
+        return self.rows(), restart_flag
+
+    def origin(self):
+        return (self.px >> 16) - 128, (self.py >> 16) - 128
+
+    def rows(self):
+        wx, wy = self.origin()
+        xs = (wx + np.arange(256)) % 256
+        ys = (wy + np.arange(256)) % 256
+        return self.store[np.ix_(xs, ys)].T.copy()           # [row y, column x]
+
+
+def grid_bytes(rows):
+    return np.asarray(rows, dtype="<u2").tobytes()

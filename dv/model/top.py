@@ -10,6 +10,7 @@ from . import ingest as ing
 from .config import CALIBRATION, DOPPLER_WINDOW, RANGE_WINDOW, REG, RESET, STAGED, STAGED_MASK, Config
 from .cube import cube_read, cube_writes, rfft_frame
 from .pass1 import pass1
+from . import pass2 as p2
 from .records import Descriptor, Record
 
 OKAY = 0
@@ -139,9 +140,22 @@ class FrameModel(ing.AcqFrame):
         else:
             rec.unknown |= {"dfft_sat", "det_count"}
             rec.quality_unknown |= (1 << ing.Q_DFFT_SAT) | (1 << ing.Q_DET_CAPPED)
-        # section 9 is not specified yet
-        rec.unknown |= PASS2_FIELDS
-        rec.quality_unknown |= PASS2_QUALITY
+        if "pass2" in self._expect:
+            out = self._expect["pass2"]
+            ego = out["ego"]
+            rec.ego_speed = ego.speed
+            rec.ego_heading = ego.heading
+            rec.ego_health = ego.health
+            rec.quality |= ego.quality()
+            cap = self.descriptor.list_cap if self.descriptor is not None else 0
+            rec.list_count = min(len(out["map"].entries), cap)
+            if len(out["map"].entries) > cap:
+                rec.quality |= 1 << ing.Q_LIST_CAPPED
+            if out["grid_restart"]:
+                rec.quality |= 1 << ing.Q_GRID_RESTART
+        else:
+            rec.unknown |= PASS2_FIELDS
+            rec.quality_unknown |= PASS2_QUALITY | (1 << ing.Q_GRID_RESTART)
         if self.interference:
             rec.quality_unknown |= 1 << ing.Q_INTERFERENCE
         rec.unknown |= self.record_unknown
@@ -411,6 +425,38 @@ class TopModel:
             frame.drop = ing.DROP_INPUT_OVERFLOW
         if frame.drop != ing.DROP_NONE:
             self.drop_count += 1
+
+    # pass 2 and grid, in sequence order
+    def can_at(self, cycle):
+        """Visible CAN pairs before `cycle`."""
+        can = {"speed": 0, "speed_ts": 0, "yaw": 0, "yaw_ts": 0}
+        for when, name, value, ts in self.can_log:
+            if when >= cycle:
+                break
+            key = "speed" if name == "CAN_SPEED" else "yaw"
+            can[key] = value
+            can[key + "_ts"] = ts
+        return can
+
+    def expect_pass2(self, upto_seq=None):
+        """Ego, mapper and grid expectations for every kept frame up to `upto_seq`."""
+        if not hasattr(self, "grid"):
+            self.grid = p2.Grid()
+            self.grid_done = -1
+        for frame in self.frames:
+            if upto_seq is not None and frame.seq > upto_seq:
+                break
+            if frame.seq <= self.grid_done or not frame.kept:
+                continue
+            p1 = frame.expect_pass1()
+            ego = p2.ego(frame.cfg, self.can_at(frame.end_cycle), frame.t_last)
+            mapped = p2.map_cells(frame.cfg, p1.words, ego, frame.seq)
+            n_r, n_d = p1.words.shape
+            cells = (np.repeat(np.arange(n_r), n_d), mapped.theta_out.reshape(-1), p1.power.reshape(-1))
+            rows, restart = self.grid.frame(frame.cfg, ego, frame.t_last, cells)
+            frame._expect["pass2"] = {"ego": ego, "map": mapped, "grid": rows, "grid_restart": restart}
+            self.grid_done = frame.seq
+        return self
 
     # results
     def started(self):

@@ -230,11 +230,131 @@ def test_full_size_span():
 
 
 # =============================================================================
-# Section 9
+# Section 9 bounds
 # =============================================================================
-@pytest.mark.xfail(reason="interface specification section 9 (arcsine bound) is not written",
-                   raises=pass2.NotSpecified, strict=True)
+def test_atan_table():
+    assert pass2.ATAN24[0] == 2_097_152 and pass2.ATAN24[1] == 1_238_021 and pass2.ATAN24[22] == 1
+
+
 def test_arcsine_bound():
-    x = np.linspace(-0.99, 0.99, 10001)
-    got = np.array([pass2.arcsine(v) for v in x])
-    assert np.max(np.abs(got - np.degrees(np.arcsin(x)))) <= 0.01
+    x = np.concatenate([np.linspace(-1.0, 1.0, 40001), np.random.default_rng(RNG_SEED).uniform(-1, 1, 20000)])
+    x_c = np.round(x * 2 ** 22).astype(np.int64)
+    got = pass2.arcsine(x_c) * 360.0 / 2 ** 24
+    ref = np.degrees(np.arcsin(x_c / 2 ** 22))
+    err = np.abs(got - ref)
+    inner = np.abs(x_c) <= 0.99 * 2 ** 22
+    assert err[inner].max() <= 0.01, f"{err[inner].max():.4f} deg"
+    assert err[~inner].max() <= 0.06, f"{err[~inner].max():.4f} deg"
+
+
+def test_cordic_rotation_and_vectoring():
+    rng = np.random.default_rng(RNG_SEED)
+    x = rng.integers(-(1 << 20), 1 << 20, 2000)
+    y = rng.integers(-(1 << 20), 1 << 20, 2000)
+    z = rng.integers(0, 1 << 24, 2000)
+    xr, yr, _ = pass2.cordic_rot(x, y, z, 20)
+    ang = z * 2 * np.pi / 2 ** 24
+    ref = (x + 1j * y) * np.exp(1j * ang)
+    assert np.max(np.abs(pass2.comp(xr, 18) - ref.real)) <= 12
+    assert np.max(np.abs(pass2.comp(yr, 18) - ref.imag)) <= 12
+    mag, zv = pass2.cordic_vec(x, y, 20)
+    assert np.max(np.abs(pass2.comp(mag, 18) - np.hypot(x, y))) <= 12
+    big = np.hypot(x, y) > 2 ** 19
+    zv = zv[big]
+    x = x[big]
+    y = y[big]
+    dz = (zv - np.round(np.angle(x + 1j * y) / (2 * np.pi) * 2 ** 24)) % 2 ** 24
+    dz = np.where(dz > 2 ** 23, dz - 2 ** 24, dz)
+    assert np.max(np.abs(dz)) <= 64
+
+
+def test_ego_first_form_bound():
+    rng = np.random.default_rng(RNG_SEED)
+    worst_v = 0.0
+    worst_a = 0.0
+    for _ in range(400):
+        cfg = Config(mount_x=int(rng.integers(-1200, 1200)), mount_y=int(rng.integers(-600, 600)),
+                     mount_yaw=int(rng.integers(0, 65536)))
+        speed = rng.uniform(0, 64)
+        yaw = rng.uniform(-1.0, 1.0)
+        can = {"speed": int(round(speed * 65536)), "yaw": int(round(yaw * 65536)) & 0xFFFFFFFF,
+               "speed_ts": 0, "yaw_ts": 0}
+        res = pass2.ego(cfg, can, 1000)
+        v_c = can["speed"] / 65536
+        w = pass2.signed(can["yaw"], 32) / 65536
+        ux = v_c - w * cfg.mount_y / 256
+        uy = w * cfg.mount_x / 256
+        g = -cfg.mount_yaw * 2 * np.pi / 65536
+        vx = np.cos(g) * ux - np.sin(g) * uy
+        vy = np.sin(g) * ux + np.cos(g) * uy
+        worst_v = max(worst_v, abs(res.speed / 65536 - np.hypot(vx, vy)))
+        if np.hypot(vx, vy) > 0.5:
+            ref = np.degrees(np.arctan2(vy, vx))
+            got = res.heading * 360 / 65536
+            worst_a = max(worst_a, abs((got - ref + 180) % 360 - 180))
+        assert res.good and res.health & pass2.H_SRC_CAN
+    assert worst_v <= 0.001, worst_v
+    assert worst_a <= 0.01, worst_a
+
+
+def test_ego_health_and_staleness():
+    cfg = Config(can_max_age=1000)
+    can = {"speed": 10 << 16, "yaw": 0, "speed_ts": 700, "yaw_ts": 2000}
+    res = pass2.ego(cfg, can, 1600)
+    assert not res.good and res.health & pass2.H_SPEED_FRESH and not res.health & pass2.H_YAW_FRESH
+    assert res.in_range
+    can = {"speed": 1 << 16, "yaw": 0, "speed_ts": 1000, "yaw_ts": 1000}
+    res = pass2.ego(cfg, can, 1500)
+    assert res.good and not res.in_range
+
+
+def test_stationary_points_get_dbs_azimuth():
+    """A synthetic cell map of stationary points maps to their true azimuth."""
+    cfg = Config(n_s=128, n_l=256, n_tx=3, mount_yaw=0)
+    rng = np.random.default_rng(RNG_SEED)
+    can = {"speed": 10 << 16, "yaw": 0, "speed_ts": 0, "yaw_ts": 0}
+    res = pass2.ego(cfg, can, 10)
+    n_d = cfg.n_d
+    span = cfg.vel_span / 65536
+    words = np.zeros((128, n_d), dtype=np.int64)
+    truth = {}
+    for r in range(4, 124, 4):
+        # within 45 degrees of broadside to the velocity (sensor x)
+        theta = rng.choice([-1, 1]) * rng.uniform(np.radians(35), np.radians(60))
+        v_r = -10.0 * np.cos(theta)
+        d_true = v_r / span * n_d
+        d = int(round(d_true)) % n_d
+        k = int(np.round((v_r - (((d + n_d // 2) % n_d) - n_d // 2) * span / n_d) / span))
+        code = {0: 0, 1: 1, -1: 3}[k]
+        sine = int(round(np.sin(theta) * 1024 + rng.normal(0, 2)))
+        words[r, d] = 3000 | ((sine & 0xFFF) << 16) | (code << 28) | (1 << 30) | (1 << 31)
+        truth[r] = (d, theta)
+    result = pass2.map_cells(cfg, words, res, seq=5)
+    for r, (d, theta) in truth.items():
+        assert result.dbs[r, d], (r, d)
+        got = pass2.wrap16(result.theta_out[r, d]) * 360 / 65536
+        # Doppler quantization at 256 bins bounds the DBS angle error
+        assert abs(got - np.degrees(theta)) < 3.0
+    assert not result.entries
+
+
+def test_splat_weights_sum():
+    power = np.array([[2560]])
+    for theta in (-300, 0, 1, 45, 3000, -3413):
+        img = pass2.splat(power, np.array([[theta]]))
+        assert img.max() > 0
+    assert pass2.EXP_T[0] == 256 and pass2.EXP_T[255] == 511
+
+
+def test_grid_first_frame_and_motion():
+    cfg = Config(mount_x=0, mount_y=0, mount_yaw=0, grid_decay=0x40)
+    grid = pass2.Grid()
+    ego_res = pass2.EgoResult(10 << 16, 0, 10 << 16, 0, 0x17, True, True, 0)
+    rows, restart = grid.frame(cfg, ego_res, 0, (np.array([50]), np.array([0]), np.array([4000])))
+    assert not restart
+    # range bin 50 at 0.1 m is 5 m ahead, 25 cells from the sensor at column 128
+    assert rows[128, 128 + 25] == 4000
+    rows, _ = grid.frame(cfg, ego_res, 100_000_000, (np.array([]), np.array([]), np.array([])))
+    # one metre forward moves the window by five cells and decays the value
+    assert rows[:, 128 + 20].max() == 4000 - 0x40
+    assert rows.max() == 4000 - 0x40

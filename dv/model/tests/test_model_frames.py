@@ -211,3 +211,23 @@ def test_cube_and_pass1_run(n_s, n_l, n_tx):
     p1 = f.expect_pass1()
     assert p1.words.shape == (cfg.n_r, cfg.n_d)
     assert p1.det_count >= 1
+
+
+def test_full_frame_pass2_record():
+    cfg = small_cfg(n_s=128, n_l=32, n_tx=3, cfar_os_alpha=0x400, cfar_ca_alpha=0x400)
+    model = make_model(cfg)
+    model.reg_write(10, REG["CAN_SPEED_TS_LO"], time_of(10))
+    model.reg_write(11, REG["CAN_SPEED"], 12 << 16)
+    model.reg_write(12, REG["CAN_YAW_TS_LO"], time_of(12))
+    model.reg_write(13, REG["CAN_YAW"], 0)
+    samples = samples_for(cfg)
+    stream = Stream()
+    stream.frame(samples, cfg.n_tx, chirp_period(cfg.n_s))
+    frames = run(model, stream)
+    model.expect_pass2()
+    rec = frames[0].expect_record()
+    assert not rec.unknown
+    assert rec.ego_health & 1 and rec.ego_speed == pytest.approx(12 << 16, abs=8)
+    out = frames[0]._expect["pass2"]
+    assert out["grid"].shape == (256, 256)
+    assert out["map"].image.shape == (cfg.n_r, 600)
