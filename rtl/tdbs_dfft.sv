@@ -5,36 +5,676 @@
 module tdbs_dfft
   import tdbs_pkg::*;
 (
-    input  logic               i_clk,
-    input  logic               i_rst_n,
-    input  ctx_t [NUM_CTX-1:0] i_ctx,
-    input  logic               i_soft_reset,
-    input  logic               i_flush,
-    input  logic               i_tbl_wr_valid,
-    input  tbl_wr_t            i_tbl_wr,
-    input  logic               i_tbl_refresh_valid,
-    input  logic               i_tbl_refresh_bank,
-    output logic               o_tbl_refresh_busy,
-    input  logic               i_col_valid,
-    output logic               o_col_ready,
-    input  col_smp_t           i_col,
-    output logic               o_dop_valid,
-    input  logic               i_dop_ready,
-    output dop_smp_t           o_dop,
-    output logic               o_sat_valid,
-    output logic [TAG_W-1:0]   o_sat_tag,
-    output logic [15:0]        o_sat_count,
-    output logic               o_idle
+    input  logic                   i_clk,
+    input  logic                   i_rst_n,
+    input  ctx_t     [NUM_CTX-1:0] i_ctx,
+    input  logic                   i_soft_reset,
+    input  logic                   i_flush,
+    input  logic                   i_tbl_wr_valid,
+    input  tbl_wr_t                i_tbl_wr,
+    input  logic                   i_tbl_refresh_valid,
+    input  logic                   i_tbl_refresh_bank,
+    output logic                   o_tbl_refresh_busy,
+    input  logic                   i_col_valid,
+    output logic                   o_col_ready,
+    input  col_smp_t               i_col,
+    output logic                   o_dop_valid,
+    input  logic                   i_dop_ready,
+    output dop_smp_t               o_dop,
+    output logic                   o_sat_valid,
+    output logic     [  TAG_W-1:0] o_sat_tag,
+    output logic     [       15:0] o_sat_count,
+    output logic                   o_idle
 );
 
-  // placeholder body, replaced by the unit owner
-  assign o_tbl_refresh_busy = '0;
-  assign o_col_ready = '0;
-  assign o_dop_valid = '0;
-  assign o_dop = '0;
-  assign o_sat_valid = '0;
-  assign o_sat_tag = '0;
-  assign o_sat_count = '0;
-  assign o_idle = '0;
+  // ===========================================================================
+  // Parameters and types
+  // ===========================================================================
+  localparam int unsigned STAGES = DFFT_STAGES;
+  localparam int unsigned MAX_STREAMS = 4 * MAX_CH;
+  localparam int unsigned STREAM_W = 6;
+  localparam int unsigned DATA_W = 18;
+  localparam int unsigned WORD_W = 4 * DATA_W;
+  localparam int unsigned WIDE_W = DATA_W + 4;
+  localparam int unsigned WIN_DEPTH = MAX_ND;
+  localparam int unsigned WIN_ADDR_W = $clog2(WIN_DEPTH);
+  localparam int unsigned LAT_W = 15;
+  localparam int unsigned PRE_LAT = 4;
+  localparam int unsigned OUT_DEPTH = 4;
+  localparam int unsigned SETUP_CYCLES = 3;
+  localparam int unsigned SETTLE_CYCLES = 4;
+  localparam int unsigned ADDR_MAX_W = $clog2(128 * MAX_STREAMS);
+
+  localparam logic [1:0] ROT_NONE = 2'd0;
+  localparam logic [1:0] ROT_MINUS_J = 2'd1;
+  localparam logic [1:0] ROT_TWIDDLE = 2'd2;
+
+  typedef logic signed [DATA_W-1:0] data_t;
+  typedef data_t [1:0] cplx_t;
+  typedef cplx_t [1:0] lanes_t;
+
+  typedef enum logic [2:0] {
+    ST_IDLE,
+    ST_SETUP,
+    ST_RUN,
+    ST_DRAIN,
+    ST_DONE
+  } state_e;
+
+  // Registers between the window product and stage POS
+  function automatic int unsigned rot_latency(int unsigned pos);
+    return (pos >= 1 && pos <= 6) ? 4 : 1;
+  endfunction
+
+  function automatic int unsigned regs_before(int unsigned pos);
+    int unsigned total;
+    total = PRE_LAT;
+    for (int unsigned i = 0; i < pos; i++) begin
+      total += 1 + rot_latency(i);
+    end
+    return total;
+  endfunction
+
+  function automatic int unsigned delay_depth(int unsigned pos);
+    return (1 << (7 - pos)) * MAX_STREAMS;
+  endfunction
+
+  // ===========================================================================
+  // Frame state
+  // ===========================================================================
+  state_e                   state_r;
+  state_e                   state_nxt;
+  logic                     clear;
+  logic   [            1:0] setup_cnt_r;
+  logic   [            2:0] settle_cnt_r;
+  logic   [      TAG_W-1:0] tag_r;
+  logic   [      NTX_W-1:0] ntx_r;
+  logic   [    LOG2N_W-1:0] nd_log_r;
+  logic   [    LOG2N_W-1:0] nr_log_r;
+  logic   [DFFT_STAGES-1:0] scale_r;
+  logic                     bank_r;
+  logic   [   STREAM_W-1:0] streams_r;
+  logic   [       CH_W-1:0] channels_r;
+  logic   [      DOP_W-1:0] nd_mask_r;
+  logic   [      COL_W-1:0] last_col_r;
+
+  // per-stage frame constants
+  logic   [     STAGES-1:0] active_r;
+  logic   [     STAGES-1:0] stage_scale_r;
+  logic   [            1:0] rot_r         [STAGES];
+  logic   [ ADDR_MAX_W-1:0] delay_last_r  [STAGES];
+  logic   [      LAT_W-1:0] delay_lat_r   [STAGES];
+  logic   [      LAT_W-1:0] out_lat_r;
+
+  logic                     en;
+  logic                     accept;
+  logic                     frame_end;
+  logic                     drain_end;
+  logic                     out_ready;
+  logic   [      LAT_W-1:0] adv_r;
+  logic   [      LAT_W-1:0] drain_r;
+
+  assign clear = i_flush || i_soft_reset;
+
+  always_comb begin
+    accept    = i_col_valid && o_col_ready && !clear;
+    en        = !clear && ((state_r == ST_RUN && accept) || (state_r == ST_DRAIN && out_ready));
+    frame_end = accept && i_col.last && i_col.col == last_col_r;
+    drain_end = state_r == ST_DRAIN && en && drain_r == out_lat_r - 1'b1;
+
+    state_nxt = state_r;
+    case (state_r)
+      ST_IDLE: begin
+        if (i_col_valid) begin
+          state_nxt = ST_SETUP;
+        end
+      end
+      ST_SETUP: begin
+        if (setup_cnt_r == 2'(SETUP_CYCLES - 1)) begin
+          state_nxt = ST_RUN;
+        end
+      end
+      ST_RUN: begin
+        if (frame_end) begin
+          state_nxt = ST_DRAIN;
+        end
+      end
+      ST_DRAIN: begin
+        if (drain_end) begin
+          state_nxt = ST_DONE;
+        end
+      end
+      default: begin
+        if (settle_cnt_r == 3'(SETTLE_CYCLES) && !o_dop_valid) begin
+          state_nxt = ST_IDLE;
+        end
+      end
+    endcase
+    if (clear) begin
+      state_nxt = ST_IDLE;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r      <= ST_IDLE;
+      setup_cnt_r  <= '0;
+      settle_cnt_r <= '0;
+      tag_r        <= '0;
+    end else begin
+      state_r <= state_nxt;
+      if (state_r == ST_IDLE && i_col_valid) begin
+        tag_r <= i_col.tag;
+      end
+      setup_cnt_r <= (state_r == ST_SETUP) ? setup_cnt_r + 1'b1 : '0;
+      if (state_r != ST_DONE) begin
+        settle_cnt_r <= '0;
+      end else if (settle_cnt_r != 3'(SETTLE_CYCLES)) begin
+        settle_cnt_r <= settle_cnt_r + 1'b1;
+      end
+    end
+  end
+
+  // Frame constants, set during SETUP: context fields first, then the
+  // per-stage roles, delay lengths and latencies derived from them.
+  logic [15:0] stream_half_sum[STAGES];
+  logic [LAT_W-1:0] stream_all_sum;
+
+  always_comb begin
+    for (int k = 0; k < STAGES; k++) begin
+      stream_half_sum[k] = '0;
+      if (active_r[k]) begin
+        // S * (N_d - 2^(7-k)): delay lines up to and including stage k
+        stream_half_sum[k] = 16'(streams_r) * 16'(16'(nd_mask_r) + 16'd1 - (16'd1 << (7 - k)));
+      end
+    end
+    stream_all_sum = LAT_W'(streams_r) * LAT_W'(nd_mask_r);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (state_r == ST_SETUP && setup_cnt_r == 2'd0) begin
+      ntx_r    <= i_ctx[tag_r].cfg.n_tx;
+      nd_log_r <= i_ctx[tag_r].log2_nd;
+      nr_log_r <= i_ctx[tag_r].log2_nr;
+      scale_r  <= i_ctx[tag_r].cfg.dfft_scale;
+      bank_r   <= i_ctx[tag_r].dwin_bank;
+    end
+    if (state_r == ST_SETUP && setup_cnt_r == 2'd1) begin
+      streams_r  <= STREAM_W'(ntx_r) << 4;
+      channels_r <= CH_W'(ntx_r) << 2;
+      nd_mask_r  <= DOP_W'((9'd1 << nd_log_r) - 1'b1);
+      last_col_r <= COL_W'(((10'd1 << nr_log_r) >> 3) - 1'b1);
+      for (int k = 0; k < STAGES; k++) begin
+        active_r[k]      <= k >= 8 - int'(nd_log_r);
+        stage_scale_r[k] <= 1'b0;
+        rot_r[k]         <= ROT_NONE;
+        if (k >= 8 - int'(nd_log_r)) begin
+          stage_scale_r[k] <= scale_r[k-(8-int'(nd_log_r))];
+          if (k != 7) begin
+            rot_r[k] <= ((k - (8 - int'(nd_log_r))) % 2 == 0) ? ROT_MINUS_J : ROT_TWIDDLE;
+          end
+        end
+      end
+    end
+    if (state_r == ST_SETUP && setup_cnt_r == 2'd2) begin
+      for (int k = 0; k < STAGES; k++) begin
+        delay_last_r[k] <= ADDR_MAX_W'((ADDR_MAX_W'(streams_r) << (7 - k)) - 1'b1);
+        delay_lat_r[k]  <= LAT_W'(regs_before(k)) + LAT_W'(stream_half_sum[k]);
+      end
+      out_lat_r <= LAT_W'(regs_before(STAGES)) + LAT_W'(stream_all_sum);
+    end
+  end
+
+  // Advance counters: adv_r counts advances since the frame started, drain_r
+  // advances since its last input. Both saturate, which is far above every
+  // latency they are compared with.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || clear || state_r == ST_SETUP) begin
+      adv_r   <= '0;
+      drain_r <= '0;
+    end else if (en) begin
+      if (!(&adv_r)) begin
+        adv_r <= adv_r + 1'b1;
+      end
+      if (state_r == ST_DRAIN && !(&drain_r)) begin
+        drain_r <= drain_r + 1'b1;
+      end
+    end
+  end
+
+  // Input position counters
+  logic [   DOP_W-1:0] in_loop_r;
+  logic [STREAM_W-1:0] in_stream_r;
+  logic [         1:0] in_rsub_r;
+  logic [    CH_W-1:0] in_ch_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || clear || state_r == ST_SETUP) begin
+      in_loop_r   <= '0;
+      in_stream_r <= '0;
+      in_rsub_r   <= '0;
+      in_ch_r     <= '0;
+    end else if (en) begin
+      if (in_stream_r == streams_r - 1'b1) begin
+        in_stream_r <= '0;
+        in_loop_r   <= (in_loop_r == nd_mask_r) ? '0 : in_loop_r + 1'b1;
+      end else begin
+        in_stream_r <= in_stream_r + 1'b1;
+      end
+      if (in_ch_r == channels_r - 1'b1) begin
+        in_ch_r   <= '0;
+        in_rsub_r <= in_rsub_r + 1'b1;
+      end else begin
+        in_ch_r <= in_ch_r + 1'b1;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Doppler window table
+  // ===========================================================================
+  logic                         win_read;
+  logic                         win_read_r;
+  logic        [          15:0] win_rdata      [2];
+  logic                         win_wen        [2];
+  logic        [WIN_ADDR_W-1:0] win_waddr      [2];
+  logic        [          15:0] win_wdata      [2];
+  logic                         win_ren        [2];
+  logic        [WIN_ADDR_W-1:0] win_raddr      [2];
+  logic signed [          15:0] win_coef;
+  logic signed [          15:0] win_hold_r;
+
+  logic                         refresh_busy_r;
+  logic                         refresh_bank_r;
+  logic        [WIN_ADDR_W-1:0] refresh_ptr_r;
+  logic                         refresh_done_r;
+  logic                         refresh_read;
+  logic                         refresh_read_r;
+  logic        [WIN_ADDR_W-1:0] refresh_addr_r;
+  logic                         host_write;
+
+  always_comb begin
+    win_read     = en && state_r == ST_RUN && in_stream_r == '0;
+    host_write   = i_tbl_wr_valid && i_tbl_wr.sel == TBL_DWIN;
+    refresh_read = refresh_busy_r && !refresh_done_r && !(win_read && bank_r != refresh_bank_r);
+
+    for (int b = 0; b < 2; b++) begin
+      win_ren[b]   = 1'b0;
+      win_raddr[b] = in_loop_r;
+      if (win_read && bank_r == 1'(b)) begin
+        win_ren[b] = 1'b1;
+      end else if (refresh_read && refresh_bank_r != 1'(b)) begin
+        win_ren[b]   = 1'b1;
+        win_raddr[b] = refresh_ptr_r;
+      end
+
+      win_wen[b]   = 1'b0;
+      win_waddr[b] = i_tbl_wr.index[WIN_ADDR_W-1:0];
+      win_wdata[b] = i_tbl_wr.data[15:0];
+      if (refresh_read_r && refresh_bank_r == 1'(b)) begin
+        win_wen[b]   = 1'b1;
+        win_waddr[b] = refresh_addr_r;
+        win_wdata[b] = win_rdata[1-b];
+      end else if (host_write && i_tbl_wr.bank == 1'(b)) begin
+        win_wen[b] = 1'b1;
+      end
+    end
+
+    win_coef = win_read_r ? win_rdata[bank_r] : win_hold_r;
+  end
+
+  for (genvar b = 0; b < 2; b++) begin : g_window
+    tdbs_ram_1r1w #(
+        .DEPTH(WIN_DEPTH),
+        .WIDTH(16)
+    ) u_bank (
+        .i_clk  (i_clk),
+        .i_wen  (win_wen[b]),
+        .i_waddr(win_waddr[b]),
+        .i_wdata(win_wdata[b]),
+        .i_ren  (win_ren[b]),
+        .i_raddr(win_raddr[b]),
+        .o_rdata(win_rdata[b])
+    );
+  end
+
+  always_ff @(posedge i_clk) begin
+    win_hold_r <= win_coef;
+  end
+
+  // Refresh copies word by word into the named bank whenever the other
+  // bank's read port is free this cycle.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      win_read_r     <= 1'b0;
+      refresh_busy_r <= 1'b0;
+      refresh_bank_r <= 1'b0;
+      refresh_ptr_r  <= '0;
+      refresh_done_r <= 1'b0;
+      refresh_read_r <= 1'b0;
+      refresh_addr_r <= '0;
+    end else begin
+      win_read_r     <= win_read;
+      refresh_read_r <= refresh_read;
+      if (refresh_read) begin
+        refresh_addr_r <= refresh_ptr_r;
+        refresh_ptr_r  <= refresh_ptr_r + 1'b1;
+        if (&refresh_ptr_r) begin
+          refresh_done_r <= 1'b1;
+        end
+      end
+      if (i_tbl_refresh_valid) begin
+        refresh_busy_r <= 1'b1;
+        refresh_bank_r <= i_tbl_refresh_bank;
+        refresh_ptr_r  <= '0;
+        refresh_done_r <= 1'b0;
+      end else if (refresh_done_r && !refresh_read_r) begin
+        refresh_busy_r <= 1'b0;
+        refresh_done_r <= 1'b0;
+      end
+    end
+  end
+
+  assign o_tbl_refresh_busy = refresh_busy_r;
+
+  // ===========================================================================
+  // Window multiply
+  // ===========================================================================
+  // in_r -> mul_in_r (coefficient joins) -> prod_r -> a0_r, all on advances
+  logic signed [SAMPLE_W-1:0] in_r       [2][2];
+  logic signed [SAMPLE_W-1:0] mul_in_r   [2][2];
+  logic signed [        15:0] coef_r;
+  logic signed [        31:0] prod_r     [2][2];
+  lanes_t                     a0_r;
+  logic        [   DOP_W-1:0] in_pos_r;
+  logic        [   DOP_W-1:0] mul_pos_r;
+  logic        [   DOP_W-1:0] prod_pos_r;
+  logic        [   DOP_W-1:0] a0_pos_r;
+  logic        [         3:0] pre_real_r;
+  logic        [         2:0] win_sat_r;
+  lanes_t                     a0_nxt;
+  logic        [         2:0] win_sat;
+  logic signed [  WIDE_W-1:0] rounded;
+
+  always_ff @(posedge i_clk) begin
+    if (en) begin
+      for (int lane = 0; lane < 2; lane++) begin
+        in_r[lane][0] <= state_r == ST_RUN ? i_col.lane[lane][15:0] : '0;
+        in_r[lane][1] <= state_r == ST_RUN ? i_col.lane[lane][31:16] : '0;
+        for (int part = 0; part < 2; part++) begin
+          mul_in_r[lane][part] <= in_r[lane][part];
+          prod_r[lane][part]   <= mul_in_r[lane][part] * coef_r;
+        end
+      end
+      coef_r     <= win_coef;
+      a0_r       <= a0_nxt;
+      in_pos_r   <= in_loop_r;
+      mul_pos_r  <= in_pos_r;
+      prod_pos_r <= mul_pos_r;
+      a0_pos_r   <= prod_pos_r;
+    end
+  end
+
+  // a_0 = sat_18(rnd_13(x * w))
+  always_comb begin
+    a0_nxt  = '0;
+    win_sat = '0;
+    rounded = '0;
+    for (int lane = 0; lane < 2; lane++) begin
+      for (int part = 0; part < 2; part++) begin
+        rounded = WIDE_W'((33'(prod_r[lane][part]) + 33'sd4096) >>> 13);
+        if (!(&rounded[WIDE_W-1:DATA_W-1]) && |rounded[WIDE_W-1:DATA_W-1]) begin
+          a0_nxt[lane][part] = rounded[WIDE_W-1] ? data_t'(1 << (DATA_W - 1)) :
+              data_t'((1 << (DATA_W - 1)) - 1);
+          if (en && pre_real_r[2]) begin
+            win_sat = win_sat + 1'b1;
+          end
+        end else begin
+          a0_nxt[lane][part] = rounded[DATA_W-1:0];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || clear) begin
+      pre_real_r <= '0;
+      win_sat_r  <= '0;
+    end else begin
+      if (en) begin
+        pre_real_r <= {pre_real_r[2:0], state_r == ST_RUN};
+      end
+      win_sat_r <= win_sat;
+    end
+  end
+
+  // ===========================================================================
+  // Butterfly stages
+  // ===========================================================================
+  logic [WORD_W-1:0] stage_x     [STAGES+1];
+  logic [ DOP_W-1:0] stage_pos   [STAGES+1];
+  logic              stage_real  [STAGES+1];
+  logic [       3:0] stage_sat   [  STAGES];
+  logic              delay_real  [  STAGES];
+  logic              stage_start;
+
+  assign stage_x[0]    = WORD_W'(a0_r);
+  assign stage_pos[0]  = a0_pos_r;
+  assign stage_real[0] = pre_real_r[3];
+  assign stage_start   = state_r == ST_SETUP;
+
+  for (genvar k = 0; k < STAGES; k++) begin : g_stage
+    localparam int unsigned ADDR_W = $clog2(delay_depth(k));
+
+    // realness of the sample leaving the delay line at this advance
+    assign delay_real[k] = adv_r >= delay_lat_r[k] && drain_r < delay_lat_r[k];
+
+    tdbs_dfft_stage #(
+        .POS        (k),
+        .MAX_STREAMS(MAX_STREAMS)
+    ) u_stage (
+        .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
+        .i_clear     (clear),
+        .i_start     (stage_start),
+        .i_en        (en),
+        .i_active    (active_r[k]),
+        .i_rot       (rot_r[k]),
+        .i_scale     (stage_scale_r[k]),
+        .i_delay_last(delay_last_r[k][ADDR_W-1:0]),
+        .i_delay_real(delay_real[k]),
+        .i_x         (stage_x[k]),
+        .i_pos       (stage_pos[k]),
+        .i_real      (stage_real[k]),
+        .o_y         (stage_x[k+1]),
+        .o_pos       (stage_pos[k+1]),
+        .o_real      (stage_real[k+1]),
+        .o_sat       (stage_sat[k])
+    );
+
+    if (ADDR_W < ADDR_MAX_W) begin : g_unused
+      logic unused_delay_bits;
+      assign unused_delay_bits = ^delay_last_r[k][ADDR_MAX_W-1:ADDR_W];
+    end
+  end
+
+  // ===========================================================================
+  // Output rounding and order
+  // ===========================================================================
+  lanes_t                                out_lanes;
+  logic        [             CPLX_W-1:0] out_words   [2];
+  logic        [                    2:0] out_sat;
+  logic        [                    2:0] out_sat_r;
+  logic                                  out_push;
+  logic        [              DOP_W-1:0] out_pos_r;
+  logic        [                    1:0] out_rsub_r;
+  logic        [               CH_W-1:0] out_ch_r;
+  logic        [              COL_W-1:0] out_col_r;
+  dop_smp_t                              out_smp;
+  logic                                  fifo_rst_n;
+  logic        [$clog2(OUT_DEPTH+1)-1:0] fifo_count;
+  logic signed [             WIDE_W-1:0] out_rounded;
+
+  assign out_lanes = lanes_t'(stage_x[STAGES]);
+  assign out_push  = en && stage_real[STAGES];
+
+  // sample = sat_16(rnd_2(a))
+  always_comb begin
+    out_sat     = '0;
+    out_rounded = '0;
+    for (int lane = 0; lane < 2; lane++) begin
+      for (int part = 0; part < 2; part++) begin
+        out_rounded = WIDE_W'($signed(out_lanes[lane][part])) + 22'sd2;
+        out_rounded = out_rounded >>> 2;
+        if (!(&out_rounded[WIDE_W-1:SAMPLE_W-1]) && |out_rounded[WIDE_W-1:SAMPLE_W-1]) begin
+          out_words[lane][16*part+:16] = out_rounded[WIDE_W-1] ? 16'h8000 : 16'h7FFF;
+          if (out_push) begin
+            out_sat = out_sat + 1'b1;
+          end
+        end else begin
+          out_words[lane][16*part+:16] = out_rounded[15:0];
+        end
+      end
+    end
+
+    out_smp       = '0;
+    out_smp.tag   = tag_r;
+    out_smp.col   = out_col_r;
+    out_smp.dop   = DOP_W'(bit_reverse(BIN_W'(out_pos_r), nd_log_r));
+    out_smp.rsub  = out_rsub_r;
+    out_smp.ch    = out_ch_r;
+    out_smp.first = out_pos_r == '0 && out_rsub_r == '0 && out_ch_r == '0;
+    out_smp.last  = out_pos_r == nd_mask_r && out_rsub_r == 2'd3 && out_ch_r == channels_r - 1'b1;
+    out_smp.lane  = {out_words[1], out_words[0]};
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || clear || state_r == ST_SETUP) begin
+      out_pos_r  <= '0;
+      out_rsub_r <= '0;
+      out_ch_r   <= '0;
+      out_col_r  <= '0;
+    end else if (out_push) begin
+      if (out_ch_r == channels_r - 1'b1) begin
+        out_ch_r   <= '0;
+        out_rsub_r <= out_rsub_r + 1'b1;
+        if (out_rsub_r == 2'd3) begin
+          out_pos_r <= (out_pos_r == nd_mask_r) ? '0 : out_pos_r + 1'b1;
+          if (out_pos_r == nd_mask_r) begin
+            out_col_r <= out_col_r + 1'b1;
+          end
+        end
+      end else begin
+        out_ch_r <= out_ch_r + 1'b1;
+      end
+    end
+  end
+
+  assign fifo_rst_n = i_rst_n && !clear;
+
+  tdbs_fifo #(
+      .WIDTH($bits(dop_smp_t)),
+      .DEPTH(OUT_DEPTH)
+  ) u_out (
+      .i_clk  (i_clk),
+      .i_rst_n(fifo_rst_n),
+      .i_valid(out_push),
+      .o_ready(out_ready),
+      .i_data (out_smp),
+      .o_valid(o_dop_valid),
+      .i_ready(i_dop_ready),
+      .o_data (o_dop),
+      .o_count(fifo_count)
+  );
+
+  assign o_col_ready = clear || (state_r == ST_RUN && out_ready);
+  assign o_idle      = state_r == ST_IDLE && !o_dop_valid;
+
+  // ===========================================================================
+  // Saturation count
+  // ===========================================================================
+  logic [ 6:0] sat_sum_r;
+  logic [ 6:0] sat_sum;
+  logic [16:0] sat_total;
+  logic [15:0] sat_count_r;
+  logic        sat_valid_r;
+
+  always_comb begin
+    sat_sum = 7'(win_sat_r) + 7'(out_sat_r);
+    for (int k = 0; k < STAGES; k++) begin
+      sat_sum = sat_sum + 7'(stage_sat[k]);
+    end
+    sat_total = 17'(sat_count_r) + 17'(sat_sum_r);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || clear || state_r == ST_SETUP) begin
+      out_sat_r   <= '0;
+      sat_sum_r   <= '0;
+      sat_count_r <= '0;
+    end else begin
+      out_sat_r   <= out_sat;
+      sat_sum_r   <= sat_sum;
+      sat_count_r <= sat_total[16] ? 16'hFFFF : sat_total[15:0];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sat_valid_r <= 1'b0;
+    end else begin
+      sat_valid_r <= !clear && state_r == ST_DONE && state_nxt == ST_IDLE;
+    end
+  end
+
+  assign o_sat_valid = sat_valid_r;
+  assign o_sat_tag   = tag_r;
+  assign o_sat_count = sat_count_r;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+`ifndef SYNTHESIS
+  a_col_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   accept && state_r == ST_RUN |->
+                   i_col.loop == in_loop_r && i_col.rsub == in_rsub_r && i_col.ch == in_ch_r);
+
+  a_col_tag :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   accept && state_r == ST_RUN |-> i_col.tag == tag_r);
+
+  a_col_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   accept && state_r == ST_RUN |->
+                   i_col.first == (in_loop_r == '0 && in_stream_r == '0));
+
+  a_col_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_col_valid && !o_col_ready |=> i_col_valid && $stable(
+      i_col
+  ));
+
+  a_push_has_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) out_push |-> out_ready);
+
+  a_output_position :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   out_push |-> (stage_pos[STAGES] & nd_mask_r) == out_pos_r);
+
+  a_drain_only_after_run :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   state_r == ST_DRAIN |-> !accept || clear);
+
+  a_refresh_no_host_collision :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   refresh_read_r |-> !(host_write && i_tbl_wr.bank == refresh_bank_r));
+
+  a_sat_pulse :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_sat_valid |=> !o_sat_valid);
+
+  a_fifo_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(fifo_count) <= OUT_DEPTH);
+`endif
 
 endmodule
