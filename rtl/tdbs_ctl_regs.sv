@@ -1,0 +1,735 @@
+// =============================================================================
+// tdbs_ctl_regs.sv : AXI4-Lite register file and status
+// =============================================================================
+
+module tdbs_ctl_regs
+  import tdbs_pkg::*;
+#(
+    localparam int RING_CNT_W = RING_IDX_W + 1,
+    localparam int IRQ_W      = 6
+) (
+    input  logic                      i_clk,
+    input  logic                      i_rst_n,
+    // AXI4-Lite slave
+    input  logic                      i_s_axil_awvalid,
+    output logic                      o_s_axil_awready,
+    input  logic    [AXIL_ADDR_W-1:0] i_s_axil_awaddr,
+    input  logic    [            2:0] i_s_axil_awprot,
+    input  logic                      i_s_axil_wvalid,
+    output logic                      o_s_axil_wready,
+    input  logic    [AXIL_DATA_W-1:0] i_s_axil_wdata,
+    input  logic    [            3:0] i_s_axil_wstrb,
+    output logic                      o_s_axil_bvalid,
+    input  logic                      i_s_axil_bready,
+    output logic    [            1:0] o_s_axil_bresp,
+    input  logic                      i_s_axil_arvalid,
+    output logic                      o_s_axil_arready,
+    input  logic    [AXIL_ADDR_W-1:0] i_s_axil_araddr,
+    input  logic    [            2:0] i_s_axil_arprot,
+    output logic                      o_s_axil_rvalid,
+    input  logic                      i_s_axil_rready,
+    output logic    [AXIL_DATA_W-1:0] o_s_axil_rdata,
+    output logic    [            1:0] o_s_axil_rresp,
+    // Staged set and control
+    output cfg_t                      o_staged_cfg,
+    output logic                      o_commit_pend,
+    output logic                      o_commit_pend_nxt,
+    input  logic                      i_commit_apply,
+    output logic                      o_acq_enable,
+    output logic    [           23:0] o_fatal_timeout,
+    // CAN values
+    output logic    [           31:0] o_can_speed,
+    output logic    [     TIME_W-1:0] o_can_speed_ts,
+    output logic    [           31:0] o_can_yaw,
+    output logic    [     TIME_W-1:0] o_can_yaw_ts,
+    // Tables
+    input  logic    [            2:0] i_tbl_refuse,
+    input  logic    [            2:0] i_tbl_staging,
+    output logic                      o_tbl_wr_valid,
+    output tbl_wr_t                   o_tbl_wr,
+    // Ring
+    output logic                      o_ring_setup,
+    output logic    [ AXI_ADDR_W-1:0] o_ring_base,
+    output logic    [ RING_CNT_W-1:0] o_ring_size,
+    output logic                      o_doorbell_valid,
+    output logic    [ RING_CNT_W-1:0] o_doorbell_count,
+    input  logic    [ RING_CNT_W-1:0] i_ring_room,
+    input  logic                      i_ring_busy,
+    input  logic    [ RING_IDX_W-1:0] i_ring_head,
+    input  logic    [ RING_IDX_W-1:0] i_ring_tail,
+    input  logic    [ RING_CNT_W-1:0] i_ring_count,
+    // Errors
+    input  logic                      i_fatal,
+    input  logic                      i_ring_err_valid,
+    input  logic    [            8:0] i_ring_err_info,
+    output logic                      o_ring_error,
+    // Soft reset
+    input  logic                      i_drain_idle,
+    output logic                      o_soft_active,
+    output logic                      o_soft_clear,
+    output logic                      o_hard_reset,
+    // Status
+    input  logic                      i_table_busy,
+    input  logic                      i_acquiring,
+    input  logic                      i_processing,
+    input  logic    [            2:0] i_live_count,
+    input  logic    [           31:0] i_frame_count,
+    input  logic    [           31:0] i_drop_count,
+    input  logic    [      IRQ_W-1:0] i_irq_set,
+    output logic                      o_irq
+);
+
+  // ===========================================================================
+  // Register map
+  // ===========================================================================
+  localparam int WORD_W = AXIL_ADDR_W - 2;
+
+  localparam logic [WORD_W-1:0] A_ID = WORD_W'('h000 >> 2);
+  localparam logic [WORD_W-1:0] A_VERSION = WORD_W'('h004 >> 2);
+  localparam logic [WORD_W-1:0] A_CTRL = WORD_W'('h008 >> 2);
+  localparam logic [WORD_W-1:0] A_STATUS = WORD_W'('h00C >> 2);
+  localparam logic [WORD_W-1:0] A_IRQ_STATUS = WORD_W'('h010 >> 2);
+  localparam logic [WORD_W-1:0] A_IRQ_ENABLE = WORD_W'('h014 >> 2);
+  localparam logic [WORD_W-1:0] A_RING_DOORBELL = WORD_W'('h018 >> 2);
+  localparam logic [WORD_W-1:0] A_RING_STATUS = WORD_W'('h01C >> 2);
+  localparam logic [WORD_W-1:0] A_RING_BASE_LO = WORD_W'('h020 >> 2);
+  localparam logic [WORD_W-1:0] A_RING_BASE_HI = WORD_W'('h024 >> 2);
+  localparam logic [WORD_W-1:0] A_RING_SIZE = WORD_W'('h028 >> 2);
+  localparam logic [WORD_W-1:0] A_FATAL_TIMEOUT = WORD_W'('h02C >> 2);
+  localparam logic [WORD_W-1:0] A_FRAME_COUNT = WORD_W'('h030 >> 2);
+  localparam logic [WORD_W-1:0] A_DROP_COUNT = WORD_W'('h034 >> 2);
+  localparam logic [WORD_W-1:0] A_RING_ERROR_INFO = WORD_W'('h038 >> 2);
+  localparam logic [WORD_W-1:0] A_FRAME_SIZE = WORD_W'('h040 >> 2);
+  localparam logic [WORD_W-1:0] A_FFT_SCALE = WORD_W'('h044 >> 2);
+  localparam logic [WORD_W-1:0] A_CUBE_BASE0_LO = WORD_W'('h048 >> 2);
+  localparam logic [WORD_W-1:0] A_CUBE_BASE0_HI = WORD_W'('h04C >> 2);
+  localparam logic [WORD_W-1:0] A_CUBE_BASE1_LO = WORD_W'('h050 >> 2);
+  localparam logic [WORD_W-1:0] A_CUBE_BASE1_HI = WORD_W'('h054 >> 2);
+  localparam logic [WORD_W-1:0] A_CMAP_BASE_LO = WORD_W'('h058 >> 2);
+  localparam logic [WORD_W-1:0] A_CMAP_BASE_HI = WORD_W'('h05C >> 2);
+  localparam logic [WORD_W-1:0] A_CHIRP_GAP = WORD_W'('h060 >> 2);
+  localparam logic [WORD_W-1:0] A_MAX_MISSING = WORD_W'('h064 >> 2);
+  localparam logic [WORD_W-1:0] A_DC_CTRL = WORD_W'('h068 >> 2);
+  localparam logic [WORD_W-1:0] A_SAT_CTRL = WORD_W'('h06C >> 2);
+  localparam logic [WORD_W-1:0] A_CFAR_CTRL = WORD_W'('h070 >> 2);
+  localparam logic [WORD_W-1:0] A_CFAR_ALPHA = WORD_W'('h074 >> 2);
+  localparam logic [WORD_W-1:0] A_ALIAS_MARGIN = WORD_W'('h078 >> 2);
+  localparam logic [WORD_W-1:0] A_MOUNT_POS = WORD_W'('h080 >> 2);
+  localparam logic [WORD_W-1:0] A_MOUNT_YAW = WORD_W'('h084 >> 2);
+  localparam logic [WORD_W-1:0] A_CAN_MAX_AGE = WORD_W'('h088 >> 2);
+  localparam logic [WORD_W-1:0] A_EGO_GATE = WORD_W'('h08C >> 2);
+  localparam logic [WORD_W-1:0] A_DBS_TOL = WORD_W'('h090 >> 2);
+  localparam logic [WORD_W-1:0] A_DBS_XTOL = WORD_W'('h094 >> 2);
+  localparam logic [WORD_W-1:0] A_GRID_DECAY = WORD_W'('h098 >> 2);
+  localparam logic [WORD_W-1:0] A_WATCHDOG = WORD_W'('h09C >> 2);
+  localparam logic [WORD_W-1:0] A_CAN_SPEED_TS_LO = WORD_W'('h100 >> 2);
+  localparam logic [WORD_W-1:0] A_CAN_SPEED_TS_HI = WORD_W'('h104 >> 2);
+  localparam logic [WORD_W-1:0] A_CAN_SPEED = WORD_W'('h108 >> 2);
+  localparam logic [WORD_W-1:0] A_CAN_YAW_TS_LO = WORD_W'('h10C >> 2);
+  localparam logic [WORD_W-1:0] A_CAN_YAW_TS_HI = WORD_W'('h110 >> 2);
+  localparam logic [WORD_W-1:0] A_CAN_YAW = WORD_W'('h114 >> 2);
+
+  localparam logic [31:0] ID_VALUE = 32'h5444_4253;
+  localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;
+  localparam logic [23:0] FATAL_TIMEOUT_RESET = 24'h10_0000;
+  localparam logic [RING_CNT_W-1:0] RING_MAX = RING_CNT_W'(256);
+
+  // Table windows: word index bits 13:0 of the byte address 0x1000 to 0x1FFC
+  localparam logic [3:0] TBL_PAGE = 4'h1;
+  localparam int unsigned CAL_WORDS = 12;
+
+  // CTRL bits
+  localparam int C_ENABLE = 0;
+  localparam int C_COMMIT = 1;
+  localparam int C_SOFT_RESET = 2;
+  localparam int C_RING_SETUP = 3;
+
+  // IRQ bits
+  localparam int I_RING_ERROR = 3;
+  localparam int I_FATAL = 4;
+  localparam int I_TABLE_BUSY = 5;
+
+  // Soft reset holds at least this long so every unit sees the level
+  localparam logic [23:0] SOFT_MIN_CYCLES = 24'd4;
+
+  // ===========================================================================
+  // State
+  // ===========================================================================
+  logic                      aw_held_r;
+  logic    [     WORD_W-1:0] aw_addr_r;
+  logic                      w_held_r;
+  logic    [AXIL_DATA_W-1:0] w_data_r;
+  logic                      bvalid_r;
+  logic    [            1:0] bresp_r;
+  logic                      ar_held_r;
+  logic    [     WORD_W-1:0] ar_addr_r;
+  logic                      rvalid_r;
+  logic    [AXIL_DATA_W-1:0] rdata_r;
+
+  cfg_t                      staged_r;
+  cfg_t                      staged_nxt;
+  logic                      enable_r;
+  logic                      enable_nxt;
+  logic                      commit_r;
+  logic                      commit_nxt;
+  logic    [      IRQ_W-1:0] irq_status_r;
+  logic    [      IRQ_W-1:0] irq_status_nxt;
+  logic    [      IRQ_W-1:0] irq_enable_r;
+  logic    [      IRQ_W-1:0] irq_enable_nxt;
+  logic    [           31:0] ring_base_lo_r;
+  logic    [           31:0] ring_base_lo_nxt;
+  logic    [            7:0] ring_base_hi_r;
+  logic    [            7:0] ring_base_hi_nxt;
+  logic    [ RING_CNT_W-1:0] ring_size_r;
+  logic    [ RING_CNT_W-1:0] ring_size_nxt;
+  logic    [           23:0] fatal_timeout_r;
+  logic    [           23:0] fatal_timeout_nxt;
+
+  logic    [           31:0] can_speed_r;
+  logic    [           31:0] can_speed_nxt;
+  logic    [     TIME_W-1:0] can_speed_ts_r;
+  logic    [     TIME_W-1:0] can_speed_ts_nxt;
+  logic    [     TIME_W-1:0] can_speed_shadow_r;
+  logic    [     TIME_W-1:0] can_speed_shadow_nxt;
+  logic    [           31:0] can_yaw_r;
+  logic    [           31:0] can_yaw_nxt;
+  logic    [     TIME_W-1:0] can_yaw_ts_r;
+  logic    [     TIME_W-1:0] can_yaw_ts_nxt;
+  logic    [     TIME_W-1:0] can_yaw_shadow_r;
+  logic    [     TIME_W-1:0] can_yaw_shadow_nxt;
+
+  logic                      fatal_r;
+  logic                      fatal_nxt;
+  logic                      ring_error_r;
+  logic                      ring_error_nxt;
+  logic    [            8:0] ring_error_info_r;
+  logic    [            8:0] ring_error_info_nxt;
+  logic                      soft_active_r;
+  logic                      soft_active_nxt;
+  logic    [           23:0] soft_count_r;
+  logic    [           23:0] soft_count_nxt;
+  logic                      hard_reset_r;
+  logic                      hard_reset_nxt;
+  logic                      acq_enable_r;
+  logic                      acq_enable_nxt;
+
+  logic                      tbl_wr_valid_r;
+  logic                      tbl_wr_valid_nxt;
+  tbl_wr_t                   tbl_wr_r;
+  tbl_wr_t                   tbl_wr_nxt;
+  logic                      ring_setup_r;
+  logic                      ring_setup_nxt;
+  logic                      doorbell_valid_r;
+  logic                      doorbell_valid_nxt;
+  logic    [ RING_CNT_W-1:0] doorbell_count_r;
+  logic    [ RING_CNT_W-1:0] doorbell_count_nxt;
+
+  // ===========================================================================
+  // AXI4-Lite handshakes
+  // ===========================================================================
+  logic                      aw_take;
+  logic                      w_take;
+  logic                      ar_take;
+  logic                      wr_fire;
+  logic                      rd_fire;
+  logic                      wr_refuse;
+
+  // Readies are gated with the reset directly, so nothing is accepted while
+  // i_rst_n is low and a transfer can be taken in the first cycle after it.
+  assign o_s_axil_awready = i_rst_n && !aw_held_r && !bvalid_r;
+  assign o_s_axil_wready  = i_rst_n && !w_held_r && !bvalid_r;
+  assign o_s_axil_arready = i_rst_n && !ar_held_r && !rvalid_r;
+
+  assign aw_take          = i_s_axil_awvalid && o_s_axil_awready;
+  assign w_take           = i_s_axil_wvalid && o_s_axil_wready;
+  assign ar_take          = i_s_axil_arvalid && o_s_axil_arready;
+  assign wr_fire          = aw_held_r && w_held_r && !bvalid_r;
+  assign rd_fire          = ar_held_r && !rvalid_r;
+
+  assign o_s_axil_bvalid  = bvalid_r;
+  assign o_s_axil_bresp   = bresp_r;
+  assign o_s_axil_rvalid  = rvalid_r;
+  assign o_s_axil_rdata   = rdata_r;
+  assign o_s_axil_rresp   = RESP_OKAY;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      aw_held_r <= 1'b0;
+      w_held_r  <= 1'b0;
+      bvalid_r  <= 1'b0;
+      bresp_r   <= RESP_OKAY;
+      ar_held_r <= 1'b0;
+      rvalid_r  <= 1'b0;
+    end else begin
+      if (aw_take) aw_held_r <= 1'b1;
+      else if (wr_fire) aw_held_r <= 1'b0;
+
+      if (w_take) w_held_r <= 1'b1;
+      else if (wr_fire) w_held_r <= 1'b0;
+
+      if (wr_fire) begin
+        bvalid_r <= 1'b1;
+        bresp_r  <= wr_refuse ? RESP_SLVERR : RESP_OKAY;
+      end else if (i_s_axil_bready) begin
+        bvalid_r <= 1'b0;
+      end
+
+      if (ar_take) ar_held_r <= 1'b1;
+      else if (rd_fire) ar_held_r <= 1'b0;
+
+      if (rd_fire) rvalid_r <= 1'b1;
+      else if (i_s_axil_rready) rvalid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (aw_take) aw_addr_r <= i_s_axil_awaddr[AXIL_ADDR_W-1:2];
+    if (w_take) w_data_r <= i_s_axil_wdata;
+    if (ar_take) ar_addr_r <= i_s_axil_araddr[AXIL_ADDR_W-1:2];
+  end
+
+  // Protection and byte strobes do not change the register map
+  logic unused_axil;
+  assign unused_axil = ^{i_s_axil_awprot, i_s_axil_wstrb, i_s_axil_arprot, i_s_axil_awaddr[1:0],
+                         i_s_axil_araddr[1:0]};
+
+  // ===========================================================================
+  // Write decode
+  // ===========================================================================
+  logic     [WORD_W-1:0] wr_word;
+  logic     [      31:0] wd;
+  logic                  wr_table;
+  logic                  wr_reg;
+  logic                  wr_staged;
+  tbl_sel_e              wr_tbl_sel;
+  logic                  wr_tbl_hit;
+  logic     [       8:0] wr_tbl_index;
+  logic                  ring_setup_ok;
+  logic                  staged_refused;
+  logic                  table_refused;
+  logic                  ctrl_refused;
+  logic                  doorbell_refused;
+
+  always_comb begin
+    wr_word      = aw_addr_r;
+    wd           = w_data_r;
+    wr_table     = aw_addr_r[13:10] == TBL_PAGE;
+    wr_reg       = aw_addr_r[13:10] == 4'h0;
+
+    // Tables by 2-KB and 1-KB windows
+    wr_tbl_sel   = TBL_RWIN;
+    wr_tbl_hit   = 1'b0;
+    wr_tbl_index = aw_addr_r[8:0];
+    if (!aw_addr_r[9]) begin
+      wr_tbl_sel = TBL_RWIN;
+      wr_tbl_hit = wr_table;
+    end else if (!aw_addr_r[8]) begin
+      wr_tbl_sel   = TBL_DWIN;
+      wr_tbl_hit   = wr_table;
+      wr_tbl_index = {1'b0, aw_addr_r[7:0]};
+    end else begin
+      wr_tbl_sel   = TBL_CAL;
+      wr_tbl_hit   = wr_table && (aw_addr_r[7:0] < 8'(CAL_WORDS));
+      wr_tbl_index = {1'b0, aw_addr_r[7:0]};
+    end
+
+    wr_staged = wr_reg && (wr_word >= A_FRAME_SIZE) && (wr_word <= A_WATCHDOG) &&
+        (wr_word != WORD_W'('h07C >> 2));
+
+    ring_setup_ok = !i_ring_busy && !soft_active_r && !hard_reset_r && (ring_size_r <= RING_MAX) &&
+        (ring_base_lo_r[6:0] == '0);
+
+    staged_refused = wr_staged && commit_r;
+    table_refused = wr_tbl_hit && (commit_r || i_tbl_refuse[wr_tbl_sel]);
+    ctrl_refused = wr_reg && (wr_word == A_CTRL) && wd[C_RING_SETUP] && !ring_setup_ok;
+    doorbell_refused = wr_reg && (wr_word == A_RING_DOORBELL) && (wd[RING_CNT_W-1:0] > i_ring_room);
+
+    wr_refuse = staged_refused || table_refused || ctrl_refused || doorbell_refused;
+  end
+
+  // ===========================================================================
+  // Register updates
+  // ===========================================================================
+  logic wr_ok;
+  logic soft_request;
+
+  always_comb begin
+    wr_ok                = wr_fire && !wr_refuse;
+
+    staged_nxt           = staged_r;
+    enable_nxt           = enable_r;
+    commit_nxt           = commit_r && !i_commit_apply;
+    irq_enable_nxt       = irq_enable_r;
+    ring_base_lo_nxt     = ring_base_lo_r;
+    ring_base_hi_nxt     = ring_base_hi_r;
+    ring_size_nxt        = ring_size_r;
+    fatal_timeout_nxt    = fatal_timeout_r;
+    can_speed_nxt        = can_speed_r;
+    can_speed_ts_nxt     = can_speed_ts_r;
+    can_speed_shadow_nxt = can_speed_shadow_r;
+    can_yaw_nxt          = can_yaw_r;
+    can_yaw_ts_nxt       = can_yaw_ts_r;
+    can_yaw_shadow_nxt   = can_yaw_shadow_r;
+    tbl_wr_valid_nxt     = 1'b0;
+    tbl_wr_nxt           = tbl_wr_r;
+    ring_setup_nxt       = 1'b0;
+    doorbell_valid_nxt   = 1'b0;
+    doorbell_count_nxt   = doorbell_count_r;
+    soft_request         = 1'b0;
+
+    if (wr_ok && wr_reg) begin
+      unique case (wr_word)
+        A_CTRL: begin
+          enable_nxt = wd[C_ENABLE];
+          if (wd[C_COMMIT]) commit_nxt = 1'b1;
+          soft_request   = wd[C_SOFT_RESET] && !hard_reset_r;
+          ring_setup_nxt = wd[C_RING_SETUP];
+        end
+        A_IRQ_ENABLE:      irq_enable_nxt = wd[IRQ_W-1:0];
+        A_RING_DOORBELL: begin
+          doorbell_valid_nxt = wd[RING_CNT_W-1:0] != '0;
+          doorbell_count_nxt = wd[RING_CNT_W-1:0];
+        end
+        A_RING_BASE_LO:    ring_base_lo_nxt = wd;
+        A_RING_BASE_HI:    ring_base_hi_nxt = wd[7:0];
+        A_RING_SIZE:       ring_size_nxt = wd[RING_CNT_W-1:0];
+        A_FATAL_TIMEOUT:   fatal_timeout_nxt = wd[23:0];
+        A_FRAME_SIZE: begin
+          staged_nxt.n_samples = wd[9:0];
+          staged_nxt.n_loops   = wd[24:16];
+          staged_nxt.n_tx      = wd[29:28];
+        end
+        A_FFT_SCALE: begin
+          staged_nxt.rfft_scale = wd[8:0];
+          staged_nxt.dfft_scale = wd[23:16];
+        end
+        A_CUBE_BASE0_LO:   staged_nxt.cube_base0[31:0] = wd;
+        A_CUBE_BASE0_HI:   staged_nxt.cube_base0[39:32] = wd[7:0];
+        A_CUBE_BASE1_LO:   staged_nxt.cube_base1[31:0] = wd;
+        A_CUBE_BASE1_HI:   staged_nxt.cube_base1[39:32] = wd[7:0];
+        A_CMAP_BASE_LO:    staged_nxt.cmap_base[31:0] = wd;
+        A_CMAP_BASE_HI:    staged_nxt.cmap_base[39:32] = wd[7:0];
+        A_CHIRP_GAP:       staged_nxt.chirp_gap = wd[23:0];
+        A_MAX_MISSING:     staged_nxt.max_missing = wd[9:0];
+        A_DC_CTRL:         staged_nxt.dc_shift = wd[3:0];
+        A_SAT_CTRL: begin
+          staged_nxt.sat_thresh = wd[9:0];
+          staged_nxt.sat_weight = wd[31:16];
+        end
+        A_CFAR_CTRL: begin
+          staged_nxt.cfar_rank  = wd[4:0];
+          staged_nxt.cfar_guard = wd[9:8];
+        end
+        A_CFAR_ALPHA: begin
+          staged_nxt.cfar_os_alpha = wd[15:0];
+          staged_nxt.cfar_ca_alpha = wd[31:16];
+        end
+        A_ALIAS_MARGIN:    staged_nxt.alias_margin = wd[15:0];
+        A_MOUNT_POS: begin
+          staged_nxt.mount_x = wd[15:0];
+          staged_nxt.mount_y = wd[31:16];
+        end
+        A_MOUNT_YAW:       staged_nxt.mount_yaw = wd[15:0];
+        A_CAN_MAX_AGE:     staged_nxt.can_max_age = wd;
+        A_EGO_GATE:        staged_nxt.ego_gate = wd[15:0];
+        A_DBS_TOL: begin
+          staged_nxt.dbs_vtol = wd[15:0];
+          staged_nxt.dbs_atol = wd[31:16];
+        end
+        A_DBS_XTOL:        staged_nxt.dbs_xtol = wd[15:0];
+        A_GRID_DECAY:      staged_nxt.grid_decay = wd[15:0];
+        A_WATCHDOG:        staged_nxt.watchdog = wd[23:0];
+        A_CAN_SPEED_TS_LO: can_speed_shadow_nxt[31:0] = wd;
+        A_CAN_SPEED_TS_HI: can_speed_shadow_nxt[63:32] = wd;
+        A_CAN_SPEED: begin
+          can_speed_nxt    = wd;
+          can_speed_ts_nxt = can_speed_shadow_r;
+        end
+        A_CAN_YAW_TS_LO:   can_yaw_shadow_nxt[31:0] = wd;
+        A_CAN_YAW_TS_HI:   can_yaw_shadow_nxt[63:32] = wd;
+        A_CAN_YAW: begin
+          can_yaw_nxt    = wd;
+          can_yaw_ts_nxt = can_yaw_shadow_r;
+        end
+        default:           ;
+      endcase
+    end
+
+    if (wr_ok && wr_tbl_hit) begin
+      tbl_wr_valid_nxt = 1'b1;
+      tbl_wr_nxt.sel   = wr_tbl_sel;
+      tbl_wr_nxt.bank  = i_tbl_staging[wr_tbl_sel];
+      tbl_wr_nxt.index = wr_tbl_index;
+      tbl_wr_nxt.data  = wd;
+    end
+  end
+
+  // ===========================================================================
+  // Errors, soft reset and interrupts
+  // ===========================================================================
+  logic soft_done;
+  logic soft_expired;
+  logic irq_w1c;
+
+  always_comb begin
+    soft_done = soft_active_r && (soft_count_r >= SOFT_MIN_CYCLES) && i_drain_idle;
+    soft_expired = soft_active_r && !soft_done && (soft_count_r >= fatal_timeout_r);
+
+    soft_count_nxt = soft_active_r ? soft_count_r + 24'd1 : 24'd0;
+    hard_reset_nxt = hard_reset_r || soft_expired;
+    soft_active_nxt = (soft_active_r || soft_request) && !soft_done && !soft_expired;
+
+    // A dma fatal level is ignored while its own soft reset clears it
+    fatal_nxt = fatal_r || (i_fatal && !soft_active_r);
+    ring_error_nxt = ring_error_r;
+    ring_error_info_nxt = ring_error_info_r;
+    if (i_ring_err_valid && !ring_error_r && !soft_active_r) begin
+      ring_error_nxt      = 1'b1;
+      ring_error_info_nxt = i_ring_err_info;
+    end
+    if (ring_setup_nxt) ring_error_nxt = 1'b0;
+    if (soft_done || soft_expired) begin
+      fatal_nxt           = 1'b0;
+      ring_error_nxt      = 1'b0;
+      ring_error_info_nxt = '0;
+    end
+
+    // A cause in the same cycle as the clear leaves its bit set
+    irq_w1c = wr_ok && wr_reg && (wr_word == A_IRQ_STATUS);
+    irq_status_nxt = irq_status_r & ~(irq_w1c ? wd[IRQ_W-1:0] : '0);
+    irq_status_nxt = irq_status_nxt | i_irq_set;
+    irq_status_nxt[I_RING_ERROR] = irq_status_nxt[I_RING_ERROR] || (ring_error_nxt && !ring_error_r);
+    irq_status_nxt[I_FATAL] = irq_status_nxt[I_FATAL] || (fatal_nxt && !fatal_r);
+    irq_status_nxt[I_TABLE_BUSY] = irq_status_nxt[I_TABLE_BUSY] ||
+        (wr_fire && (staged_refused || table_refused));
+
+    acq_enable_nxt = enable_nxt && !soft_active_nxt && !fatal_nxt && !ring_error_nxt &&
+        !hard_reset_nxt;
+  end
+
+  // ===========================================================================
+  // Registers
+  // ===========================================================================
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      staged_r.n_samples     <= 10'd512;
+      staged_r.n_loops       <= 9'd256;
+      staged_r.n_tx          <= 2'd3;
+      staged_r.rfft_scale    <= '0;
+      staged_r.dfft_scale    <= '0;
+      staged_r.cube_base0    <= '0;
+      staged_r.cube_base1    <= '0;
+      staged_r.cmap_base     <= '0;
+      staged_r.chirp_gap     <= 24'h01_0000;
+      staged_r.max_missing   <= 10'h010;
+      staged_r.dc_shift      <= '0;
+      staged_r.sat_thresh    <= 10'h010;
+      staged_r.sat_weight    <= '0;
+      staged_r.cfar_rank     <= 5'h12;
+      staged_r.cfar_guard    <= 2'd1;
+      staged_r.cfar_os_alpha <= 16'h0300;
+      staged_r.cfar_ca_alpha <= 16'h0300;
+      staged_r.alias_margin  <= 16'h0080;
+      staged_r.mount_x       <= '0;
+      staged_r.mount_y       <= '0;
+      staged_r.mount_yaw     <= '0;
+      staged_r.can_max_age   <= 32'h05F5_E100;
+      staged_r.ego_gate      <= 16'h0080;
+      staged_r.dbs_vtol      <= 16'h0080;
+      staged_r.dbs_atol      <= 16'h0100;
+      staged_r.dbs_xtol      <= 16'h0148;
+      staged_r.grid_decay    <= 16'h0040;
+      staged_r.watchdog      <= 24'h40_0000;
+      enable_r               <= 1'b0;
+      commit_r               <= 1'b0;
+      irq_status_r           <= '0;
+      irq_enable_r           <= '0;
+      ring_base_lo_r         <= '0;
+      ring_base_hi_r         <= '0;
+      ring_size_r            <= '0;
+      fatal_timeout_r        <= FATAL_TIMEOUT_RESET;
+      can_speed_r            <= '0;
+      can_speed_ts_r         <= '0;
+      can_speed_shadow_r     <= '0;
+      can_yaw_r              <= '0;
+      can_yaw_ts_r           <= '0;
+      can_yaw_shadow_r       <= '0;
+      fatal_r                <= 1'b0;
+      ring_error_r           <= 1'b0;
+      ring_error_info_r      <= '0;
+      soft_active_r          <= 1'b0;
+      soft_count_r           <= '0;
+      hard_reset_r           <= 1'b0;
+      acq_enable_r           <= 1'b0;
+      tbl_wr_valid_r         <= 1'b0;
+      tbl_wr_r               <= '0;
+      ring_setup_r           <= 1'b0;
+      doorbell_valid_r       <= 1'b0;
+      doorbell_count_r       <= '0;
+    end else begin
+      staged_r           <= staged_nxt;
+      enable_r           <= enable_nxt;
+      commit_r           <= commit_nxt;
+      irq_status_r       <= irq_status_nxt;
+      irq_enable_r       <= irq_enable_nxt;
+      ring_base_lo_r     <= ring_base_lo_nxt;
+      ring_base_hi_r     <= ring_base_hi_nxt;
+      ring_size_r        <= ring_size_nxt;
+      fatal_timeout_r    <= fatal_timeout_nxt;
+      can_speed_r        <= can_speed_nxt;
+      can_speed_ts_r     <= can_speed_ts_nxt;
+      can_speed_shadow_r <= can_speed_shadow_nxt;
+      can_yaw_r          <= can_yaw_nxt;
+      can_yaw_ts_r       <= can_yaw_ts_nxt;
+      can_yaw_shadow_r   <= can_yaw_shadow_nxt;
+      fatal_r            <= fatal_nxt;
+      ring_error_r       <= ring_error_nxt;
+      ring_error_info_r  <= ring_error_info_nxt;
+      soft_active_r      <= soft_active_nxt;
+      soft_count_r       <= soft_count_nxt;
+      hard_reset_r       <= hard_reset_nxt;
+      acq_enable_r       <= acq_enable_nxt;
+      tbl_wr_valid_r     <= tbl_wr_valid_nxt;
+      tbl_wr_r           <= tbl_wr_nxt;
+      ring_setup_r       <= ring_setup_nxt;
+      doorbell_valid_r   <= doorbell_valid_nxt;
+      doorbell_count_r   <= doorbell_count_nxt;
+    end
+  end
+
+  // ===========================================================================
+  // Read mux
+  // ===========================================================================
+  logic [WORD_W-1:0] rd_word;
+  logic [      31:0] rd_value;
+  logic [      31:0] status_word;
+
+  always_comb begin
+    status_word       = '0;
+    status_word[0]    = fatal_r;
+    status_word[1]    = ring_error_r;
+    status_word[2]    = commit_r;
+    status_word[3]    = soft_active_r;
+    status_word[4]    = i_table_busy;
+    status_word[5]    = i_acquiring;
+    status_word[6]    = i_processing;
+    status_word[7]    = hard_reset_r;
+    status_word[10:8] = i_live_count;
+
+    rd_word           = ar_addr_r;
+    rd_value          = '0;
+    if (ar_addr_r[13:10] == 4'h0) begin
+      unique case (rd_word)
+        A_ID: rd_value = ID_VALUE;
+        A_VERSION: rd_value = VERSION_VALUE;
+        A_CTRL: rd_value = {28'd0, 1'b0, soft_active_r, commit_r, enable_r};
+        A_STATUS: rd_value = status_word;
+        A_IRQ_STATUS: rd_value = 32'(irq_status_r);
+        A_IRQ_ENABLE: rd_value = 32'(irq_enable_r);
+        A_RING_STATUS: rd_value = {7'd0, i_ring_count, i_ring_tail, i_ring_head};
+        A_RING_BASE_LO: rd_value = ring_base_lo_r;
+        A_RING_BASE_HI: rd_value = {24'd0, ring_base_hi_r};
+        A_RING_SIZE: rd_value = 32'(ring_size_r);
+        A_FATAL_TIMEOUT: rd_value = {8'd0, fatal_timeout_r};
+        A_FRAME_COUNT: rd_value = i_frame_count;
+        A_DROP_COUNT: rd_value = i_drop_count;
+        A_RING_ERROR_INFO: rd_value = {23'd0, ring_error_info_r};
+        A_FRAME_SIZE: begin
+          rd_value[9:0]   = staged_r.n_samples;
+          rd_value[24:16] = staged_r.n_loops;
+          rd_value[29:28] = staged_r.n_tx;
+        end
+        A_FFT_SCALE: begin
+          rd_value[8:0]   = staged_r.rfft_scale;
+          rd_value[23:16] = staged_r.dfft_scale;
+        end
+        A_CUBE_BASE0_LO: rd_value = staged_r.cube_base0[31:0];
+        A_CUBE_BASE0_HI: rd_value = {24'd0, staged_r.cube_base0[39:32]};
+        A_CUBE_BASE1_LO: rd_value = staged_r.cube_base1[31:0];
+        A_CUBE_BASE1_HI: rd_value = {24'd0, staged_r.cube_base1[39:32]};
+        A_CMAP_BASE_LO: rd_value = staged_r.cmap_base[31:0];
+        A_CMAP_BASE_HI: rd_value = {24'd0, staged_r.cmap_base[39:32]};
+        A_CHIRP_GAP: rd_value = {8'd0, staged_r.chirp_gap};
+        A_MAX_MISSING: rd_value = {22'd0, staged_r.max_missing};
+        A_DC_CTRL: rd_value = {28'd0, staged_r.dc_shift};
+        A_SAT_CTRL: rd_value = {staged_r.sat_weight, 6'd0, staged_r.sat_thresh};
+        A_CFAR_CTRL: rd_value = {22'd0, staged_r.cfar_guard, 3'd0, staged_r.cfar_rank};
+        A_CFAR_ALPHA: rd_value = {staged_r.cfar_ca_alpha, staged_r.cfar_os_alpha};
+        A_ALIAS_MARGIN: rd_value = {16'd0, staged_r.alias_margin};
+        A_MOUNT_POS: rd_value = {staged_r.mount_y, staged_r.mount_x};
+        A_MOUNT_YAW: rd_value = {16'd0, staged_r.mount_yaw};
+        A_CAN_MAX_AGE: rd_value = staged_r.can_max_age;
+        A_EGO_GATE: rd_value = {16'd0, staged_r.ego_gate};
+        A_DBS_TOL: rd_value = {staged_r.dbs_atol, staged_r.dbs_vtol};
+        A_DBS_XTOL: rd_value = {16'd0, staged_r.dbs_xtol};
+        A_GRID_DECAY: rd_value = {16'd0, staged_r.grid_decay};
+        A_WATCHDOG: rd_value = {8'd0, staged_r.watchdog};
+        A_CAN_SPEED_TS_LO: rd_value = can_speed_ts_r[31:0];
+        A_CAN_SPEED_TS_HI: rd_value = can_speed_ts_r[63:32];
+        A_CAN_SPEED: rd_value = can_speed_r;
+        A_CAN_YAW_TS_LO: rd_value = can_yaw_ts_r[31:0];
+        A_CAN_YAW_TS_HI: rd_value = can_yaw_ts_r[63:32];
+        A_CAN_YAW: rd_value = can_yaw_r;
+        default: rd_value = '0;
+      endcase
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (rd_fire) rdata_r <= rd_value;
+  end
+
+  // ===========================================================================
+  // Outputs
+  // ===========================================================================
+  assign o_staged_cfg      = staged_r;
+  assign o_commit_pend     = commit_r;
+  assign o_commit_pend_nxt = commit_nxt;
+  assign o_acq_enable      = acq_enable_r;
+  assign o_fatal_timeout   = fatal_timeout_r;
+  assign o_can_speed       = can_speed_r;
+  assign o_can_speed_ts    = can_speed_ts_r;
+  assign o_can_yaw         = can_yaw_r;
+  assign o_can_yaw_ts      = can_yaw_ts_r;
+  assign o_tbl_wr_valid    = tbl_wr_valid_r;
+  assign o_tbl_wr          = tbl_wr_r;
+  assign o_ring_setup      = ring_setup_r;
+  assign o_ring_base       = {ring_base_hi_r, ring_base_lo_r};
+  assign o_ring_size       = ring_size_r;
+  assign o_doorbell_valid  = doorbell_valid_r;
+  assign o_doorbell_count  = doorbell_count_r;
+  assign o_ring_error      = ring_error_r;
+  assign o_soft_active     = soft_active_r;
+  assign o_soft_clear      = soft_active_r && !soft_active_nxt;
+  assign o_hard_reset      = hard_reset_r;
+  assign o_irq             = |(irq_status_r & irq_enable_r);
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+`ifndef SYNTHESIS
+  a_bvalid_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_s_axil_bvalid && !i_s_axil_bready |=> o_s_axil_bvalid && $stable(
+      o_s_axil_bresp
+  ));
+  a_rvalid_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_s_axil_rvalid && !i_s_axil_rready |=> o_s_axil_rvalid && $stable(
+      o_s_axil_rdata
+  ));
+  a_one_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_s_axil_bvalid |-> !o_s_axil_awready);
+  a_one_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_s_axil_rvalid |-> !o_s_axil_arready);
+  a_write_answer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_fire |=> o_s_axil_bvalid);
+  a_read_answer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_fire |=> o_s_axil_rvalid);
+  a_commit_no_staged :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) commit_r |=> $stable(staged_r));
+  a_soft_hard_exclusive :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(soft_active_r && hard_reset_r));
+`endif
+
+endmodule

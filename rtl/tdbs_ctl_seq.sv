@@ -1,0 +1,863 @@
+// =============================================================================
+// tdbs_ctl_seq.sv : frame start, context file and stage sequencer
+// =============================================================================
+
+module tdbs_ctl_seq
+  import tdbs_pkg::*;
+#(
+    localparam int NUM_TBL = 3,
+    localparam int NUM_BUF = 2,
+    localparam int WD_W    = 24
+) (
+    input  logic                           i_clk,
+    input  logic                           i_rst_n,
+    input  logic          [    TIME_W-1:0] i_time_ns,
+    // Configuration and banks
+    input  cfg_t                           i_staged_cfg,
+    input  logic                           i_commit_pend_nxt,
+    input  logic                           i_commit_hold,
+    output logic                           o_commit_apply,
+    input  logic          [   NUM_TBL-1:0] i_tbl_active,
+    input  logic          [   NUM_TBL-1:0] i_tbl_written,
+    output logic                           o_tbl_swap,
+    // Descriptor availability
+    input  logic                           i_desc_avail_nxt,
+    input  logic                           i_queue_full_nxt,
+    input  logic                           i_run_busy_nxt,
+    input  logic          [RING_IDX_W-1:0] i_ring_head,
+    // Frame start
+    output cfg_t                           o_next_cfg,
+    output logic                           o_start_ok,
+    output logic          [     TAG_W-1:0] o_start_tag,
+    input  logic                           i_frame_start,
+    output logic                           o_start_valid,
+    output logic                           o_start_take,
+    output logic                           o_start_queue,
+    output logic                           o_start_run,
+    output logic          [     SEQ_W-1:0] o_start_seq,
+    output drop_reason_e                   o_start_reason,
+    output logic          [    TIME_W-1:0] o_start_time,
+    // Context file
+    output ctx_t          [   NUM_CTX-1:0] o_ctx,
+    output record_t       [   NUM_CTX-1:0] o_ctx_rec,
+    output logic          [   NUM_CTX-1:0] o_ctx_ready,
+    input  logic                           i_ctx_free_valid,
+    input  logic          [     TAG_W-1:0] i_ctx_free_tag,
+    // Acquisition
+    output logic                           o_acq_drop,
+    input  logic                           i_overflow_valid,
+    input  logic          [     TAG_W-1:0] i_overflow_tag,
+    input  logic                           i_frame_end_valid,
+    input  acq_stat_t                      i_frame_end_stat,
+    input  logic                           i_rfft_sat_valid,
+    input  logic          [     TAG_W-1:0] i_rfft_sat_tag,
+    input  logic          [          15:0] i_rfft_sat_count,
+    input  logic                           i_cube_done_valid,
+    input  logic          [     TAG_W-1:0] i_cube_done_tag,
+    input  logic                           i_cube_done_err,
+    // Descriptor claim
+    output logic                           o_claim_valid,
+    output logic          [     TAG_W-1:0] o_claim_tag,
+    output logic          [RING_IDX_W-1:0] o_claim_index,
+    input  logic                           i_claim_done_valid,
+    input  logic          [     TAG_W-1:0] i_claim_done_tag,
+    input  claim_status_e                  i_claim_status,
+    // Pass 1
+    output logic                           o_p1_start_valid,
+    output logic          [     TAG_W-1:0] o_p1_start_tag,
+    output logic                           o_p1_flush,
+    input  logic                           i_rd_done_valid,
+    input  logic          [     TAG_W-1:0] i_rd_done_tag,
+    input  logic                           i_rd_done_err,
+    input  logic                           i_dfft_sat_valid,
+    input  logic          [     TAG_W-1:0] i_dfft_sat_tag,
+    input  logic          [          15:0] i_dfft_sat_count,
+    input  logic                           i_cfar_stat_valid,
+    input  p1_stat_t                       i_cfar_stat,
+    input  logic                           i_p1_done_valid,
+    input  logic          [     TAG_W-1:0] i_p1_done_tag,
+    input  logic                           i_p1_done_err,
+    input  logic                           i_p1_idle,
+    // Ego
+    output logic                           o_ego_start_valid,
+    output logic          [     TAG_W-1:0] o_ego_start_tag,
+    output logic          [    TIME_W-1:0] o_ego_time,
+    input  logic                           i_ego_valid,
+    input  ego_t                           i_ego,
+    input  logic                           i_ego_idle,
+    // Pass 2 and output
+    output logic                           o_p2_start_valid,
+    output logic          [     TAG_W-1:0] o_p2_start_tag,
+    output logic                           o_p2_flush,
+    output logic                           o_grid_restart,
+    output logic          [    TIME_W-1:0] o_frame_time,
+    input  logic                           i_p2_done_valid,
+    input  logic          [     TAG_W-1:0] i_p2_done_tag,
+    input  p2_stat_t                       i_p2_stat,
+    input  logic                           i_p2_done_err,
+    input  logic                           i_grid_done_valid,
+    input  logic          [     TAG_W-1:0] i_grid_done_tag,
+    input  logic                           i_out_done_valid,
+    input  logic          [     TAG_W-1:0] i_out_done_tag,
+    input  logic                           i_out_done_err,
+    input  logic          [LIST_CAP_W-1:0] i_list_count,
+    input  logic          [          15:0] i_list_over,
+    input  logic                           i_p2_idle,
+    input  logic                           i_dma_idle,
+    output logic                           o_out_flush,
+    // Soft reset
+    input  logic                           i_soft_active,
+    input  logic                           i_soft_clear,
+    // Status
+    output logic          [          31:0] o_frame_count,
+    output logic          [          31:0] o_drop_count,
+    output logic                           o_processing,
+    output logic          [           2:0] o_live_count,
+    output logic                           o_desc_error,
+    output logic                           o_ring_err_valid,
+    output logic          [           8:0] o_ring_err_info
+);
+
+  // Health word bit that ego sets when a CAN value was stale
+  localparam int HEALTH_CAN_STALE = 2;
+  // A flush is held at least this long before the idle flags are trusted
+  localparam logic [1:0] FLUSH_MIN = 2'd2;
+
+  typedef enum logic [2:0] {
+    PROC_IDLE,
+    PROC_P1,
+    PROC_EGO,
+    PROC_P2,
+    PROC_FLUSH1,
+    PROC_FLUSH2
+  } proc_state_e;
+
+  // ===========================================================================
+  // Configuration check
+  // ===========================================================================
+  // Only the fields with a legal range are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic cfg_legal(input cfg_t cfg);
+    return (cfg.n_samples >= NS_W'(MIN_NS)) && (cfg.n_samples <= NS_W'(MAX_NS)) &&
+        (cfg.n_loops >= NL_W'(MIN_NL)) && (cfg.n_loops <= NL_W'(MAX_NL)) && (cfg.n_tx != '0) &&
+        (cfg.cube_base0[7:0] == '0) && (cfg.cube_base1[7:0] == '0) &&
+        (cfg.cmap_base[7:0] == '0) && (cfg.chirp_gap >= 24'd16) && (cfg.cfar_rank != '0) &&
+        (cfg.cfar_rank <= 5'd24) && (cfg.sat_weight <= 16'h8000);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic logic [LOG2N_W-1:0] log2_range(input logic [NS_W-1:0] n_samples);
+    if (n_samples > NS_W'(256)) return LOG2N_W'(9);
+    if (n_samples > NS_W'(128)) return LOG2N_W'(8);
+    return LOG2N_W'(7);
+  endfunction
+
+  function automatic logic [LOG2N_W-1:0] log2_doppler(input logic [NL_W-1:0] n_loops);
+    if (n_loops > NL_W'(128)) return LOG2N_W'(8);
+    if (n_loops > NL_W'(64)) return LOG2N_W'(7);
+    if (n_loops > NL_W'(32)) return LOG2N_W'(6);
+    return LOG2N_W'(5);
+  endfunction
+
+  // ===========================================================================
+  // State
+  // ===========================================================================
+  ctx_t         [   NUM_CTX-1:0] ctx_r;
+  ctx_t         [   NUM_CTX-1:0] ctx_nxt;
+  record_t      [   NUM_CTX-1:0] rec_r;
+  record_t      [   NUM_CTX-1:0] rec_nxt;
+  logic         [   NUM_CTX-1:0] acq_open_r;
+  logic         [   NUM_CTX-1:0] acq_open_nxt;
+  logic         [   NUM_CTX-1:0] cube_done_r;
+  logic         [   NUM_CTX-1:0] cube_done_nxt;
+  logic         [   NUM_CTX-1:0] claim_done_r;
+  logic         [   NUM_CTX-1:0] claim_done_nxt;
+  logic         [   NUM_CTX-1:0] buf_held_r;
+  logic         [   NUM_CTX-1:0] buf_held_nxt;
+  logic         [   NUM_CTX-1:0] p1_started_r;
+  logic         [   NUM_CTX-1:0] p1_started_nxt;
+  logic         [   NUM_CTX-1:0] proc_done_r;
+  logic         [   NUM_CTX-1:0] proc_done_nxt;
+  logic         [RING_IDX_W-1:0] desc_index_r     [NUM_CTX];
+  logic         [RING_IDX_W-1:0] desc_index_nxt   [NUM_CTX];
+
+  cfg_t                          cur_cfg_r;
+  cfg_t                          cur_cfg_nxt;
+  logic                          cur_ok_r;
+  logic                          cur_ok_nxt;
+  logic         [          31:0] frame_count_r;
+  logic         [          31:0] frame_count_nxt;
+  logic         [          31:0] drop_count_r;
+  logic         [          31:0] drop_count_nxt;
+
+  // Start decision, computed from next-state values and registered
+  cfg_t                          dec_cfg_r;
+  cfg_t                          dec_cfg_nxt;
+  logic                          dec_cfg_ok_r;
+  logic                          dec_cfg_ok_nxt;
+  logic                          dec_commit_r;
+  logic                          dec_commit_nxt;
+  logic                          dec_ok_r;
+  logic                          dec_ok_nxt;
+  logic         [     TAG_W-1:0] dec_tag_r;
+  logic         [     TAG_W-1:0] dec_tag_nxt;
+  logic                          dec_buf_r;
+  logic                          dec_buf_nxt;
+  drop_reason_e                  dec_reason_r;
+  drop_reason_e                  dec_reason_nxt;
+  logic                          dec_take_r;
+  logic                          dec_take_nxt;
+  logic                          dec_run_r;
+  logic                          dec_run_nxt;
+
+  logic                          acq_valid_r;
+  logic                          acq_valid_nxt;
+  logic         [     TAG_W-1:0] acq_tag_r;
+  logic         [     TAG_W-1:0] acq_tag_nxt;
+  logic                          acq_drop_r;
+  logic                          acq_drop_nxt;
+  logic                          claim_valid_r;
+  logic         [     TAG_W-1:0] claim_tag_r;
+  logic         [RING_IDX_W-1:0] claim_index_r;
+
+  // Processing order and stage machine
+  logic         [     TAG_W-1:0] order_r          [NUM_CTX];
+  logic         [     TAG_W-1:0] order_rd_r;
+  logic         [     TAG_W-1:0] order_wr_r;
+  logic         [       TAG_W:0] order_count_r;
+  logic                          order_push;
+  logic                          order_pop;
+  logic         [     TAG_W-1:0] head_tag;
+
+  proc_state_e                   proc_state_r;
+  proc_state_e                   proc_state_nxt;
+  logic         [     TAG_W-1:0] proc_tag_r;
+  logic         [     TAG_W-1:0] proc_tag_nxt;
+  logic         [      WD_W-1:0] watchdog_r;
+  logic         [      WD_W-1:0] watchdog_nxt;
+  logic         [           1:0] flush_count_r;
+  logic         [           1:0] flush_count_nxt;
+  logic                          p2_seen_r;
+  logic                          p2_seen_nxt;
+  logic                          grid_seen_r;
+  logic                          grid_seen_nxt;
+  logic                          out_seen_r;
+  logic                          out_seen_nxt;
+  logic                          grid_restart_r;
+  logic                          grid_restart_nxt;
+  logic                          p1_start_r;
+  logic                          ego_start_r;
+  logic                          p2_start_r;
+  logic         [    TIME_W-1:0] ego_time_r;
+  logic         [    TIME_W-1:0] ego_time_nxt;
+
+  // ===========================================================================
+  // Stage machine
+  // ===========================================================================
+  logic                          fsm_drop;
+  drop_reason_e                  fsm_reason;
+  logic         [           1:0] fsm_stage;
+  logic                          fsm_finish;
+  logic                          fsm_release;
+  logic                          fsm_p1_start;
+  logic                          fsm_ego_start;
+  logic                          fsm_p2_start;
+  logic                          fsm_ego_take;
+  logic                          wd_expired;
+  logic                          p2_hit;
+  logic                          grid_hit;
+  logic                          out_hit;
+
+  assign head_tag = order_r[order_rd_r];
+
+  always_comb begin
+    proc_state_nxt  = proc_state_r;
+    proc_tag_nxt    = proc_tag_r;
+    watchdog_nxt    = (watchdog_r != '0) ? watchdog_r - 1'b1 : '0;
+    flush_count_nxt = '0;
+    p2_seen_nxt     = p2_seen_r;
+    grid_seen_nxt   = grid_seen_r;
+    out_seen_nxt    = out_seen_r;
+    ego_time_nxt    = ego_time_r;
+    fsm_drop        = 1'b0;
+    fsm_reason      = DROP_NONE;
+    fsm_stage       = STAGE_ACQ;
+    fsm_finish      = 1'b0;
+    fsm_release     = 1'b0;
+    fsm_p1_start    = 1'b0;
+    fsm_ego_start   = 1'b0;
+    fsm_p2_start    = 1'b0;
+    fsm_ego_take    = 1'b0;
+    wd_expired      = watchdog_r == '0;
+    p2_hit          = i_p2_done_valid && (i_p2_done_tag == proc_tag_r);
+    grid_hit        = i_grid_done_valid && (i_grid_done_tag == proc_tag_r);
+    out_hit         = i_out_done_valid && (i_out_done_tag == proc_tag_r);
+
+    unique case (proc_state_r)
+      PROC_IDLE: begin
+        if ((order_count_r != '0) && !i_soft_active && !rec_r[head_tag].dropped &&
+            cube_done_r[head_tag] && claim_done_r[head_tag]) begin
+          fsm_p1_start   = 1'b1;
+          proc_tag_nxt   = head_tag;
+          proc_state_nxt = PROC_P1;
+          watchdog_nxt   = ctx_r[head_tag].cfg.watchdog;
+        end
+      end
+
+      PROC_P1: begin
+        if ((i_rd_done_valid && (i_rd_done_tag == proc_tag_r) && i_rd_done_err) ||
+            (i_p1_done_valid && (i_p1_done_tag == proc_tag_r) && i_p1_done_err)) begin
+          fsm_drop       = 1'b1;
+          fsm_reason     = DROP_AXI_ERROR;
+          proc_state_nxt = PROC_FLUSH1;
+        end else if (i_p1_done_valid && (i_p1_done_tag == proc_tag_r)) begin
+          fsm_ego_start  = 1'b1;
+          ego_time_nxt   = rec_r[proc_tag_r].t_last;
+          proc_state_nxt = PROC_EGO;
+          watchdog_nxt   = ctx_r[proc_tag_r].cfg.watchdog;
+        end else if (wd_expired) begin
+          fsm_drop       = 1'b1;
+          fsm_reason     = DROP_WATCHDOG;
+          fsm_stage      = STAGE_PASS1;
+          proc_state_nxt = PROC_FLUSH1;
+        end
+      end
+
+      PROC_EGO: begin
+        if (i_ego_valid && (i_ego.tag == proc_tag_r)) begin
+          fsm_ego_take   = 1'b1;
+          fsm_p2_start   = 1'b1;
+          p2_seen_nxt    = 1'b0;
+          grid_seen_nxt  = 1'b0;
+          out_seen_nxt   = 1'b0;
+          proc_state_nxt = PROC_P2;
+          watchdog_nxt   = ctx_r[proc_tag_r].cfg.watchdog;
+        end else if (wd_expired) begin
+          fsm_drop       = 1'b1;
+          fsm_reason     = DROP_WATCHDOG;
+          fsm_stage      = STAGE_EGO;
+          proc_state_nxt = PROC_FLUSH1;
+        end
+      end
+
+      PROC_P2: begin
+        if (p2_hit) p2_seen_nxt = 1'b1;
+        if (grid_hit) grid_seen_nxt = 1'b1;
+        if (out_hit) out_seen_nxt = 1'b1;
+        if ((p2_hit && i_p2_done_err) || (out_hit && i_out_done_err)) begin
+          fsm_drop       = 1'b1;
+          fsm_reason     = DROP_AXI_ERROR;
+          proc_state_nxt = PROC_FLUSH2;
+        end else if (p2_seen_nxt && grid_seen_nxt && out_seen_nxt) begin
+          fsm_finish     = 1'b1;
+          proc_state_nxt = PROC_IDLE;
+        end else if (wd_expired) begin
+          fsm_drop       = 1'b1;
+          fsm_reason     = DROP_WATCHDOG;
+          fsm_stage      = STAGE_PASS2;
+          proc_state_nxt = PROC_FLUSH2;
+        end
+      end
+
+      PROC_FLUSH1: begin
+        flush_count_nxt = (flush_count_r == FLUSH_MIN) ? flush_count_r : flush_count_r + 1'b1;
+        if ((flush_count_r == FLUSH_MIN) && i_p1_idle && i_ego_idle) begin
+          fsm_finish     = 1'b1;
+          fsm_release    = 1'b1;
+          proc_state_nxt = PROC_IDLE;
+        end
+      end
+
+      PROC_FLUSH2: begin
+        flush_count_nxt = (flush_count_r == FLUSH_MIN) ? flush_count_r : flush_count_r + 1'b1;
+        if ((flush_count_r == FLUSH_MIN) && i_p2_idle && i_dma_idle) begin
+          fsm_finish     = 1'b1;
+          fsm_release    = 1'b1;
+          proc_state_nxt = PROC_IDLE;
+        end
+      end
+
+      default: proc_state_nxt = PROC_IDLE;
+    endcase
+
+    // A drop once pass 2 has begun leaves the grid half updated
+    grid_restart_nxt = (grid_restart_r && !p2_start_r) || (fsm_drop && (proc_state_r == PROC_P2));
+
+    if (i_soft_active) proc_state_nxt = PROC_IDLE;
+  end
+
+  // ===========================================================================
+  // Context events
+  // ===========================================================================
+  logic [NUM_CTX-1:0] drop_now;
+  logic [NUM_CTX-1:0] alloc_now;
+  logic [NUM_CTX-1:0] free_now;
+  logic [NUM_CTX-1:0] release_now;
+  logic [        3:0] drops_this_cycle;
+  logic               start_drop;
+  logic               desc_error;
+  logic               ring_err;
+  logic [        8:0] ring_err_info;
+
+  always_comb begin
+    ctx_nxt        = ctx_r;
+    rec_nxt        = rec_r;
+    acq_open_nxt   = acq_open_r;
+    cube_done_nxt  = cube_done_r;
+    claim_done_nxt = claim_done_r;
+    buf_held_nxt   = buf_held_r;
+    p1_started_nxt = p1_started_r;
+    proc_done_nxt  = proc_done_r;
+    desc_index_nxt = desc_index_r;
+    drop_now       = '0;
+    alloc_now      = '0;
+    free_now       = '0;
+    release_now    = '0;
+    desc_error     = 1'b0;
+    ring_err       = 1'b0;
+    ring_err_info  = '0;
+
+    for (int i = 0; i < NUM_CTX; i++) begin
+      logic               live;
+      logic               was_dropped;
+      logic               frame_end_hit;
+      logic               overflow_hit;
+      logic               cube_hit;
+      logic               claim_hit;
+      logic               proc_hit;
+      drop_reason_e       reason;
+      logic         [1:0] stage;
+
+      live = ctx_r[i].valid && !i_soft_active;
+      was_dropped = rec_r[i].dropped;
+      frame_end_hit = live && i_frame_end_valid && (i_frame_end_stat.tag == TAG_W'(i)) &&
+          acq_open_r[i];
+      overflow_hit = live && i_overflow_valid && (i_overflow_tag == TAG_W'(i)) && !cube_done_r[i];
+      cube_hit = live && i_cube_done_valid && (i_cube_done_tag == TAG_W'(i)) && !cube_done_r[i];
+      claim_hit = live && i_claim_done_valid && (i_claim_done_tag == TAG_W'(i)) && !claim_done_r[i];
+      proc_hit = live && (proc_tag_r == TAG_W'(i)) && (proc_state_r != PROC_IDLE);
+      reason = DROP_NONE;
+      stage = STAGE_ACQ;
+
+      // Acquisition report
+      if (frame_end_hit) begin
+        acq_open_nxt[i]                  = 1'b0;
+        rec_nxt[i].t_last                = i_frame_end_stat.t_last;
+        rec_nxt[i].missing               = i_frame_end_stat.missing;
+        rec_nxt[i].crc                   = i_frame_end_stat.crc;
+        rec_nxt[i].short_long            = i_frame_end_stat.short_long;
+        rec_nxt[i].duplicate             = i_frame_end_stat.duplicate;
+        rec_nxt[i].sat_rx                = i_frame_end_stat.sat_rx;
+        rec_nxt[i].quality[Q_CRC]        = i_frame_end_stat.crc != '0;
+        rec_nxt[i].quality[Q_SHORT_LONG] = i_frame_end_stat.short_long != '0;
+        rec_nxt[i].quality[Q_MISSING]    = i_frame_end_stat.missing != '0;
+        rec_nxt[i].quality[Q_DUPLICATE]  = i_frame_end_stat.duplicate != '0;
+        rec_nxt[i].quality[Q_SATURATION] = i_frame_end_stat.sat_rx != '0;
+        if (i_frame_end_stat.drop_missing) reason = DROP_MISSING;
+      end
+      if (overflow_hit) reason = DROP_INPUT_OVERFLOW;
+
+      if (live && !was_dropped && i_rfft_sat_valid && (i_rfft_sat_tag == TAG_W'(i))) begin
+        rec_nxt[i].rfft_sat            = i_rfft_sat_count;
+        rec_nxt[i].quality[Q_RFFT_SAT] = i_rfft_sat_count != '0;
+      end
+
+      if (cube_hit) begin
+        cube_done_nxt[i] = 1'b1;
+        if (i_cube_done_err) reason = DROP_AXI_ERROR;
+      end
+
+      // Descriptor claim result
+      if (claim_hit) begin
+        claim_done_nxt[i] = 1'b1;
+        if (i_claim_status != CLAIM_OK) reason = DROP_DESC_ERROR;
+        if (i_claim_status == CLAIM_DESC_ERR) desc_error = 1'b1;
+        if (i_claim_status == CLAIM_RING_ERR) begin
+          ring_err      = 1'b1;
+          ring_err_info = {1'b0, desc_index_r[i]};
+        end
+      end
+
+      // Processing reports
+      if (proc_hit && !was_dropped) begin
+        if (i_dfft_sat_valid && (i_dfft_sat_tag == TAG_W'(i))) begin
+          rec_nxt[i].dfft_sat            = i_dfft_sat_count;
+          rec_nxt[i].quality[Q_DFFT_SAT] = i_dfft_sat_count != '0;
+        end
+        if (i_cfar_stat_valid && (i_cfar_stat.tag == TAG_W'(i))) begin
+          rec_nxt[i].det_count             = i_cfar_stat.det_count;
+          rec_nxt[i].quality[Q_DET_CAPPED] = i_cfar_stat.det_over != '0;
+        end
+        if (fsm_ego_take) begin
+          rec_nxt[i].ego_speed               = i_ego.speed;
+          rec_nxt[i].ego_heading             = i_ego.heading;
+          rec_nxt[i].ego_health              = i_ego.health;
+          rec_nxt[i].quality[Q_EGO_NOT_GOOD] = !i_ego.good;
+          rec_nxt[i].quality[Q_SPEED_RANGE]  = !i_ego.in_range;
+          rec_nxt[i].quality[Q_CAN_STALE]    = i_ego.health[HEALTH_CAN_STALE];
+          rec_nxt[i].quality[Q_GRID_RESTART] = grid_restart_r;
+        end
+        if (out_hit) begin
+          rec_nxt[i].list_count             = i_list_count;
+          rec_nxt[i].quality[Q_LIST_CAPPED] = (i_list_over != '0) || (i_p2_stat.list_over != '0);
+        end
+        if (fsm_drop) begin
+          reason = fsm_reason;
+          stage  = fsm_stage;
+        end
+      end
+      if (proc_hit && fsm_finish) proc_done_nxt[i] = 1'b1;
+
+      // First drop wins
+      if (live && !was_dropped && (reason != DROP_NONE)) begin
+        drop_now[i]        = 1'b1;
+        rec_nxt[i].dropped = 1'b1;
+        rec_nxt[i].reason  = reason;
+        rec_nxt[i].stage   = (reason == DROP_WATCHDOG) ? stage : STAGE_ACQ;
+      end
+
+      // Cube buffer release
+      if (buf_held_r[i] && live &&
+          ((i_rd_done_valid && (i_rd_done_tag == TAG_W'(i))) || (proc_hit && fsm_release) ||
+           (cube_done_nxt[i] && rec_nxt[i].dropped && !p1_started_r[i]))) begin
+        release_now[i]  = 1'b1;
+        buf_held_nxt[i] = 1'b0;
+      end
+
+      if (i_ctx_free_valid && (i_ctx_free_tag == TAG_W'(i))) begin
+        free_now[i]      = 1'b1;
+        ctx_nxt[i].valid = 1'b0;
+      end
+    end
+
+    if (fsm_p1_start) p1_started_nxt[head_tag] = 1'b1;
+
+    // New frame
+    start_drop = i_frame_start && !dec_ok_r;
+    if (i_frame_start && dec_ok_r) begin
+      alloc_now[dec_tag_r] = 1'b1;
+      ctx_nxt[dec_tag_r].valid = 1'b1;
+      ctx_nxt[dec_tag_r].cfg = dec_cfg_r;
+      ctx_nxt[dec_tag_r].log2_nr = log2_range(dec_cfg_r.n_samples);
+      ctx_nxt[dec_tag_r].log2_nd = log2_doppler(dec_cfg_r.n_loops);
+      ctx_nxt[dec_tag_r].cube_buf = dec_buf_r;
+      ctx_nxt[dec_tag_r].rwin_bank        = i_tbl_active[TBL_RWIN] ^
+          (dec_commit_r && i_tbl_written[TBL_RWIN]);
+      ctx_nxt[dec_tag_r].dwin_bank        = i_tbl_active[TBL_DWIN] ^
+          (dec_commit_r && i_tbl_written[TBL_DWIN]);
+      ctx_nxt[dec_tag_r].cal_bank         = i_tbl_active[TBL_CAL] ^
+          (dec_commit_r && i_tbl_written[TBL_CAL]);
+      ctx_nxt[dec_tag_r].seq = frame_count_r;
+      ctx_nxt[dec_tag_r].t_start = i_time_ns;
+      rec_nxt[dec_tag_r] = '0;
+      rec_nxt[dec_tag_r].seq = frame_count_r;
+      rec_nxt[dec_tag_r].start_kept = 1'b1;
+      rec_nxt[dec_tag_r].t_start = i_time_ns;
+      acq_open_nxt[dec_tag_r] = 1'b1;
+      cube_done_nxt[dec_tag_r] = 1'b0;
+      claim_done_nxt[dec_tag_r] = 1'b0;
+      buf_held_nxt[dec_tag_r] = 1'b1;
+      p1_started_nxt[dec_tag_r] = 1'b0;
+      proc_done_nxt[dec_tag_r] = 1'b0;
+      desc_index_nxt[dec_tag_r] = i_ring_head;
+    end
+
+    drops_this_cycle = 4'(start_drop) + 4'(drop_now[0]) + 4'(drop_now[1]) + 4'(drop_now[2]) +
+        4'(drop_now[3]);
+
+    cur_cfg_nxt = cur_cfg_r;
+    cur_ok_nxt = cur_ok_r;
+    frame_count_nxt = frame_count_r + (i_frame_start ? 32'd1 : 32'd0);
+    drop_count_nxt = drop_count_r + 32'(drops_this_cycle);
+    if (i_frame_start && dec_commit_r) begin
+      cur_cfg_nxt = dec_cfg_r;
+      cur_ok_nxt  = dec_cfg_ok_r;
+    end
+
+    if (i_soft_clear) begin
+      for (int i = 0; i < NUM_CTX; i++) ctx_nxt[i].valid = 1'b0;
+      buf_held_nxt    = '0;
+      acq_open_nxt    = '0;
+      frame_count_nxt = '0;
+      drop_count_nxt  = '0;
+    end
+  end
+
+  // ===========================================================================
+  // Start decision for the next cycle
+  // ===========================================================================
+  logic [NUM_CTX-1:0] valid_nxt;
+  logic [NUM_BUF-1:0] buf_busy_nxt;
+  logic               ctx_free;
+  logic [  TAG_W-1:0] ctx_free_tag;
+  logic               buf_free;
+
+  always_comb begin
+    for (int i = 0; i < NUM_CTX; i++) valid_nxt[i] = ctx_nxt[i].valid;
+
+    buf_busy_nxt = '0;
+    for (int i = 0; i < NUM_CTX; i++) begin
+      if (valid_nxt[i] && buf_held_nxt[i]) buf_busy_nxt[ctx_nxt[i].cube_buf] = 1'b1;
+    end
+
+    ctx_free     = 1'b0;
+    ctx_free_tag = '0;
+    for (int i = NUM_CTX - 1; i >= 0; i--) begin
+      if (!valid_nxt[i]) begin
+        ctx_free     = 1'b1;
+        ctx_free_tag = TAG_W'(i);
+      end
+    end
+    buf_free       = !(&buf_busy_nxt);
+
+    dec_commit_nxt = i_commit_pend_nxt && !i_commit_hold;
+    dec_cfg_nxt    = dec_commit_nxt ? i_staged_cfg : cur_cfg_nxt;
+    dec_cfg_ok_nxt = dec_commit_nxt ? cfg_legal(i_staged_cfg) : cur_ok_nxt;
+    dec_tag_nxt    = ctx_free_tag;
+    dec_buf_nxt    = buf_busy_nxt[0];
+
+    if (!dec_cfg_ok_nxt) dec_reason_nxt = DROP_BAD_CONFIG;
+    else if (!i_desc_avail_nxt) dec_reason_nxt = DROP_NO_DESCRIPTOR;
+    else if (!ctx_free || !buf_free) dec_reason_nxt = DROP_BUSY;
+    else dec_reason_nxt = DROP_NONE;
+
+    // While counted records wait, every start joins the count so the count
+    // stays a run of consecutive sequence numbers
+    dec_run_nxt = i_run_busy_nxt || ((dec_reason_nxt != DROP_NONE) && i_queue_full_nxt);
+    if (dec_run_nxt) dec_reason_nxt = DROP_NO_DESCRIPTOR;
+    dec_ok_nxt   = dec_reason_nxt == DROP_NONE;
+    dec_take_nxt = !dec_run_nxt && (dec_reason_nxt != DROP_NO_DESCRIPTOR) && i_desc_avail_nxt;
+  end
+
+  // ===========================================================================
+  // Acquisition drop and claim
+  // ===========================================================================
+  always_comb begin
+    acq_valid_nxt = acq_valid_r;
+    acq_tag_nxt   = acq_tag_r;
+    if ((i_frame_end_valid && (i_frame_end_stat.tag == acq_tag_r)) ||
+        (i_overflow_valid && (i_overflow_tag == acq_tag_r))) begin
+      acq_valid_nxt = 1'b0;
+    end
+    if (i_frame_start) begin
+      acq_valid_nxt = dec_ok_r;
+      acq_tag_nxt   = dec_tag_r;
+    end
+    if (i_soft_active) acq_valid_nxt = 1'b0;
+
+    // Only the frame that is still acquiring may be dropped by ingest
+    acq_drop_nxt = i_claim_done_valid && (i_claim_status != CLAIM_OK) && acq_valid_r &&
+        (i_claim_done_tag == acq_tag_r) && acq_valid_nxt && !i_frame_start;
+  end
+
+  // ===========================================================================
+  // Processing order
+  // ===========================================================================
+  assign order_push = i_frame_start && dec_ok_r;
+  assign order_pop  = (order_count_r != '0) && (fsm_p1_start || rec_r[head_tag].dropped);
+
+  always_ff @(posedge i_clk) begin
+    if (order_push) order_r[order_wr_r] <= dec_tag_r;
+  end
+
+  // ===========================================================================
+  // Registers
+  // ===========================================================================
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int i = 0; i < NUM_CTX; i++) ctx_r[i].valid <= 1'b0;
+      acq_open_r     <= '0;
+      cube_done_r    <= '0;
+      claim_done_r   <= '0;
+      buf_held_r     <= '0;
+      p1_started_r   <= '0;
+      proc_done_r    <= '0;
+      cur_ok_r       <= 1'b1;
+      frame_count_r  <= '0;
+      drop_count_r   <= '0;
+      dec_cfg_ok_r   <= 1'b0;
+      dec_commit_r   <= 1'b0;
+      dec_ok_r       <= 1'b0;
+      dec_tag_r      <= '0;
+      dec_buf_r      <= 1'b0;
+      dec_reason_r   <= DROP_NONE;
+      dec_take_r     <= 1'b0;
+      dec_run_r      <= 1'b0;
+      acq_valid_r    <= 1'b0;
+      acq_tag_r      <= '0;
+      acq_drop_r     <= 1'b0;
+      claim_valid_r  <= 1'b0;
+      order_rd_r     <= '0;
+      order_wr_r     <= '0;
+      order_count_r  <= '0;
+      proc_state_r   <= PROC_IDLE;
+      proc_tag_r     <= '0;
+      watchdog_r     <= '0;
+      flush_count_r  <= '0;
+      p2_seen_r      <= 1'b0;
+      grid_seen_r    <= 1'b0;
+      out_seen_r     <= 1'b0;
+      grid_restart_r <= 1'b0;
+      p1_start_r     <= 1'b0;
+      ego_start_r    <= 1'b0;
+      p2_start_r     <= 1'b0;
+      ego_time_r     <= '0;
+    end else begin
+      ctx_r          <= ctx_nxt;
+      acq_open_r     <= acq_open_nxt;
+      cube_done_r    <= cube_done_nxt;
+      claim_done_r   <= claim_done_nxt;
+      buf_held_r     <= buf_held_nxt;
+      p1_started_r   <= p1_started_nxt;
+      proc_done_r    <= proc_done_nxt;
+      cur_ok_r       <= cur_ok_nxt;
+      frame_count_r  <= frame_count_nxt;
+      drop_count_r   <= drop_count_nxt;
+      dec_cfg_ok_r   <= dec_cfg_ok_nxt;
+      dec_commit_r   <= dec_commit_nxt;
+      dec_ok_r       <= dec_ok_nxt;
+      dec_tag_r      <= dec_tag_nxt;
+      dec_buf_r      <= dec_buf_nxt;
+      dec_reason_r   <= dec_reason_nxt;
+      dec_take_r     <= dec_take_nxt;
+      dec_run_r      <= dec_run_nxt;
+      acq_valid_r    <= acq_valid_nxt;
+      acq_tag_r      <= acq_tag_nxt;
+      acq_drop_r     <= acq_drop_nxt;
+      claim_valid_r  <= i_frame_start && dec_ok_r;
+      proc_state_r   <= proc_state_nxt;
+      proc_tag_r     <= proc_tag_nxt;
+      watchdog_r     <= watchdog_nxt;
+      flush_count_r  <= flush_count_nxt;
+      p2_seen_r      <= p2_seen_nxt;
+      grid_seen_r    <= grid_seen_nxt;
+      out_seen_r     <= out_seen_nxt;
+      grid_restart_r <= grid_restart_nxt;
+      p1_start_r     <= fsm_p1_start;
+      ego_start_r    <= fsm_ego_start;
+      p2_start_r     <= fsm_p2_start;
+      ego_time_r     <= ego_time_nxt;
+
+      if (i_soft_clear) begin
+        order_rd_r    <= '0;
+        order_wr_r    <= '0;
+        order_count_r <= '0;
+      end else begin
+        if (order_push) order_wr_r <= order_wr_r + 1'b1;
+        if (order_pop) order_rd_r <= order_rd_r + 1'b1;
+        order_count_r <= order_count_r + (TAG_W + 1)'(order_push) - (TAG_W + 1)'(order_pop);
+      end
+    end
+  end
+
+  // Context payloads need no reset: nothing reads them while valid is low
+  always_ff @(posedge i_clk) begin
+    for (int i = 0; i < NUM_CTX; i++) desc_index_r[i] <= desc_index_nxt[i];
+    rec_r <= rec_nxt;
+    if (i_frame_start && dec_ok_r) begin
+      claim_tag_r   <= dec_tag_r;
+      claim_index_r <= i_ring_head;
+    end
+  end
+
+  // The committed set starts as the reset value of the staged set
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) cur_cfg_r <= i_staged_cfg;
+    else cur_cfg_r <= cur_cfg_nxt;
+  end
+
+  always_ff @(posedge i_clk) begin
+    dec_cfg_r <= dec_cfg_nxt;
+  end
+
+  // ===========================================================================
+  // Outputs
+  // ===========================================================================
+  logic [2:0] live_count;
+
+  always_comb begin
+    live_count = '0;
+    for (int i = 0; i < NUM_CTX; i++) live_count = live_count + 3'(ctx_r[i].valid);
+    for (int i = 0; i < NUM_CTX; i++) begin
+      o_ctx_ready[i] = ctx_r[i].valid && claim_done_r[i] && cube_done_r[i] && !buf_held_r[i] &&
+          (p1_started_r[i] ? proc_done_r[i] : rec_r[i].dropped);
+    end
+  end
+
+  assign o_commit_apply    = i_frame_start && dec_commit_r;
+  assign o_tbl_swap        = i_frame_start && dec_commit_r;
+  assign o_next_cfg        = dec_cfg_r;
+  assign o_start_ok        = dec_ok_r;
+  assign o_start_tag       = dec_tag_r;
+  assign o_start_valid     = i_frame_start;
+  assign o_start_take      = i_frame_start && dec_take_r;
+  assign o_start_queue     = start_drop && !dec_run_r;
+  assign o_start_run       = start_drop && dec_run_r;
+  assign o_start_seq       = frame_count_r;
+  assign o_start_reason    = dec_reason_r;
+  assign o_start_time      = i_time_ns;
+  assign o_ctx             = ctx_r;
+  assign o_ctx_rec         = rec_r;
+  assign o_acq_drop        = acq_drop_r;
+  assign o_claim_valid     = claim_valid_r;
+  assign o_claim_tag       = claim_tag_r;
+  assign o_claim_index     = claim_index_r;
+  assign o_p1_start_valid  = p1_start_r;
+  assign o_p1_start_tag    = proc_tag_r;
+  assign o_p1_flush        = proc_state_r == PROC_FLUSH1;
+  assign o_ego_start_valid = ego_start_r;
+  assign o_ego_start_tag   = proc_tag_r;
+  assign o_ego_time        = ego_time_r;
+  assign o_p2_start_valid  = p2_start_r;
+  assign o_p2_start_tag    = proc_tag_r;
+  assign o_p2_flush        = proc_state_r == PROC_FLUSH2;
+  assign o_out_flush       = proc_state_r == PROC_FLUSH2;
+  assign o_grid_restart    = grid_restart_r;
+  assign o_frame_time      = ego_time_r;
+  assign o_frame_count     = frame_count_r;
+  assign o_drop_count      = drop_count_r;
+  assign o_processing      = proc_state_r != PROC_IDLE;
+  assign o_live_count      = live_count;
+  assign o_desc_error      = desc_error;
+  assign o_ring_err_valid  = ring_err;
+  assign o_ring_err_info   = ring_err_info;
+
+  logic unused_seq;
+  assign unused_seq = ^{i_p2_stat.tag, i_ego.vx, i_ego.vy, i_p2_stat.list_count, i_p2_stat.dbs_cells,
+                        alloc_now, free_now, release_now};
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+`ifndef SYNTHESIS
+  a_start_allocates_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_frame_start && dec_ok_r |-> !ctx_r[dec_tag_r].valid);
+  a_free_only_live :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_ctx_free_valid |-> ctx_r[i_ctx_free_tag].valid && o_ctx_ready[i_ctx_free_tag]);
+  logic [NUM_CTX-1:0] holds_buf0;
+  logic [NUM_CTX-1:0] holds_buf1;
+  always_comb begin
+    for (int i = 0; i < NUM_CTX; i++) begin
+      holds_buf0[i] = ctx_r[i].valid && buf_held_r[i] && !ctx_r[i].cube_buf;
+      holds_buf1[i] = ctx_r[i].valid && buf_held_r[i] && ctx_r[i].cube_buf;
+    end
+  end
+  a_buffer_owner0 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(holds_buf0));
+  a_buffer_owner1 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(holds_buf1));
+  a_order_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) order_count_r <= (TAG_W + 1)'(NUM_CTX));
+  a_proc_tag_live :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   proc_state_r != PROC_IDLE |-> ctx_r[proc_tag_r].valid || i_soft_active);
+  a_flush_exclusive :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_p1_flush && o_p2_flush));
+  a_start_enabled_ok :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_start_ok |-> dec_reason_r == DROP_NONE && !dec_run_r);
+`endif
+
+endmodule
