@@ -1,0 +1,176 @@
+# =============================================================================
+# test_dbf.py : tdbs_dbf unit tests
+# =============================================================================
+
+import os
+from pathlib import Path
+
+import cocotb
+import numpy as np
+from cocotb.clock import Clock
+
+from dv.units.dbf.dbf_bench import Bench, Frame, float_beamformer
+
+FRAME_LIMIT = 400_000
+SINE_BOUND = 24
+FLOAT_BOUND = 6
+
+# Four channels alone reach the sine bound only from 26 dB per channel
+SNR_DB = {1: 26.0, 2: 20.0, 3: 20.0}
+
+
+async def start(dut, seed, **kw):
+    cocotb.start_soon(Clock(dut.i_clk, 3, unit="ns").start())
+    bench = Bench(dut, seed, **kw)
+    bench.init_signals()
+    await bench.reset()
+    return bench
+
+
+async def run_frames(bench, frames):
+    for frame in frames:
+        bench.load_frame(frame)
+    await bench.run_until(lambda: len(bench.done) == len(frames), FRAME_LIMIT * len(frames),
+                          "p1_done")
+    for _ in range(20):
+        await bench.tick()
+
+
+def check(bench, frames, log):
+    bad = 0
+    for frame in frames:
+        bad += bench.check_frame(frame, log)
+    assert [d[:2] for d in bench.done] == [(f.tag, 0) for f in frames], bench.done
+    assert not bench.errors, bench.errors[:10]
+    assert bench.aw_count == bench.b_count
+    assert bench.w_waited == 0, f"W waited {bench.w_waited} cycles on a granted burst"
+    assert bench.idle, "o_idle low after the frames"
+    assert bad == 0, f"{bad} mismatches"
+
+
+def check_bound(frame, log):
+    """Section 8.9 bound against truth, and the fixed-point path against NumPy."""
+    sigma, alias = frame.truth
+    n_tx = frame.cfg.n_tx
+    want_alias = alias if n_tx == 3 else (alias % 2 if n_tx == 2 else 0 * alias)
+    float_sine, float_alias = float_beamformer(frame)
+    float_err = np.abs(float_sine - 1024 * sigma)
+    assert np.all(float_alias == want_alias), "float beamformer alias"
+    assert float_err.max() <= SINE_BOUND, f"float beamformer sine error {float_err.max():.1f}"
+    err = np.abs(frame.sine - 1024 * sigma)
+    fixed_err = np.abs(frame.sine - float_sine)
+    wrong = np.count_nonzero(frame.alias != want_alias)
+    log.info("N_tx %d: max sine error %.1f LSB (float %.1f, fixed to float %.1f), "
+             "%d wrong aliases", n_tx, err.max(), float_err.max(), fixed_err.max(), wrong)
+    assert err.max() <= SINE_BOUND, f"sine error {err.max():.1f} LSB"
+    assert fixed_err.max() <= FLOAT_BOUND, f"fixed to float {fixed_err.max():.1f} LSB"
+    assert wrong == 0, f"{wrong} wrong alias hypotheses"
+
+
+# =============================================================================
+# Tests
+# =============================================================================
+async def frames_for(dut, n_tx, n_l, seed, **kw):
+    bench = await start(dut, seed, **kw)
+    rng = bench.rng
+    random_frame = Frame(rng, tag=1, n_tx=n_tx, n_l=n_l, cal_bank=0)
+    target_frame = Frame(rng, tag=2, n_tx=n_tx, n_l=n_l, cal_bank=1, unit_cal=True,
+                         targets=True, cmap_base=0x00_8000_0000, snr_db=SNR_DB[n_tx])
+    check_bound(target_frame, dut._log)
+    frames = [random_frame, target_frame]
+    await run_frames(bench, frames)
+    check(bench, frames, dut._log)
+
+
+@cocotb.test()
+async def test_ntx1(dut):
+    await frames_for(dut, 1, 32, 11)
+
+
+@cocotb.test()
+async def test_ntx2(dut):
+    await frames_for(dut, 2, 40, 12, p_dec=0.3, p_w=0.4)
+
+
+@cocotb.test()
+async def test_ntx3(dut):
+    await frames_for(dut, 3, 32, 13, p_dop=0.6)
+
+
+@cocotb.test()
+async def test_mode_change(dut):
+    """Back-to-back frames of different TX counts and sizes, no idle between."""
+    bench = await start(dut, 14, p_aw=0.3)
+    rng = bench.rng
+    frames = [Frame(rng, tag=3, n_tx=3, n_l=33, cal_bank=0),
+              Frame(rng, tag=0, n_tx=1, n_l=32, cal_bank=1, cmap_base=0x01_0000_0100),
+              Frame(rng, tag=1, n_tx=2, n_l=32, cal_bank=0, cmap_base=0x02_0000_0000)]
+    # frames on one bank share its table
+    frames[2].cfg.calibration = list(frames[0].cfg.calibration)
+    frames[2]._expect()
+    await run_frames(bench, frames)
+    check(bench, frames, dut._log)
+
+
+@cocotb.test()
+async def test_flush(dut):
+    """Flush in mid-frame, then a clean frame."""
+    bench = await start(dut, 15, p_w=0.3, b_latency=(50, 200))
+    rng = bench.rng
+    dropped = Frame(rng, tag=2, n_tx=2, n_l=32, cal_bank=0)
+    bench.load_frame(dropped)
+    await bench.run_until(lambda: bench.aw_count >= 6 and bench.w_burst is not None,
+                          FRAME_LIMIT, "cell-map traffic")
+    bench.flush = 1
+    aw_at_flush = bench.aw_count
+    for _ in range(50):
+        await bench.tick()
+    await bench.run_until(lambda: bench.idle and not bench.b_pending and not bench.aw_fifo
+                          and bench.w_burst is None, 20_000, "idle under flush")
+    assert bench.aw_count - aw_at_flush <= 1, "new bursts during the flush"
+    assert bench.aw_count == bench.b_count
+    for _ in range(10):
+        await bench.tick()
+    bench.flush = 0
+    bench.dop_queue = bench.dop_queue[:bench.dop_pos]
+    bench.dec_queue = bench.dec_queue[:bench.dec_pos]
+    bench.dop_valid = 0
+    bench.dec_valid = 0
+    bench.col_listeners = []
+    bench.detections = []
+    assert not bench.done, "p1_done for a flushed frame"
+    dut._log.info("flush: %d strobe-off beats", bench.strobe_off_beats)
+    bench.mem = {}
+    clean = Frame(rng, tag=3, n_tx=3, n_l=32, cal_bank=1)
+    await run_frames(bench, [clean])
+    check(bench, [clean], dut._log)
+
+
+# =============================================================================
+# Runner
+# =============================================================================
+ROOT = Path(__file__).resolve().parents[3]
+BUILD = ROOT / "build" / "dbf"
+RTL = ["rtl/tdbs_dbf_pkg.sv", "rtl/tdbs_dbf_quarter_rom.sv", "rtl/tdbs_dbf_log_lut.sv",
+       "rtl/tdbs_dbf_cal.sv", "rtl/tdbs_dbf_front.sv", "rtl/tdbs_dbf_beam.sv",
+       "rtl/tdbs_dbf_pick.sv", "rtl/tdbs_dbf_cmw.sv", "rtl/tdbs_dbf_merge.sv", "rtl/tdbs_dbf.sv"]
+SEED = 20262
+
+
+def test_dbf():
+    from cocotb_tools.runner import get_results, get_runner
+
+    from dv.common.runner import BUILD_ARGS, common_files
+
+    sources = common_files() + [ROOT / f for f in RTL]
+    sim = get_runner("verilator")
+    sim.build(sources=[str(s) for s in sources], hdl_toplevel="tdbs_dbf", build_dir=BUILD,
+              build_args=BUILD_ARGS + ["-j", "2"], timescale=("1ns", "1ps"), always=True)
+    results = sim.test(hdl_toplevel="tdbs_dbf", test_module="dv.units.dbf.test_dbf",
+                       build_dir=BUILD, test_dir=BUILD, seed=SEED,
+                       testcase=os.environ.get("DBF_TESTCASE") or None,
+                       plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{SEED}"],
+                       results_xml=str(BUILD / "results.xml"))
+    tests, failed = get_results(results)
+    assert tests > 0, "no cocotb test ran"
+    assert failed == 0, f"{failed} of {tests} dbf tests failed"
