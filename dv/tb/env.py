@@ -1,0 +1,219 @@
+# =============================================================================
+# env.py : top-level test environment around tdbs_tb_top
+# =============================================================================
+
+import random
+
+import cocotb
+import numpy as np
+from cocotb.handle import Immediate
+from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge, Timer
+from cocotbext.axi import AxiLiteBus, AxiLiteMaster, AxiStreamBus, AxiStreamFrame, AxiStreamSource
+
+from dv.common.tb import CLOCK_NS, start_clock
+from dv.model.config import REG
+from dv.model.top import TopModel, staged_writes
+from dv.scene.stream import unpack_tdata
+
+from .dram import Dram
+from .host import Host
+
+TIME_BASE = 1_700_000_000_000_000_000
+TIME_STEP = 3
+
+
+class CheckFailure(AssertionError):
+    pass
+
+
+class TopEnv:
+    """Clock, reset, bus models, host and the logs the model is fed from."""
+
+    def __init__(self, dut, seed=1, latency=200, stall=0.3, ring_size=8, list_cap=64, axil=True):
+        self.dut = dut
+        self.seed = seed
+        self.rng = random.Random(seed)
+        self.in_reset = True
+        self.errors = []
+        self.reg_log = []          # (cycle, addr, data, resp)
+        self.beat_log = []         # (cycle, tuser, tdata)
+        self.desc_log = []         # (cycle, index, Descriptor)
+        self.reset_log = []        # cycles at which a reset began
+        dut.time_base.value = Immediate(TIME_BASE)
+        dut.rst_n.value = Immediate(0)
+        dut.s_axis_tvalid.value = Immediate(0)
+        start_clock(dut, CLOCK_NS, "clk")
+        self.axil = None
+        if axil:
+            self.attach_axil()
+        self.source = AxiStreamSource(AxiStreamBus.from_prefix(dut, "s_axis"), dut.clk, dut.rst_n,
+                                      reset_active_level=False)
+        self.dram = Dram(dut, dut.clk, dut.rst_n, latency, stall, seed)
+        self.host = Host(self, ring_size=ring_size, list_cap=list_cap)
+        self.irq_log = []
+        cocotb.start_soon(self._beat_monitor())
+        cocotb.start_soon(self._irq_monitor())
+
+    def attach_axil(self):
+        self.axil = AxiLiteMaster(AxiLiteBus.from_prefix(self.dut, "s_axil"), self.dut.clk, self.dut.rst_n,
+                                  reset_active_level=False)
+
+    # time
+    def cycle(self):
+        return int(self.dut.cycle.value)
+
+    @staticmethod
+    def time_of(cycle):
+        return TIME_BASE + TIME_STEP * cycle
+
+    def fail(self, text):
+        self.errors.append(text)
+        self.dut._log.error(text)
+
+    def check(self):
+        errors = self.errors + [f"AXI: {e}" for e in self.dram.stats.errors]
+        if errors:
+            raise CheckFailure("; ".join(errors[:20]))
+
+    # reset
+    async def reset(self, cycles=4):
+        self.in_reset = True
+        self.reset_log.append(self.cycle())
+        self.dut.rst_n.value = 0
+        self.dram.reset_state()
+        for _ in range(cycles):
+            await FallingEdge(self.dut.clk)
+        self.dut.rst_n.value = 1
+        self.in_reset = False
+
+    def watchdog(self, cycles, what="test"):
+        async def dog():
+            await ClockCycles(self.dut.clk, cycles)
+            self.fail(f"watchdog: {what} still running after {cycles} cycles")
+            raise CheckFailure(f"watchdog: {what} still running after {cycles} cycles")
+        return cocotb.start_soon(dog())
+
+    # registers
+    async def write(self, addr, data, expect=0):
+        resp = await self.axil.write(addr, int(data).to_bytes(4, "little"))
+        code = int(resp.resp)
+        self.reg_log.append((self.cycle(), addr, int(data) & 0xFFFF_FFFF, code))
+        if expect is not None and code != expect:
+            self.fail(f"write {addr:#06x} <- {int(data):#x}: resp {code}, expected {expect}")
+        return code
+
+    async def read(self, addr):
+        resp = await self.axil.read(addr, 4)
+        return int.from_bytes(resp.data, "little"), int(resp.resp)
+
+    async def configure(self, cfg, commit=True, enable=True):
+        """Stage `cfg` with its tables, then set COMMIT."""
+        for addr, value in staged_writes(cfg):
+            await self.write(addr, value)
+        ctrl = (1 if enable else 0) | (2 if commit else 0)
+        await self.write(REG["CTRL"], ctrl)
+
+    async def can(self, speed, yaw, ts_speed=None, ts_yaw=None):
+        now = self.time_of(self.cycle())
+        ts_speed = now if ts_speed is None else ts_speed
+        ts_yaw = now if ts_yaw is None else ts_yaw
+        await self.write(REG["CAN_SPEED_TS_LO"], ts_speed & 0xFFFF_FFFF)
+        await self.write(REG["CAN_SPEED_TS_HI"], ts_speed >> 32)
+        await self.write(REG["CAN_SPEED"], speed & 0xFFFF_FFFF)
+        await self.write(REG["CAN_YAW_TS_LO"], ts_yaw & 0xFFFF_FFFF)
+        await self.write(REG["CAN_YAW_TS_HI"], ts_yaw >> 32)
+        await self.write(REG["CAN_YAW"], yaw & 0xFFFF_FFFF)
+
+    def log_descriptor(self, index, descriptor):
+        self.desc_log.append((self.cycle(), index, descriptor))
+
+    # ADC stream
+    async def _beat_monitor(self):
+        dut = self.dut
+        edge = RisingEdge(dut.clk)
+        while True:
+            await edge
+            if int(dut.s_axis_tvalid.value) and int(dut.s_axis_tready.value):
+                self.beat_log.append((int(dut.cycle.value), int(dut.s_axis_tuser.value),
+                                      int(dut.s_axis_tdata.value)))
+            elif not int(dut.s_axis_tvalid.value):
+                await RisingEdge(dut.s_axis_tvalid)
+
+    async def _irq_monitor(self):
+        while True:
+            await RisingEdge(self.dut.irq)
+            self.irq_log.append(self.cycle())
+
+    def latency(self, last_beat_cycle):
+        """Cycles from a last ADC beat to the next interrupt."""
+        later = [c for c in self.irq_log if c > last_beat_cycle]
+        return later[0] - last_beat_cycle if later else None
+
+    async def send(self, stream, offset=None):
+        """Send a Stream's chirps, each at its scheduled cycle plus `offset`."""
+        cycles, tusers, data = stream.arrays()
+        if offset is None:
+            offset = self.cycle() + 20 - int(cycles[0])
+        starts = np.flatnonzero(tusers & 1)
+        bounds = list(starts) + [len(cycles)]
+        if bounds[0] != 0:
+            bounds = [0] + bounds
+        for a, b in zip(bounds[:-1], bounds[1:]):
+            when = int(cycles[a]) + offset
+            now = self.cycle()
+            if when > now:
+                await ClockCycles(self.dut.clk, when - now)
+            payload = bytearray()
+            for beat in data[a:b]:
+                for r in range(4):
+                    payload += int(beat[r, 0] & 0xFFFF).to_bytes(2, "little")
+                    payload += int(beat[r, 1] & 0xFFFF).to_bytes(2, "little")
+            await self.source.send(AxiStreamFrame(bytes(payload), tuser=[int(u) for u in tusers[a:b]]))
+        await self.source.wait()
+
+    async def idle(self, cycles):
+        await ClockCycles(self.dut.clk, cycles)
+
+    async def wait_records(self, count, timeout):
+        """Wait until the host holds `count` records."""
+        waited = 0
+        while len(self.host.captures) < count:
+            if waited > timeout:
+                self.fail(f"{len(self.host.captures)} records after {timeout} cycles, expected {count}")
+                return False
+            await ClockCycles(self.dut.clk, 500)
+            waited += 500
+        return True
+
+    # model
+    def build_model(self, since_reset=True):
+        """Feed the logs since the last reset to a TopModel, in cycle order."""
+        start = self.reset_log[-1] if (since_reset and self.reset_log) else -1
+        captures = {c.record["seq"]: c for c in self.host.captures}
+        oracle = lambda seq: captures[seq].record["reason"] if seq in captures else None  # noqa: E731
+        done = lambda seq: captures[seq].cycle if seq in captures else None  # noqa: E731
+        model = TopModel(self.time_of, oracle, done)
+        events = []
+        for cycle, addr, data, resp in self.reg_log:
+            if cycle > start:
+                events.append((cycle, 0, ("reg", addr, data, resp)))
+        for cycle, index, descriptor in self.desc_log:
+            if cycle > start:
+                events.append((cycle, 1, ("desc", index, descriptor)))
+        for cycle, tuser, tdata in self.beat_log:
+            if cycle > start:
+                events.append((cycle, 2, ("beat", tuser, tdata)))
+        events.sort(key=lambda e: (e[0], e[1]))
+        model.reg_mismatch = []
+        for cycle, _, event in events:
+            if event[0] == "reg":
+                _, addr, data, resp = event
+                want = model.reg_write(cycle, addr, data)
+                if want is not None and want != resp:
+                    model.reg_mismatch.append((cycle, addr, data, want, resp))
+            elif event[0] == "desc":
+                model.set_descriptor(event[1], event[2])
+            else:
+                model.beat(cycle, event[1], unpack_tdata(event[2]))
+        model.finish(self.cycle())
+        return model
