@@ -1,0 +1,109 @@
+# =============================================================================
+# Makefile : lint, elaboration, tests, format and ASAP7 flow
+# =============================================================================
+
+SHELL       := /bin/bash
+.SHELLFLAGS := -eu -o pipefail -c
+
+ROOT      := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+BUILD     := $(ROOT)/build
+VENV      := $(BUILD)/venv
+PYTHON    := $(VENV)/bin/python
+VERILATOR ?= verilator
+SLANG     ?= slang
+YOSYS     ?= yosys
+VERIBLE   ?= verible-verilog-format
+
+TOP       := tdbs_top
+SIM_LIST  := rtl/tdbs.f
+SYN_LIST  := rtl/tdbs_syn.f
+VLT       := rtl/lint/verilator.vlt
+LINT_LISTS = $(SIM_LIST) $(SYN_LIST)
+RTL_SV     = $(shell find rtl -name '*.sv' | sort)
+PRIM_LIST := $(BUILD)/lint/common.f
+
+# Primitives linted alone, at sizes that take both the flop and macro paths
+PRIM_TOPS := tdbs_skid \
+             tdbs_fifo@DEPTH=3 \
+             tdbs_fifo_ram \
+             tdbs_fifo_ram@DEPTH=20@WIDTH=8 \
+             tdbs_ram_sp@DEPTH=100@WIDTH=24 \
+             tdbs_ram_sp@DEPTH=4096@WIDTH=48 \
+             tdbs_ram_1r1w@DEPTH=64@WIDTH=32 \
+             tdbs_ram_1r1w@DEPTH=600@WIDTH=40 \
+             tdbs_cordic_stage@SHIFT=3 \
+             tdbs_div_iter@FRAC=8
+
+PIP_PACKAGES := cocotb==2.1.0 cocotbext-axi==0.1.28 numpy scipy pytest
+
+ORFS_MAKE  = $(MAKE) -C $(BUILD)/syn -f $(FLOW_HOME)/Makefile \
+             DESIGN_CONFIG=$(ROOT)/syn/config.mk WORK_HOME=$(BUILD)/syn
+
+.PHONY: all lint elab test venv format format-check synth pnr clean
+
+all: lint elab test
+
+# =============================================================================
+# Lint
+# =============================================================================
+lint: $(PRIM_LIST)
+	for list in $(LINT_LISTS); do \
+	  echo "lint $$list"; \
+	  $(VERILATOR) --lint-only --quiet -Wall $(VLT) -f $$list --top-module $(TOP); \
+	  $(SLANG) -q -Werror -f $$list --top $(TOP); \
+	done
+	for spec in $(PRIM_TOPS); do \
+	  top=$${spec%%@*}; params=""; \
+	  [[ $$spec == *@* ]] && params="-G$${spec#*@}" && params=$${params//@/ -G}; \
+	  echo "lint $$top $$params"; \
+	  $(VERILATOR) --lint-only --quiet -Wall $(VLT) -f $(PRIM_LIST) --top-module $$top $$params; \
+	  $(SLANG) -q -Werror -f $(PRIM_LIST) --top $$top $$params; \
+	done
+
+$(PRIM_LIST): $(SIM_LIST)
+	mkdir -p $(dir $@)
+	grep -E '^rtl/(common|macros)/' $< > $@
+
+# =============================================================================
+# Elaboration
+# =============================================================================
+elab:
+	mkdir -p $(BUILD)/elab
+	TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
+	$(SLANG) -q -Werror -Wunassigned-variable -Wundriven-net -f $(SYN_LIST) --top $(TOP)
+
+# =============================================================================
+# Tests
+# =============================================================================
+test: $(VENV)/.done
+	$(PYTHON) -m pytest -q dv
+
+venv: $(VENV)/.done
+
+$(VENV)/.done:
+	python3 -m venv $(VENV)
+	$(VENV)/bin/pip install -q $(PIP_PACKAGES)
+	touch $@
+
+# =============================================================================
+# Format
+# =============================================================================
+format:
+	$(VERIBLE) --inplace $(RTL_SV)
+
+format-check:
+	$(VERIBLE) --verify --inplace $(RTL_SV)
+
+# =============================================================================
+# ASAP7 flow (not part of CI)
+# =============================================================================
+synth:
+	mkdir -p $(BUILD)/syn
+	$(ORFS_MAKE) synth
+
+pnr:
+	mkdir -p $(BUILD)/syn
+	$(ORFS_MAKE) route
+
+clean:
+	rm -rf $(BUILD)/sim $(BUILD)/lint $(BUILD)/elab $(BUILD)/syn

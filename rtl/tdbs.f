@@ -1,0 +1,49 @@
+rtl/pkg/tdbs_pkg.sv
+rtl/common/tdbs_skid.sv
+rtl/common/tdbs_fifo.sv
+rtl/common/tdbs_ram_sp_tile.sv
+rtl/common/tdbs_ram_sp.sv
+rtl/common/tdbs_ram_1r1w_tile.sv
+rtl/common/tdbs_ram_1r1w.sv
+rtl/common/tdbs_fifo_ram.sv
+rtl/common/tdbs_cordic_stage.sv
+rtl/common/tdbs_div_iter.sv
+rtl/macros/fakeram7_2048x39.sv
+rtl/macros/fakeram7_256x32.sv
+rtl/macros/fakeram7_128x64.sv
+rtl/macros/fakeregfile_128x64.sv
+rtl/macros/fakeregfile_64x64.sv
+rtl/macros/fakeregfile_32x46.sv
+rtl/tdbs_dbf_pkg.sv
+rtl/tdbs_cfar.sv
+rtl/tdbs_cfar_log_lut.sv
+rtl/tdbs_ctl.sv
+rtl/tdbs_cube.sv
+rtl/tdbs_cube_rd.sv
+rtl/tdbs_cube_rob.sv
+rtl/tdbs_cube_wr.sv
+rtl/tdbs_dbf.sv
+rtl/tdbs_dbf_beam.sv
+rtl/tdbs_dbf_cal.sv
+rtl/tdbs_dbf_cmw.sv
+rtl/tdbs_dbf_front.sv
+rtl/tdbs_dbf_log_lut.sv
+rtl/tdbs_dbf_merge.sv
+rtl/tdbs_dbf_pick.sv
+rtl/tdbs_dbf_quarter_rom.sv
+rtl/tdbs_dbsm.sv
+rtl/tdbs_dfft.sv
+rtl/tdbs_dfft_stage.sv
+rtl/tdbs_dfft_twiddle_rom.sv
+rtl/tdbs_dma.sv
+rtl/tdbs_dma_out.sv
+rtl/tdbs_dma_rd.sv
+rtl/tdbs_dma_ring.sv
+rtl/tdbs_dma_wbuf.sv
+rtl/tdbs_dma_wr.sv
+rtl/tdbs_ego.sv
+rtl/tdbs_grid.sv
+rtl/tdbs_ingest.sv
+rtl/tdbs_itfm.sv
+rtl/tdbs_rfft.sv
+rtl/tdbs_top.sv
