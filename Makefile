@@ -82,7 +82,7 @@ venv: $(VENV)/.done
 
 $(VENV)/.done:
 	python3 -m venv $(VENV)
-	$(VENV)/bin/pip install -q $(PIP_PACKAGES)
+	$(VENV)/bin/pip install -q --disable-pip-version-check $(PIP_PACKAGES)
 	touch $@
 
 # =============================================================================
