@@ -63,10 +63,11 @@ class Dram:
     after the last W beat, in random order across IDs.
     """
 
-    def __init__(self, dut, clock, reset, latency=200, stall=0.3, seed=1, prefix="m_axi"):
+    def __init__(self, dut, clock, reset, latency=200, stall=0.3, seed=1, prefix="m_axi", limit=16):
         self.dut = dut
         self.clock = clock
         self.latency = latency
+        self.limit = limit
         self.rng = random.Random(seed)
         self.mem = {}
         self.write_log = []
@@ -179,7 +180,7 @@ class Dram:
             self.outstanding_writes += 1
             self.stats.writes += 1
             self.stats.max_writes = max(self.stats.max_writes, self.outstanding_writes)
-            if self.outstanding_writes > 16:
+            if self.outstanding_writes > self.limit:
                 self.error(f"{self.outstanding_writes} writes outstanding")
             burst.resp = self.response_for(addr, "write")
             for n in range(length):
@@ -228,7 +229,7 @@ class Dram:
             self.outstanding_reads += 1
             self.stats.reads += 1
             self.stats.max_reads = max(self.stats.max_reads, self.outstanding_reads)
-            if self.outstanding_reads > 16:
+            if self.outstanding_reads > self.limit:
                 self.error(f"{self.outstanding_reads} reads outstanding")
             self.read_log.append(burst)
             if self.silent(addr):

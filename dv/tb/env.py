@@ -2,6 +2,7 @@
 # env.py : top-level test environment around tdbs_tb_top
 # =============================================================================
 
+import logging
 import random
 
 import cocotb
@@ -32,6 +33,7 @@ class TopEnv:
     def __init__(self, dut, seed=1, latency=200, stall=0.3, ring_size=8, list_cap=64, axil=True):
         self.dut = dut
         self.seed = seed
+        logging.getLogger(f"cocotb.{dut._name}").setLevel(logging.WARNING)
         self.rng = random.Random(seed)
         self.in_reset = True
         self.errors = []
