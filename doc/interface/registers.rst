@@ -44,6 +44,8 @@ Offset  Name                 Access  Reset       Class
 0x094   DBS_XTOL             RW      0000_0148   staged
 0x098   GRID_DECAY           RW      0000_0040   staged
 0x09C   WATCHDOG             RW      0040_0000   staged
+0x0A0   VEL_SPAN             RW      0020_7230   staged
+0x0A4   RANGE_BIN            RW      0000_199A   staged
 0x100   CAN_SPEED_TS_LO      RW      0000_0000   live
 0x104   CAN_SPEED_TS_HI      RW      0000_0000   live
 0x108   CAN_SPEED            RW      0000_0000   live
@@ -137,6 +139,8 @@ DBS_TOL.ATOL                31:16   Angle tolerance, binary angle
 DBS_XTOL                    15:0    Tolerance on abs(x) above 1, unsigned Q1.15
 GRID_DECAY                  15:0    Grid decay per frame, unsigned Q8.8 of log2 power
 WATCHDOG                    23:0    Cycles allowed for each processing stage
+VEL_SPAN                    23:0    Doppler velocity span λ/(2·T_loop), unsigned Q8.16 m/s
+RANGE_BIN                   15:0    Range bin size at the frame's N_r, unsigned Q0.16 m
 ==========================  ======  ================================================================
 
 A staged write while ``COMMIT`` is pending is refused with SLVERR, changes
@@ -154,9 +158,9 @@ positive counter-clockwise seen from above. Reads return the visible pair.
 4.5 Tables
 ----------
 
-Each table has two banks. Host writes go to the staging bank. A table written since the last commit swaps banks at the commit's frame
-start, and from then on the new staging bank is refreshed from the new active
-bank. A table write is refused with SLVERR, changes nothing and sets
+Each table has two banks. Host writes go to the staging bank. A table
+written since the last commit swaps banks at the commit's frame start, and
+from then on the new staging bank is refreshed from the new active bank. A table write is refused with SLVERR, changes nothing and sets
 ``IRQ.TABLE_BUSY`` while ``COMMIT`` is pending, while the staging bank is
 referenced by a live frame, or while it is being refreshed. A commit whose
 swap would reuse a bank still referenced stays pending until a later frame

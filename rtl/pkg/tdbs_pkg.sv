@@ -171,6 +171,8 @@ package tdbs_pkg;
     logic [15:0]           dbs_xtol;
     logic [LOG_W-1:0]      grid_decay;
     logic [23:0]           watchdog;
+    logic [23:0]           vel_span;
+    logic [15:0]           range_bin;
   } cfg_t;
 
   // Context entry, looked up by frame tag
