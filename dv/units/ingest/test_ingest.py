@@ -1,0 +1,472 @@
+# =============================================================================
+# test_ingest.py : directed tdbs_ingest tests of frame delimiting and chirp errors
+# =============================================================================
+
+import os
+import random
+from pathlib import Path
+
+import cocotb
+from cocotb.triggers import FallingEdge
+
+from dv.common.tb import reset, start_clock
+
+TOK_DATA = 0
+TOK_CHIRP_END = 1
+TOK_MISSING = 2
+TOK_FRAME_END = 3
+NUM_CTX = 4
+
+# default next configuration: 64 positions of 128 samples
+NS = 128
+NL = 32
+NTX = 2
+GAP = 400
+CHIRP_SPACING = 24
+
+
+def pos(p, ntx=NTX):
+    return p // ntx, p % ntx
+
+
+def D(tag, p, n=NS):
+    return ("D", tag, *pos(p), n)
+
+
+def CE(tag, p, zero=0, sat=0):
+    return ("CE", tag, *pos(p), zero, sat)
+
+
+def MS(tag, p, count):
+    return ("MS", tag, *pos(p), count)
+
+
+def FE(tag, drop=0):
+    return ("FE", tag, drop)
+
+
+def pack_sample(re, im):
+    return ((im & 0xFFFF) << 16) | (re & 0xFFFF)
+
+
+def beat_data(p, index, rng=None):
+    """Raw samples: a recognisable pattern, or random samples with rng."""
+    word = 0
+    for rx in range(4):
+        if rng is None:
+            re = ((p * 7 + index + rx * 3) % 2000) - 1000
+            im = -re
+        else:
+            re = rng.randrange(-30000, 30000)
+            im = rng.randrange(-30000, 30000)
+        word |= pack_sample(re, im) << (32 * rx)
+    return word
+
+
+def chirp(p, n=NS, crc_at=None, clip_rx=None, clips=0, rng=None, ntx=NTX, loop_tx=None):
+    """Beats of one chirp at position p: (start, loop, tx, crc, data)."""
+    loop, tx = loop_tx if loop_tx is not None else pos(p, ntx)
+    beats = []
+    for index in range(n):
+        data = beat_data(p, index, rng)
+        if clip_rx is not None and index < clips:
+            data &= ~(0xFFFF << (32 * clip_rx))
+            data |= 0x7FFF << (32 * clip_rx)
+        beats.append((int(index == 0), loop, tx, int(index == crc_at), data))
+    return beats
+
+
+def idle(n):
+    return [None] * n
+
+
+def frame(positions, spacing=CHIRP_SPACING, **kwargs):
+    beats = []
+    for p in positions:
+        beats += chirp(p, **kwargs) + idle(spacing)
+    return beats
+
+
+# =============================================================================
+# Bench
+# =============================================================================
+class IngestBench:
+    """Receiver model, ctl model for frame starts and a token-stream monitor."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.rng = random.Random(11)
+        self.tokens = []
+        self.raw = []
+        self.starts = []
+        self.ends = []
+        self.overflows = []
+        self.p_ready = 1.0
+        self.start_outcomes = []
+        self.next_tag = 0
+        self.time = 1000
+        self._out_valid = False
+        self._out_ready = False
+        self._out = None
+
+    async def start(self, **cfg):
+        dut = self.dut
+        start_clock(dut)
+        for name in ("i_axis_tvalid", "i_axis_tdata", "i_axis_tuser", "i_soft_reset",
+                     "i_discard_all", "i_acq_drop", "i_beat_ready", "i_start_ok",
+                     "i_start_tag"):
+            getattr(dut, name).value = 0
+        dut.i_enable.value = 1
+        dut.i_time_ns.value = self.time
+        self.configure(**cfg)
+        self.present_start()
+        await reset(dut)
+        await FallingEdge(dut.i_clk)
+
+    def configure(self, ns=NS, nl=NL, ntx=NTX, gap=GAP, max_missing=16, dc_shift=0,
+                  thresh=4):
+        dut = self.dut
+        dut.i_cfg_samples.value = ns
+        dut.i_cfg_loops.value = nl
+        dut.i_cfg_ntx.value = ntx
+        dut.i_cfg_gap.value = gap
+        dut.i_cfg_max_missing.value = max_missing
+        dut.i_cfg_dc_shift.value = dc_shift
+        dut.i_cfg_sat_thresh.value = thresh
+
+    def present_start(self):
+        ok = self.start_outcomes[0] if self.start_outcomes else True
+        self.dut.i_start_ok.value = int(ok)
+        self.dut.i_start_tag.value = self.next_tag
+
+    def monitor(self):
+        """Score the edge just passed, then sample for the next one."""
+        dut = self.dut
+        if self._out_valid and self._out_ready:
+            self.raw.append(self._out)
+        if int(dut.o_frame_end_valid.value):
+            self.ends.append(dict(tag=int(dut.o_end_tag.value),
+                                  missing=int(dut.o_end_missing.value),
+                                  crc=int(dut.o_end_crc.value),
+                                  short_long=int(dut.o_end_short_long.value),
+                                  duplicate=int(dut.o_end_duplicate.value),
+                                  sat_rx=int(dut.o_end_sat_rx.value),
+                                  drop_missing=int(dut.o_end_drop_missing.value),
+                                  time=int(dut.o_end_time.value)))
+        if int(dut.o_overflow_valid.value):
+            self.overflows.append(int(dut.o_overflow_tag.value))
+        if self._start_seen:
+            ok = self.start_outcomes.pop(0) if self.start_outcomes else True
+            self.starts.append((self.next_tag, ok))
+            if ok:
+                self.next_tag = (self.next_tag + 1) % NUM_CTX
+
+    def sample(self):
+        dut = self.dut
+        self.present_start()
+        self._start_seen = bool(int(dut.o_frame_start.value))
+        self._out_valid = bool(int(dut.o_beat_valid.value))
+        self._out = None
+        if self._out_valid:
+            self._out = dict(kind=int(dut.o_beat_kind.value), tag=int(dut.o_beat_tag.value),
+                             loop=int(dut.o_beat_loop.value), tx=int(dut.o_beat_tx.value),
+                             index=int(dut.o_beat_index.value),
+                             data=int(dut.o_beat_data.value), zero=int(dut.o_beat_zero.value),
+                             rx_sat=int(dut.o_beat_rx_sat.value),
+                             drop=int(dut.o_beat_drop.value))
+        self._out_ready = self.rng.random() < self.p_ready
+        dut.i_beat_ready.value = int(self._out_ready)
+
+    async def send(self, beats, hooks=None):
+        """One beat (or idle cycle) a cycle; hooks maps a beat number to a callable."""
+        dut = self.dut
+        self._start_seen = False
+        for number, beat in enumerate(beats):
+            if hooks and number in hooks:
+                hooks[number](self)
+            if beat is None:
+                dut.i_axis_tvalid.value = 0
+            else:
+                start, loop, tx, crc, data = beat
+                dut.i_axis_tvalid.value = 1
+                dut.i_axis_tuser.value = start | (tx << 1) | (loop << 3) | (crc << 11)
+                dut.i_axis_tdata.value = data
+            self.time += 3
+            dut.i_time_ns.value = self.time
+            self.sample()
+            await FallingEdge(dut.i_clk)
+            if beat is not None:
+                assert int(dut.o_axis_tready.value) == 1, "tready low outside reset"
+            self.monitor()
+            dut.i_acq_drop.value = 0
+        dut.i_axis_tvalid.value = 0
+
+    async def drain(self, cycles=200):
+        await self.send(idle(cycles))
+
+    def summary(self):
+        """DATA beats of one chirp collapse into one item; indices must count up."""
+        tokens = []
+        for beat in self.raw:
+            kind = beat["kind"]
+            if kind == TOK_DATA:
+                key = ("D", beat["tag"], beat["loop"], beat["tx"])
+                if tokens and tokens[-1][:4] == key and beat["index"] == tokens[-1][4]:
+                    tokens[-1] = key + (tokens[-1][4] + 1,)
+                else:
+                    assert beat["index"] == 0, f"chirp {key} starts at index {beat['index']}"
+                    tokens.append(key + (1,))
+            elif kind == TOK_CHIRP_END:
+                tokens.append(("CE", beat["tag"], beat["loop"], beat["tx"], beat["zero"],
+                               beat["rx_sat"]))
+            elif kind == TOK_MISSING:
+                tokens.append(("MS", beat["tag"], beat["loop"], beat["tx"], beat["index"]))
+            else:
+                tokens.append(("FE", beat["tag"], beat["drop"]))
+        return tokens
+
+    def expect(self, expected):
+        got = self.summary()
+        for index, (g, e) in enumerate(zip(got, expected)):
+            assert g == e, f"token {index}: got {g}, expected {e}\n got: {got}"
+        assert len(got) == len(expected), f"{len(got)} tokens, expected {len(expected)}: {got}"
+        self.raw.clear()
+
+    def expect_end(self, tag, **counts):
+        assert self.ends, "no frame end reported"
+        end = self.ends.pop(0)
+        assert end["tag"] == tag, f"frame end of tag {end['tag']}, expected {tag}"
+        for name in ("missing", "crc", "short_long", "duplicate", "sat_rx", "drop_missing"):
+            assert end[name] == counts.get(name, 0), f"{name} = {end[name]}, expected " \
+                f"{counts.get(name, 0)} in {end}"
+        return end
+
+
+def chirps_of(positions, tag):
+    """D then CE for every position after the first, the CE at the next start."""
+    tokens = []
+    for p in positions:
+        tokens += [D(tag, p), CE(tag, p)]
+    return tokens
+
+
+# =============================================================================
+# Tests
+# =============================================================================
+@cocotb.test()
+async def test_normal_frame(dut):
+    """A complete frame closes at the last position's N_s-th beat."""
+    bench = IngestBench(dut)
+    await bench.start()
+    await bench.send(frame(range(NL * NTX)))
+    await bench.drain()
+    bench.expect(chirps_of(range(NL * NTX), 0) + [FE(0)])
+    bench.expect_end(0)
+    assert bench.starts == [(0, True)]
+    assert not bench.overflows
+
+
+@cocotb.test()
+async def test_chirp_errors(dut):
+    """Missing, duplicate, backward, CRC, short, long, clipped chirps and a gap time-out."""
+    bench = IngestBench(dut)
+    await bench.start()
+    beats = frame([0, 1, 2, 5])
+    beats += chirp(5) + idle(10)                      # repeat: duplicate
+    beats += chirp(6) + idle(10)
+    beats += chirp(3) + idle(10)                      # backward: duplicate
+    beats += chirp(7, crc_at=50) + idle(10)           # CRC
+    beats += chirp(8, n=100) + idle(10)               # short
+    beats += chirp(9, n=140) + idle(10)               # long
+    beats += chirp(10, clip_rx=1, clips=5) + idle(10)  # RX 1 over the threshold of 4
+    beats += chirp(11, clip_rx=2, clips=4) + idle(10)  # at the threshold
+    beats += chirp(12, loop_tx=(40, 0)) + idle(10)    # loop out of range: duplicate
+    beats += frame(range(13, 63))                     # position 63 lost
+    await bench.send(beats)
+    await bench.drain(GAP + 100)
+
+    tag = 0
+    expected = chirps_of([0, 1], tag)
+    expected += [D(tag, 2), CE(tag, 2), MS(tag, 3, 2), D(tag, 5), CE(tag, 5)]
+    expected += [D(tag, 6), CE(tag, 6)]
+    expected += [D(tag, 7), CE(tag, 7, zero=1)]
+    expected += [D(tag, 8, 100), CE(tag, 8, zero=1)]
+    expected += [D(tag, 9), CE(tag, 9, zero=1)]
+    expected += [D(tag, 10), CE(tag, 10, sat=0b0010)]
+    expected += [D(tag, 11), CE(tag, 11)]
+    expected += [MS(tag, 12, 1)] + chirps_of(range(13, 63), tag)
+    expected += [MS(tag, 63, 1), FE(tag)]
+    bench.expect(expected)
+    end = bench.expect_end(tag, missing=4, crc=1, short_long=2, duplicate=3, sat_rx=1)
+    dut._log.info("gap time-out frame end at %d ns", end["time"])
+
+
+@cocotb.test()
+async def test_lost_first_and_last(dut):
+    """A frame that begins at position 2, a repeat of the last index, a frame cut by gap."""
+    bench = IngestBench(dut)
+    await bench.start(max_missing=1)
+    await bench.send(frame(range(2, NL * NTX)))
+    # repeat of the last index: discarded, a duplicate of the next frame
+    await bench.send(chirp(NL * NTX - 1) + idle(50))
+    await bench.send(frame(range(0, 10)))
+    await bench.drain(GAP + 100)
+    expected = [MS(0, 0, 2)] + chirps_of(range(2, NL * NTX), 0) + [FE(0, drop=1)]
+    expected += chirps_of(range(0, 10), 1) + [MS(1, 10, NL * NTX - 10), FE(1, drop=1)]
+    bench.expect(expected)
+    bench.expect_end(0, missing=2, drop_missing=1)
+    bench.expect_end(1, missing=NL * NTX - 10, duplicate=1, drop_missing=1)
+
+
+@cocotb.test()
+async def test_origin_rules(dut):
+    """A repeated (0, 0) is a duplicate; a later (0, 0) ends the frame and starts one."""
+    bench = IngestBench(dut)
+    await bench.start()
+    beats = frame([0, 0, 1, 2, 0, 1])
+    await bench.send(beats)
+    await bench.drain(GAP + 100)
+    expected = [D(0, 0), CE(0, 0), D(0, 1), CE(0, 1), D(0, 2), CE(0, 2),
+                MS(0, 3, NL * NTX - 3), FE(0, drop=1)]
+    expected += [D(1, 0), CE(1, 0), D(1, 1), CE(1, 1), MS(1, 2, NL * NTX - 2), FE(1, drop=1)]
+    bench.expect(expected)
+    bench.expect_end(0, missing=NL * NTX - 3, duplicate=1, drop_missing=1)
+    bench.expect_end(1, missing=NL * NTX - 2, drop_missing=1)
+    assert [tag for tag, _ in bench.starts] == [0, 1]
+
+
+@cocotb.test()
+async def test_overflow(dut):
+    """A stalled output drops the frame, discards to the next (0, 0), then recovers."""
+    bench = IngestBench(dut)
+    await bench.start()
+    bench.p_ready = 0.0
+    await bench.send(frame([0, 1, 2]))
+    assert bench.overflows == [0], f"overflow reports {bench.overflows}"
+    bench.p_ready = 1.0
+    await bench.send(idle(50) + frame([3, 4]))
+    await bench.send(frame([0, 1]))
+    await bench.drain(GAP + 100)
+    got = bench.summary()
+    assert got[0][:4] == ("D", 0, 0, 0) and 1 <= got[0][4] < NS, f"first tokens {got[:3]}"
+    assert got[1] == FE(0, drop=1), f"second token {got[1]}"
+    bench.raw = [b for b in bench.raw if b["tag"] == 1]
+    bench.expect([D(1, 0), CE(1, 0), D(1, 1), CE(1, 1), MS(1, 2, NL * NTX - 2), FE(1, drop=1)])
+    bench.expect_end(0)
+    bench.expect_end(1, missing=NL * NTX - 2, drop_missing=1)
+
+
+@cocotb.test()
+async def test_drops(dut):
+    """ctl's acq_drop, a frame dropped at its start, and the three ends of discarding."""
+    bench = IngestBench(dut)
+    await bench.start()
+
+    def drop(bench):
+        bench.dut.i_acq_drop.value = 1
+
+    beats = frame([0, 1, 2])
+    hooks = {len(beats) - 5: drop}
+    beats += frame([3, 4, NL * NTX - 1])  # last index ends the discarding
+    beats += frame([5, 6, 7])             # position 5 starts a frame
+    await bench.send(beats, hooks)
+    await bench.drain(GAP + 100)
+
+    # dropped at its start: nothing is sent, discard until the gap
+    bench.start_outcomes = [False]
+    await bench.send(frame([0, 1, 2]))
+    await bench.drain(GAP + 100)
+    await bench.send(frame([9]))
+    await bench.drain(GAP + 100)
+
+    expected = chirps_of([0, 1], 0) + [D(0, 2), FE(0, drop=1)]
+    expected += [MS(1, 0, 5)] + chirps_of([5, 6, 7], 1) + [MS(1, 8, NL * NTX - 8), FE(1, drop=1)]
+    expected += [MS(2, 0, 9)] + chirps_of([9], 2) + [MS(2, 10, NL * NTX - 10), FE(2, drop=1)]
+    bench.expect(expected)
+    bench.expect_end(0)
+    bench.expect_end(1, missing=NL * NTX - 3, drop_missing=1)
+    bench.expect_end(2, missing=NL * NTX - 1, drop_missing=1)
+    assert bench.starts == [(0, True), (1, True), (2, False), (2, True)], bench.starts
+
+
+@cocotb.test()
+async def test_dc_removal(dut):
+    """DC estimator of section 7.1 with K = 3 on random samples."""
+    bench = IngestBench(dut)
+    shift = 3
+    await bench.start(dc_shift=shift)
+    rng = random.Random(5)
+    beats = []
+    for p in range(3):
+        beats += chirp(p, rng=rng) + idle(5)
+    await bench.send(beats)
+    await bench.drain(GAP + 100)
+
+    acc = [[0, 0] for _ in range(4)]
+    expected = []
+    for beat in beats:
+        if beat is None:
+            continue
+        word = 0
+        for rx in range(4):
+            for part in range(2):
+                x = (beat[4] >> (32 * rx + 16 * part)) & 0xFFFF
+                x = x - 0x10000 if x & 0x8000 else x
+                est = acc[rx][part] >> shift
+                y = max(-32768, min(32767, x - est))
+                acc[rx][part] = acc[rx][part] + x - est
+                word |= (y & 0xFFFF) << (32 * rx + 16 * part)
+        expected.append(word)
+    got = [b["data"] for b in bench.raw if b["kind"] == TOK_DATA]
+    assert len(got) == len(expected), f"{len(got)} DATA beats, expected {len(expected)}"
+    for index, (g, e) in enumerate(zip(got, expected)):
+        assert g == e, f"DATA beat {index}: {g:#034x}, expected {e:#034x}"
+
+
+@cocotb.test()
+async def test_soft_reset(dut):
+    """Soft reset in mid-frame: tready low, no report, then a frame from the next cycle."""
+    bench = IngestBench(dut)
+    await bench.start()
+    await bench.send(frame([0, 1])[:200])
+    dut.i_soft_reset.value = 1
+    dut.i_axis_tvalid.value = 0
+    for _ in range(4):
+        await FallingEdge(dut.i_clk)
+        assert int(dut.o_axis_tready.value) == 0, "tready high during soft reset"
+    dut.i_soft_reset.value = 0
+    bench.raw.clear()
+    bench._out_valid = False
+    bench.next_tag = 0
+    await bench.send(frame([0, 1]))
+    await bench.drain(GAP + 100)
+    bench.expect(chirps_of([0, 1], 0) + [MS(0, 2, NL * NTX - 2), FE(0, drop=1)])
+    bench.expect_end(0, missing=NL * NTX - 2, drop_missing=1)
+
+
+# =============================================================================
+# Runner
+# =============================================================================
+ROOT = Path(__file__).resolve().parents[3]
+BUILD = ROOT / "build" / "acq" / "ingest"
+SEED = 7411
+
+
+def test_ingest():
+    from cocotb_tools.runner import get_results, get_runner
+
+    from dv.common.runner import BUILD_ARGS, common_files
+
+    sources = common_files() + [ROOT / "rtl" / "tdbs_ingest.sv",
+                                Path(__file__).parent / "tb_ingest.sv"]
+    sim = get_runner("verilator")
+    sim.build(sources=[str(s) for s in sources], hdl_toplevel="tb_ingest", build_dir=BUILD,
+              build_args=BUILD_ARGS + ["-j", "2"], timescale=("1ns", "1ps"), always=True)
+    results = sim.test(hdl_toplevel="tb_ingest", test_module="dv.units.ingest.test_ingest",
+                       build_dir=BUILD, test_dir=BUILD, seed=SEED,
+                       testcase=os.environ.get("INGEST_TESTCASE") or None,
+                       plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{SEED}"],
+                       results_xml=str(BUILD / "results.xml"))
+    tests, failed = get_results(results)
+    assert tests > 0, "no cocotb test ran"
+    assert failed == 0, f"{failed} of {tests} ingest tests failed"
