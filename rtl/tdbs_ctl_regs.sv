@@ -122,6 +122,8 @@ module tdbs_ctl_regs
   localparam logic [WORD_W-1:0] A_DBS_XTOL = WORD_W'('h094 >> 2);
   localparam logic [WORD_W-1:0] A_GRID_DECAY = WORD_W'('h098 >> 2);
   localparam logic [WORD_W-1:0] A_WATCHDOG = WORD_W'('h09C >> 2);
+  localparam logic [WORD_W-1:0] A_VEL_SPAN = WORD_W'('h0A0 >> 2);
+  localparam logic [WORD_W-1:0] A_RANGE_BIN = WORD_W'('h0A4 >> 2);
   localparam logic [WORD_W-1:0] A_CAN_SPEED_TS_LO = WORD_W'('h100 >> 2);
   localparam logic [WORD_W-1:0] A_CAN_SPEED_TS_HI = WORD_W'('h104 >> 2);
   localparam logic [WORD_W-1:0] A_CAN_SPEED = WORD_W'('h108 >> 2);
@@ -333,7 +335,7 @@ module tdbs_ctl_regs
       wr_tbl_index = {1'b0, aw_addr_r[7:0]};
     end
 
-    wr_staged = wr_reg && (wr_word >= A_FRAME_SIZE) && (wr_word <= A_WATCHDOG) &&
+    wr_staged = wr_reg && (wr_word >= A_FRAME_SIZE) && (wr_word <= A_RANGE_BIN) &&
         (wr_word != WORD_W'('h07C >> 2));
 
     ring_setup_ok = !i_ring_busy && !soft_active_r && !hard_reset_r && (ring_size_r <= RING_MAX) &&
@@ -439,6 +441,8 @@ module tdbs_ctl_regs
         A_DBS_XTOL:        staged_nxt.dbs_xtol = wd[15:0];
         A_GRID_DECAY:      staged_nxt.grid_decay = wd[15:0];
         A_WATCHDOG:        staged_nxt.watchdog = wd[23:0];
+        A_VEL_SPAN:        staged_nxt.vel_span = wd[23:0];
+        A_RANGE_BIN:       staged_nxt.range_bin = wd[15:0];
         A_CAN_SPEED_TS_LO: can_speed_shadow_nxt[31:0] = wd;
         A_CAN_SPEED_TS_HI: can_speed_shadow_nxt[63:32] = wd;
         A_CAN_SPEED: begin
@@ -474,11 +478,12 @@ module tdbs_ctl_regs
   always_comb begin
     soft_done = soft_active_r && (soft_count_r >= SOFT_MIN_CYCLES) && i_drain_idle;
     soft_expired = soft_active_r && !soft_done && (soft_count_r >= fatal_timeout_r);
-
     soft_count_nxt = soft_active_r ? soft_count_r + 24'd1 : 24'd0;
     hard_reset_nxt = hard_reset_r || soft_expired;
     soft_active_nxt = (soft_active_r || soft_request) && !soft_done && !soft_expired;
+  end
 
+  always_comb begin
     // A dma fatal level is ignored while its own soft reset clears it
     fatal_nxt = fatal_r || (i_fatal && !soft_active_r);
     ring_error_nxt = ring_error_r;
@@ -493,7 +498,11 @@ module tdbs_ctl_regs
       ring_error_nxt      = 1'b0;
       ring_error_info_nxt = '0;
     end
+    acq_enable_nxt = enable_nxt && !soft_active_nxt && !fatal_nxt && !ring_error_nxt &&
+        !hard_reset_nxt;
+  end
 
+  always_comb begin
     // A cause in the same cycle as the clear leaves its bit set
     irq_w1c = wr_ok && wr_reg && (wr_word == A_IRQ_STATUS);
     irq_status_nxt = irq_status_r & ~(irq_w1c ? wd[IRQ_W-1:0] : '0);
@@ -502,9 +511,6 @@ module tdbs_ctl_regs
     irq_status_nxt[I_FATAL] = irq_status_nxt[I_FATAL] || (fatal_nxt && !fatal_r);
     irq_status_nxt[I_TABLE_BUSY] = irq_status_nxt[I_TABLE_BUSY] ||
         (wr_fire && (staged_refused || table_refused));
-
-    acq_enable_nxt = enable_nxt && !soft_active_nxt && !fatal_nxt && !ring_error_nxt &&
-        !hard_reset_nxt;
   end
 
   // ===========================================================================
@@ -540,6 +546,8 @@ module tdbs_ctl_regs
       staged_r.dbs_xtol      <= 16'h0148;
       staged_r.grid_decay    <= 16'h0040;
       staged_r.watchdog      <= 24'h40_0000;
+      staged_r.vel_span      <= 24'h20_7230;
+      staged_r.range_bin     <= 16'h199A;
       enable_r               <= 1'b0;
       commit_r               <= 1'b0;
       irq_status_r           <= '0;
@@ -664,6 +672,8 @@ module tdbs_ctl_regs
         A_DBS_XTOL: rd_value = {16'd0, staged_r.dbs_xtol};
         A_GRID_DECAY: rd_value = {16'd0, staged_r.grid_decay};
         A_WATCHDOG: rd_value = {8'd0, staged_r.watchdog};
+        A_VEL_SPAN: rd_value = {8'd0, staged_r.vel_span};
+        A_RANGE_BIN: rd_value = {16'd0, staged_r.range_bin};
         A_CAN_SPEED_TS_LO: rd_value = can_speed_ts_r[31:0];
         A_CAN_SPEED_TS_HI: rd_value = can_speed_ts_r[63:32];
         A_CAN_SPEED: rd_value = can_speed_r;

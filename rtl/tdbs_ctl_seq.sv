@@ -118,8 +118,9 @@ module tdbs_ctl_seq
     output logic          [           8:0] o_ring_err_info
 );
 
-  // Health word bit that ego sets when a CAN value was stale
-  localparam int HEALTH_CAN_STALE = 2;
+  // Health word bits of the CAN freshness
+  localparam int HEALTH_SPEED_FRESH = 2;
+  localparam int HEALTH_YAW_FRESH = 3;
   // A flush is held at least this long before the idle flags are trusted
   localparam logic [1:0] FLUSH_MIN = 2'd2;
 
@@ -413,9 +414,6 @@ module tdbs_ctl_seq
     alloc_now      = '0;
     free_now       = '0;
     release_now    = '0;
-    desc_error     = 1'b0;
-    ring_err       = 1'b0;
-    ring_err_info  = '0;
 
     for (int i = 0; i < NUM_CTX; i++) begin
       logic               live;
@@ -471,11 +469,6 @@ module tdbs_ctl_seq
       if (claim_hit) begin
         claim_done_nxt[i] = 1'b1;
         if (i_claim_status != CLAIM_OK) reason = DROP_DESC_ERROR;
-        if (i_claim_status == CLAIM_DESC_ERR) desc_error = 1'b1;
-        if (i_claim_status == CLAIM_RING_ERR) begin
-          ring_err      = 1'b1;
-          ring_err_info = {1'b0, desc_index_r[i]};
-        end
       end
 
       // Processing reports
@@ -489,12 +482,13 @@ module tdbs_ctl_seq
           rec_nxt[i].quality[Q_DET_CAPPED] = i_cfar_stat.det_over != '0;
         end
         if (fsm_ego_take) begin
-          rec_nxt[i].ego_speed               = i_ego.speed;
-          rec_nxt[i].ego_heading             = i_ego.heading;
-          rec_nxt[i].ego_health              = i_ego.health;
+          rec_nxt[i].ego_speed = i_ego.speed;
+          rec_nxt[i].ego_heading = i_ego.heading;
+          rec_nxt[i].ego_health = i_ego.health;
           rec_nxt[i].quality[Q_EGO_NOT_GOOD] = !i_ego.good;
-          rec_nxt[i].quality[Q_SPEED_RANGE]  = !i_ego.in_range;
-          rec_nxt[i].quality[Q_CAN_STALE]    = i_ego.health[HEALTH_CAN_STALE];
+          rec_nxt[i].quality[Q_SPEED_RANGE] = !i_ego.in_range;
+          rec_nxt[i].quality[Q_CAN_STALE] = !i_ego.health[HEALTH_SPEED_FRESH] ||
+              !i_ego.health[HEALTH_YAW_FRESH];
           rec_nxt[i].quality[Q_GRID_RESTART] = grid_restart_r;
         end
         if (out_hit) begin
@@ -580,6 +574,18 @@ module tdbs_ctl_seq
       acq_open_nxt    = '0;
       frame_count_nxt = '0;
       drop_count_nxt  = '0;
+    end
+  end
+
+  // Claim errors for the interrupt and RING_ERROR
+  always_comb begin
+    desc_error    = 1'b0;
+    ring_err      = 1'b0;
+    ring_err_info = {1'b0, desc_index_r[i_claim_done_tag]};
+    if (i_claim_done_valid && ctx_r[i_claim_done_tag].valid && !claim_done_r[i_claim_done_tag] &&
+        !i_soft_active) begin
+      desc_error = i_claim_status == CLAIM_DESC_ERR;
+      ring_err   = i_claim_status == CLAIM_RING_ERR;
     end
   end
 

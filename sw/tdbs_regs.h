@@ -46,6 +46,8 @@
 #define TDBS_DBS_XTOL               0x0094
 #define TDBS_GRID_DECAY             0x0098
 #define TDBS_WATCHDOG               0x009C
+#define TDBS_VEL_SPAN               0x00A0
+#define TDBS_RANGE_BIN              0x00A4
 #define TDBS_CAN_SPEED_TS_LO        0x0100
 #define TDBS_CAN_SPEED_TS_HI        0x0104
 #define TDBS_CAN_SPEED              0x0108
@@ -101,6 +103,8 @@
 #define TDBS_DBS_XTOL_RESET         0x00000148
 #define TDBS_GRID_DECAY_RESET       0x00000040
 #define TDBS_WATCHDOG_RESET         0x00400000
+#define TDBS_VEL_SPAN_RESET         0x00207230
+#define TDBS_RANGE_BIN_RESET        0x0000199A
 #define TDBS_CAN_SPEED_TS_LO_RESET  0x00000000
 #define TDBS_CAN_SPEED_TS_HI_RESET  0x00000000
 #define TDBS_CAN_SPEED_RESET        0x00000000
@@ -216,6 +220,8 @@
 #define TDBS_DBS_XTOL_MASK              0x0000FFFF
 #define TDBS_GRID_DECAY_MASK            0x0000FFFF
 #define TDBS_WATCHDOG_MASK              0x00FFFFFF
+#define TDBS_VEL_SPAN_MASK              0x00FFFFFF
+#define TDBS_RANGE_BIN_MASK             0x0000FFFF
 
 /* ----------------------------------------------------------------------------
  * Drop reasons and record stages
