@@ -19,22 +19,10 @@ BURST_BYTES = 256
 
 
 # =============================================================================
-# Packed structures of tdbs_pkg, fields listed from the MSB down
+# Harness words, fields listed from the MSB down
 # =============================================================================
-CFG_FIELDS = [
-    ("n_samples", 10), ("n_loops", 9), ("n_tx", 2), ("rfft_scale", 9), ("dfft_scale", 8),
-    ("cube_base0", 40), ("cube_base1", 40), ("cmap_base", 40), ("chirp_gap", 24),
-    ("max_missing", 10), ("dc_shift", 4), ("sat_thresh", 10), ("sat_weight", 16),
-    ("cfar_rank", 5), ("cfar_guard", 2), ("cfar_os_alpha", 16), ("cfar_ca_alpha", 16),
-    ("alias_margin", 16), ("mount_x", 16), ("mount_y", 16), ("mount_yaw", 16),
-    ("can_max_age", 32), ("ego_gate", 16), ("dbs_vtol", 16), ("dbs_atol", 16),
-    ("dbs_xtol", 16), ("grid_decay", 16), ("watchdog", 24),
-]
-CFG_W = sum(w for _, w in CFG_FIELDS)
-CTX_FIELDS = [
-    ("valid", 1), ("cfg", CFG_W), ("log2_nr", 4), ("log2_nd", 4), ("cube_buf", 1),
-    ("rwin_bank", 1), ("dwin_bank", 1), ("cal_bank", 1), ("seq", 32), ("t_start", 64),
-]
+CTX_WIDTHS = {"ntx": 2, "log2_nr": 4, "log2_nd": 4, "cal_bank": 1, "cmap_base": 40,
+              "margin": 16}
 DOP_FIELDS = [("tag", 2), ("col", 6), ("dop", 8), ("rsub", 2), ("ch", 4), ("first", 1),
               ("last", 1), ("lane1", 32), ("lane0", 32)]
 DEC_FIELDS = [("tag", 2), ("range_bin", 9), ("dop", 8), ("power", 16), ("det", 1), ("last", 1)]
@@ -111,7 +99,26 @@ class Frame:
         scale = np.where(np_rng.random((self.n_r, self.n_d, 1)) < 0.2, 32768, 2000)
         re = np.clip(np.round(np_rng.uniform(-1, 1, shape) * scale), -32768, 32767)
         im = np.clip(np.round(np_rng.uniform(-1, 1, shape) * scale), -32768, 32767)
-        return re.astype(np.int64), im.astype(np.int64)
+        re = re.astype(np.int64)
+        im = im.astype(np.int64)
+
+        # corner cells: silence, TX 0 alone (equal hypotheses), one channel,
+        # and full-scale extremes
+        kind = np_rng.integers(0, 20, size=(self.n_r, self.n_d))
+        re[kind == 0] = 0
+        im[kind == 0] = 0
+        later_tx = np.zeros(self.n_ch, bool)
+        later_tx[4:] = True
+        re[(kind == 1)[..., None] & later_tx] = 0
+        im[(kind == 1)[..., None] & later_tx] = 0
+        one = np.zeros(self.n_ch, bool)
+        one[0] = True
+        re[(kind == 2)[..., None] & ~one] = 0
+        im[(kind == 2)[..., None] & ~one] = 0
+        extreme = np_rng.choice([-32768, 32767], size=shape)
+        re = np.where((kind == 3)[..., None], extreme, re)
+        im = np.where((kind == 3)[..., None], -extreme - 1, im)
+        return re, im
 
     def _targets(self, np_rng, snr_db):
         """One point target a cell at the given SNR per channel, with random alias."""
@@ -147,16 +154,10 @@ class Frame:
                                       self.det).astype(np.int64)
 
     # ---------------------------------------------------------------------------
-    def ctx_word(self):
-        cfg = self.cfg
-        cfg_values = {name: getattr(cfg, name, 0) for name, _ in CFG_FIELDS}
-        cfg_values["n_samples"] = cfg.n_s
-        cfg_values["n_loops"] = cfg.n_l
-        return pack(CTX_FIELDS, {
-            "valid": 1, "cfg": pack(CFG_FIELDS, cfg_values),
-            "log2_nr": self.n_r.bit_length() - 1, "log2_nd": self.n_d.bit_length() - 1,
-            "cal_bank": self.cal_bank,
-        })
+    def ctx_fields(self):
+        return {"ntx": self.cfg.n_tx, "log2_nr": self.n_r.bit_length() - 1,
+                "log2_nd": self.n_d.bit_length() - 1, "cal_bank": self.cal_bank,
+                "cmap_base": self.cfg.cmap_base, "margin": self.cfg.alias_margin}
 
     def samples(self):
         """dop_smp_t words of every column in stream order, with column-end flags."""
@@ -225,7 +226,7 @@ class Bench:
         self.p_det = p_det
         self.b_latency = b_latency
         self.cycle = 0
-        self.ctx = [0] * NUM_CTX
+        self.ctx = [{name: 0 for name in CTX_WIDTHS} for _ in range(NUM_CTX)]
         self.flush = 0
 
         self.dop_queue = []
@@ -251,14 +252,18 @@ class Bench:
         self.done = []
         self.errors = []
         self.idle = 0
+        self.b_error_at = None
+        self.refresh_busy = 0
+        self.dop_stalls = 0
 
     # ---------------------------------------------------------------------------
-    def set_ctx(self, tag, word):
-        self.ctx[tag] = word
-        full = 0
-        for t in reversed(range(NUM_CTX)):
-            full = (full << len_ctx()) | self.ctx[t]
-        self.dut.i_ctx.value = full
+    def set_ctx(self, tag, fields):
+        self.ctx[tag] = dict(fields)
+        for name, width in CTX_WIDTHS.items():
+            value = 0
+            for t in reversed(range(NUM_CTX)):
+                value = (value << width) | self.ctx[t][name]
+            getattr(self.dut, "i_ctx_" + name).value = value
 
     def init_signals(self):
         dut = self.dut
@@ -267,9 +272,12 @@ class Bench:
                      "i_dec_valid", "i_dec", "i_cm_aw_ready", "i_cm_w_ready", "i_cm_b_valid",
                      "i_cm_b_resp", "i_det_ready"):
             getattr(dut, name).value = 0
-        self.set_ctx(0, 0)
+        self.set_ctx(0, {name: 0 for name in CTX_WIDTHS})
 
     async def reset(self, cycles=5):
+        for name in ("i_dop_valid", "i_dec_valid", "i_tbl_wr_valid", "i_tbl_refresh_valid",
+                     "i_cm_b_valid", "i_cm_aw_ready", "i_cm_w_ready", "i_det_ready"):
+            getattr(self.dut, name).value = 0
         self.dut.i_rst_n.value = 0
         for _ in range(cycles):
             await FallingEdge(self.dut.i_clk)
@@ -321,6 +329,9 @@ class Bench:
         dut.i_flush.value = self.flush
 
         self.dop_fire = bool(self.dop_valid and int(dut.o_dop_ready.value))
+        if self.dop_valid and not self.dop_fire:
+            self.dop_stalls += 1
+        self.refresh_busy += int(dut.o_tbl_refresh_busy.value)
         self.dec_fire = bool(self.dec_valid and int(dut.o_dec_ready.value))
 
         self._memory()
@@ -381,7 +392,7 @@ class Bench:
             b_valid = 1
             self.b_count += 1
         dut.i_cm_b_valid.value = b_valid
-        dut.i_cm_b_resp.value = 0
+        dut.i_cm_b_resp.value = 2 if b_valid and self.b_count == self.b_error_at else 0
 
     def _detections(self):
         dut = self.dut
@@ -400,10 +411,22 @@ class Bench:
                 return
         raise AssertionError(f"timeout waiting for {what} at cycle {self.cycle}")
 
-    def load_frame(self, frame, decisions=True):
+    def drop_traffic(self):
+        """Forget queued stimulus and bus state, as after a reset or a flush."""
+        self.dop_queue = self.dop_queue[:self.dop_pos]
+        self.dec_queue = self.dec_queue[:self.dec_pos]
+        self.dop_valid = 0
+        self.dec_valid = 0
+        self.dop_fire = False
+        self.dec_fire = False
+        self.col_listeners = []
+        self.detections = []
+        self.done = []
+
+    def load_frame(self, frame, decisions=True, tables=True):
         """Queue the frame's samples; its decisions follow the column ends."""
-        self.set_ctx(frame.tag, frame.ctx_word())
-        for index, (re, im) in enumerate(frame.cfg.calibration):
+        self.set_ctx(frame.tag, frame.ctx_fields())
+        for index, (re, im) in enumerate(frame.cfg.calibration if tables else []):
             self.tbl_queue.append(("wr", pack(TBL_FIELDS, {
                 "sel": TBL_CAL, "bank": frame.cal_bank, "index": index,
                 "data": cplx_word(re, im)})))
@@ -443,10 +466,6 @@ class Bench:
             log.error("last flag not on the final detection only")
             bad += 1
         return bad
-
-
-def len_ctx():
-    return sum(w for _, w in CTX_FIELDS)
 
 
 # =============================================================================

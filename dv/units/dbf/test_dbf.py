@@ -132,18 +132,81 @@ async def test_flush(dut):
     for _ in range(10):
         await bench.tick()
     bench.flush = 0
-    bench.dop_queue = bench.dop_queue[:bench.dop_pos]
-    bench.dec_queue = bench.dec_queue[:bench.dec_pos]
-    bench.dop_valid = 0
-    bench.dec_valid = 0
-    bench.col_listeners = []
-    bench.detections = []
     assert not bench.done, "p1_done for a flushed frame"
+    bench.drop_traffic()
     dut._log.info("flush: %d strobe-off beats", bench.strobe_off_beats)
     bench.mem = {}
     clean = Frame(rng, tag=3, n_tx=3, n_l=32, cal_bank=1)
     await run_frames(bench, [clean])
     check(bench, [clean], dut._log)
+
+
+@cocotb.test()
+async def test_soft_reset_sizes(dut):
+    """Soft reset in mid-frame, then the largest Doppler size and the most rows."""
+    bench = await start(dut, 16)
+    rng = bench.rng
+    bench.load_frame(Frame(rng, tag=0, n_tx=3, n_l=200, cal_bank=0))
+    await bench.run_until(lambda: bench.aw_count >= 3, FRAME_LIMIT, "cell-map traffic")
+    dut.i_soft_reset.value = 1
+    await bench.run_until(lambda: bench.idle and not bench.b_pending and not bench.aw_fifo
+                          and bench.w_burst is None, 20_000, "idle under soft reset")
+    dut.i_soft_reset.value = 0
+    assert not bench.done, "p1_done for an abandoned frame"
+    bench.drop_traffic()
+    bench.mem = {}
+    frames = [Frame(rng, tag=1, n_tx=3, n_l=256, cal_bank=1),
+              Frame(rng, tag=2, n_tx=1, n_l=32, n_s=400, cal_bank=0, cmap_base=0x40_0000_0000)]
+    await run_frames(bench, frames)
+    check(bench, frames, dut._log)
+
+
+@cocotb.test()
+async def test_refresh_error_reset(dut):
+    """Bank refresh, a SLVERR on one cell-map burst, and a reset in mid-traffic."""
+    bench = await start(dut, 17)
+    rng = bench.rng
+    source = Frame(rng, tag=0, n_tx=2, n_l=64, cal_bank=0)
+    bench.load_frame(source)
+    bench.tbl_queue.append(("refresh", 1))
+    await bench.run_until(lambda: bench.aw_count >= 4, FRAME_LIMIT, "first frame traffic")
+    assert bench.refresh_busy >= 1, "refresh never reported busy"
+
+    # reset in mid-frame; the interconnect port is reset with the block
+    await bench.reset(3)
+    bench.drop_traffic()
+    bench.aw_fifo = []
+    bench.w_burst = None
+    bench.b_pending = []
+    bench.aw_count = bench.b_count = 0
+    bench.mem = {}
+    await bench.tick()
+
+    # tables keep their contents through reset, so bank 1 still holds the copy
+    copied = Frame(rng, tag=3, n_tx=2, n_l=64, cal_bank=1)
+    copied.cfg.calibration = list(source.cfg.calibration)
+    copied._expect()
+    bench.load_frame(copied, tables=False)
+    bench.b_error_at = 5
+    await bench.run_until(lambda: len(bench.done) == 1, FRAME_LIMIT, "p1_done")
+    for _ in range(20):
+        await bench.tick()
+    assert bench.done[0][:2] == (3, 1), f"p1_done {bench.done}"
+    bench.done = [(3, 0, 0)]
+    check(bench, [copied], dut._log)
+
+
+@cocotb.test()
+async def test_full_rate(dut):
+    """With every consumer ready, the input is not held back inside a frame."""
+    bench = await start(dut, 18, p_dop=1.0, p_dec=1.0, p_aw=1.0, p_w=1.0, p_det=1.0,
+                        b_latency=(200, 200))
+    frame = Frame(bench.rng, tag=1, n_tx=1, n_l=32, cal_bank=0)
+    await run_frames(bench, [frame])
+    check(bench, [frame], dut._log)
+    samples = len(frame.samples())
+    dut._log.info("full rate: %d samples, %d stall cycles", samples, bench.dop_stalls)
+    assert bench.dop_stalls <= samples // 100, f"{bench.dop_stalls} stall cycles"
 
 
 # =============================================================================
@@ -162,11 +225,11 @@ def test_dbf():
 
     from dv.common.runner import BUILD_ARGS, common_files
 
-    sources = common_files() + [ROOT / f for f in RTL]
+    sources = common_files() + [ROOT / f for f in RTL] + [Path(__file__).parent / "tb_dbf.sv"]
     sim = get_runner("verilator")
-    sim.build(sources=[str(s) for s in sources], hdl_toplevel="tdbs_dbf", build_dir=BUILD,
+    sim.build(sources=[str(s) for s in sources], hdl_toplevel="tb_dbf", build_dir=BUILD,
               build_args=BUILD_ARGS + ["-j", "2"], timescale=("1ns", "1ps"), always=True)
-    results = sim.test(hdl_toplevel="tdbs_dbf", test_module="dv.units.dbf.test_dbf",
+    results = sim.test(hdl_toplevel="tb_dbf", test_module="dv.units.dbf.test_dbf",
                        build_dir=BUILD, test_dir=BUILD, seed=SEED,
                        testcase=os.environ.get("DBF_TESTCASE") or None,
                        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{SEED}"],
