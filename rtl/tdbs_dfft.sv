@@ -192,36 +192,56 @@ module tdbs_dfft
   end
 
   always_ff @(posedge i_clk) begin
-    if (state_r == ST_SETUP && setup_cnt_r == 2'd0) begin
-      ntx_r    <= i_ctx[tag_r].cfg.n_tx;
-      nd_log_r <= i_ctx[tag_r].log2_nd;
-      nr_log_r <= i_ctx[tag_r].log2_nr;
-      scale_r  <= i_ctx[tag_r].cfg.dfft_scale;
-      bank_r   <= i_ctx[tag_r].dwin_bank;
-    end
-    if (state_r == ST_SETUP && setup_cnt_r == 2'd1) begin
-      streams_r  <= STREAM_W'(ntx_r) << 4;
-      channels_r <= CH_W'(ntx_r) << 2;
-      nd_mask_r  <= DOP_W'((9'd1 << nd_log_r) - 1'b1);
-      last_col_r <= COL_W'(((10'd1 << nr_log_r) >> 3) - 1'b1);
+    if (!i_rst_n) begin
+      ntx_r         <= '0;
+      nd_log_r      <= '0;
+      nr_log_r      <= '0;
+      scale_r       <= '0;
+      bank_r        <= 1'b0;
+      streams_r     <= '0;
+      channels_r    <= '0;
+      nd_mask_r     <= '0;
+      last_col_r    <= '0;
+      active_r      <= '0;
+      stage_scale_r <= '0;
+      out_lat_r     <= '0;
       for (int k = 0; k < STAGES; k++) begin
-        active_r[k]      <= k >= 8 - int'(nd_log_r);
-        stage_scale_r[k] <= 1'b0;
-        rot_r[k]         <= ROT_NONE;
-        if (k >= 8 - int'(nd_log_r)) begin
-          stage_scale_r[k] <= scale_r[k-(8-int'(nd_log_r))];
-          if (k != 7) begin
-            rot_r[k] <= ((k - (8 - int'(nd_log_r))) % 2 == 0) ? ROT_MINUS_J : ROT_TWIDDLE;
+        rot_r[k]        <= ROT_NONE;
+        delay_last_r[k] <= '0;
+        delay_lat_r[k]  <= '0;
+      end
+    end else begin
+      if (state_r == ST_SETUP && setup_cnt_r == 2'd0) begin
+        ntx_r    <= i_ctx[tag_r].cfg.n_tx;
+        nd_log_r <= i_ctx[tag_r].log2_nd;
+        nr_log_r <= i_ctx[tag_r].log2_nr;
+        scale_r  <= i_ctx[tag_r].cfg.dfft_scale;
+        bank_r   <= i_ctx[tag_r].dwin_bank;
+      end
+      if (state_r == ST_SETUP && setup_cnt_r == 2'd1) begin
+        streams_r  <= STREAM_W'(ntx_r) << 4;
+        channels_r <= CH_W'(ntx_r) << 2;
+        nd_mask_r  <= DOP_W'((9'd1 << nd_log_r) - 1'b1);
+        last_col_r <= COL_W'(((10'd1 << nr_log_r) >> 3) - 1'b1);
+        for (int k = 0; k < STAGES; k++) begin
+          active_r[k]      <= k >= 8 - int'(nd_log_r);
+          stage_scale_r[k] <= 1'b0;
+          rot_r[k]         <= ROT_NONE;
+          if (k >= 8 - int'(nd_log_r)) begin
+            stage_scale_r[k] <= scale_r[k-(8-int'(nd_log_r))];
+            if (k != 7) begin
+              rot_r[k] <= ((k - (8 - int'(nd_log_r))) % 2 == 0) ? ROT_MINUS_J : ROT_TWIDDLE;
+            end
           end
         end
       end
-    end
-    if (state_r == ST_SETUP && setup_cnt_r == 2'd2) begin
-      for (int k = 0; k < STAGES; k++) begin
-        delay_last_r[k] <= ADDR_MAX_W'((ADDR_MAX_W'(streams_r) << (7 - k)) - 1'b1);
-        delay_lat_r[k]  <= LAT_W'(regs_before(k)) + LAT_W'(stream_half_sum[k]);
+      if (state_r == ST_SETUP && setup_cnt_r == 2'd2) begin
+        for (int k = 0; k < STAGES; k++) begin
+          delay_last_r[k] <= ADDR_MAX_W'((ADDR_MAX_W'(streams_r) << (7 - k)) - 1'b1);
+          delay_lat_r[k]  <= LAT_W'(regs_before(k)) + LAT_W'(stream_half_sum[k]);
+        end
+        out_lat_r <= LAT_W'(regs_before(STAGES)) + LAT_W'(stream_all_sum);
       end
-      out_lat_r <= LAT_W'(regs_before(STAGES)) + LAT_W'(stream_all_sum);
     end
   end
 

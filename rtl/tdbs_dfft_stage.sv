@@ -148,8 +148,8 @@ module tdbs_dfft_stage #(
         sum = WIDE_W'($signed(delayed[lane][part])) + WIDE_W'($signed(x_in[lane][part]));
         dif = WIDE_W'($signed(delayed[lane][part])) - WIDE_W'($signed(x_in[lane][part]));
         if (i_scale) begin
-          sum = (sum + 1'b1) >>> 1;
-          dif = (dif + 1'b1) >>> 1;
+          sum = (sum + WIDE_W'(1)) >>> 1;
+          dif = (dif + WIDE_W'(1)) >>> 1;
         end
         if (i_active) begin
           bf_out[lane][part]   = phase ? sat_data(sum) : delayed[lane][part];
@@ -384,10 +384,10 @@ module tdbs_dfft_stage #(
   // ===========================================================================
 `ifndef SYNTHESIS
   a_delay_in_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_active |-> 32'(i_delay_last) < DEPTH);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_en && i_active |-> 32'(i_delay_last) < DEPTH);
 
   a_delay_long_enough :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_active |-> i_delay_last != '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_en && i_active |-> i_delay_last != '0);
 
   if (!HAS_TWIDDLE) begin : g_no_twiddle_role
     a_no_twiddle_role :
@@ -400,7 +400,7 @@ module tdbs_dfft_stage #(
   end
 
   a_pointer_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_active |-> wr_ptr_r <= i_delay_last);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_en && i_active |-> wr_ptr_r <= i_delay_last);
 `endif
 
 endmodule
