@@ -18,6 +18,10 @@ rtl/tdbs_dbf_pkg.sv
 rtl/tdbs_cfar.sv
 rtl/tdbs_cfar_log_lut.sv
 rtl/tdbs_ctl.sv
+rtl/tdbs_ctl_recq.sv
+rtl/tdbs_ctl_regs.sv
+rtl/tdbs_ctl_seq.sv
+rtl/tdbs_ctl_tbl.sv
 rtl/tdbs_cube.sv
 rtl/tdbs_cube_rd.sv
 rtl/tdbs_cube_rob.sv
@@ -46,4 +50,7 @@ rtl/tdbs_grid.sv
 rtl/tdbs_ingest.sv
 rtl/tdbs_itfm.sv
 rtl/tdbs_rfft.sv
+rtl/tdbs_rfft_stage.sv
+rtl/tdbs_rfft_twiddle_rom.sv
+rtl/tdbs_rfft_window.sv
 rtl/tdbs_top.sv

@@ -30,12 +30,26 @@ Every position not accepted when the frame ends counts as missing. A chirp
 that repeats the last index of a frame that ended at its last position is
 discarded, and counted as a duplicate of the next frame.
 
+A chirp start does not begin a frame while the ingest output queue has fewer
+than two free entries; the chirp is discarded and not counted. A (0, 0) chirp
+start while no frame may start ends the acquiring frame, and no frame begins.
+An out-of-range index with no frame acquiring does not begin a frame and is
+counted as a duplicate of the next frame that acquires, except that when the
+next frame's staged sizes are themselves out of range the chirp begins a
+frame, which is then dropped with BAD_CONFIG, so that a bad configuration
+still yields records. After a frame ends at its last position, every chirp
+start with that index is discarded and counted as a duplicate of the next
+frame, until a chirp start with another index or CHIRP_GAP cycles. All
+duplicates counted before a frame starts belong to the next frame that
+acquires. ``CHIRP_GAP`` values below 16 act as 16.
+
 When a frame is dropped at its start or during acquisition, the block
 discards chirps until a (0, 0) chirp start (which starts a frame), until a
 chirp with the dropped frame's last index (which is discarded, and the next
 chirp start begins a frame), or until ``CHIRP_GAP`` cycles pass without a chirp
-start. Every started frame produces exactly one record, so a radar frame whose
-start is dropped still costs exactly one record.
+start. A (0, 0) that cannot begin a frame still ends the discarding. Every
+started frame produces exactly one record, so a radar frame whose start is
+dropped still costs exactly one record.
 
 5.2 Frame start and configuration
 ---------------------------------
@@ -85,6 +99,9 @@ RX clipped above threshold         That RX of that chirp multiplied by SAT_CTRL.
                                    it), counted in SAT_RX, quality bit SATURATION
 Beat outside any chirp             Discarded, not counted
 =================================  =============================================================
+
+CRC counts a flag on any beat up to the chirp's close, long beats included.
+SAT_RX counts every over-threshold RX of every closed chirp, zeroed or not.
 
 A chirp is closed (its zeroing decided) at the next chirp start, at the gap
 time-out, or, for the frame's last position, at its N_s-th beat. A sample is

@@ -12,13 +12,16 @@ The table lists the streams in pipeline order.
 Stream                 Type          Content and order
 =====================  ============  =====================================================================
 ingest → itfm          ing_beat_t    DATA beats of a chirp (index = sample number, DC removed), then its
-                                     CHIRP_END with ``zero`` and ``rx_sat``. MISSING tokens for missing
-                                     positions, in position order among the chirps. FRAME_END last, with
-                                     ``drop`` set for a frame dropped during acquisition. A frame
-                                     dropped at its start sends nothing.
+                                     CHIRP_END with ``zero`` and ``rx_sat``. A MISSING token stands for
+                                     ``index`` consecutive missing positions, the first at (``loop``,
+                                     ``tx``), in position order among the chirps. FRAME_END last, with
+                                     ``drop`` set for a frame dropped during acquisition or with MISSING
+                                     at its end; it may follow DATA beats of a chirp with no CHIRP_END,
+                                     which are discarded. A frame dropped at its start sends nothing.
 itfm → rfft            smp_t         Per closed chirp: RX 0 to 3 in turn, samples 0 to N_s − 1, zeroing
                                      and weighting applied, ``last`` on sample N_s − 1 of each RX.
-                                     MISSING and FRAME_END tokens pass in order.
+                                     MISSING runs are expanded to one token a position. MISSING and
+                                     FRAME_END tokens pass in order.
 rfft → cube            rbin_t        Per RX: the N_r bins in bit-reversed order, ``bin`` holding the
                                      natural bin number, ``last`` on the RX's final bin. Tokens pass in
                                      order.
@@ -65,10 +68,12 @@ ingest frame_start            A chirp start began a frame; ctl's ``start_ok`` an
                               ``start_tag`` of that cycle say whether it acquires and under
                               which tag.
 ingest frame_end              The acquiring frame ended; carries its counters and the
-                              MISSING decision.
+                              MISSING decision. Not reported for a frame dropped at its
+                              start.
 ingest overflow               A beat could not be stored; ingest has dropped the frame.
 ctl acq_drop                  Drop the acquiring frame now (DESC_ERROR).
-rfft sat, dfft sat            Per-frame saturation counts, at the frame's last output.
+rfft sat, dfft sat            Per-frame saturation counts, at the frame's last output (rfft:
+                              the cycle after its FRAME_END is transferred).
 cube cube_done                Every B of the frame's cube writes has returned.
 ctl p1_start                  Read the cube of this tag (pass 1).
 cube rd_done                  Every cube read of the frame has returned; the buffer is free.
