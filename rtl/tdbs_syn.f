@@ -15,6 +15,7 @@ rtl/macros/bb/fakeregfile_128x64.sv
 rtl/macros/bb/fakeregfile_64x64.sv
 rtl/macros/bb/fakeregfile_32x46.sv
 rtl/tdbs_dbf_pkg.sv
+rtl/tdbs_dbsm_pkg.sv
 rtl/tdbs_cfar.sv
 rtl/tdbs_cfar_log_lut.sv
 rtl/tdbs_ctl.sv
@@ -36,6 +37,14 @@ rtl/tdbs_dbf_merge.sv
 rtl/tdbs_dbf_pick.sv
 rtl/tdbs_dbf_quarter_rom.sv
 rtl/tdbs_dbsm.sv
+rtl/tdbs_dbsm_asin.sv
+rtl/tdbs_dbsm_asin_stage.sv
+rtl/tdbs_dbsm_classify.sv
+rtl/tdbs_dbsm_reader.sv
+rtl/tdbs_dbsm_rowbuf.sv
+rtl/tdbs_dbsm_splat.sv
+rtl/tdbs_dbsm_trig_rom.sv
+rtl/tdbs_dbsm_unwrap.sv
 rtl/tdbs_dfft.sv
 rtl/tdbs_dfft_stage.sv
 rtl/tdbs_dfft_twiddle_rom.sv
