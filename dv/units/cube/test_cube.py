@@ -1,0 +1,547 @@
+# =============================================================================
+# test_cube.py : tdbs_cube unit tests against a reordering memory model
+# =============================================================================
+
+import os
+import random
+from pathlib import Path
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, ReadOnly
+
+from dv.units.cube.cube_model import (KIND_FRAME_END, CubeFrame, bin_word, decode_col,
+                                      forced_pairs)
+
+NUM_CTX = 4
+WATCHDOG = 3_000_000
+BASES = (0xA0_1234_5600, 0x3F_0000_0000)
+MASK128 = (1 << 128) - 1
+
+
+# =============================================================================
+# Memory model at the client interface
+# =============================================================================
+class Memory:
+    """Beat memory with random ready, latency, reordering and interleaving."""
+
+    def __init__(self, rng, latency=(180, 220), p_ready=0.7):
+        self.rng = rng
+        self.latency = latency
+        self.p_ready = p_ready
+        self.mem = {}
+        self.writes = {}
+        self.aw_queue = []
+        self.w_open = None
+        self.b_queue = []
+        self.b_err_addrs = set()
+        self.r_err_addrs = set()
+        self.readable = None
+        self.r_bursts = {}
+        self.outstanding_reads = 0
+        self.errors = []
+
+    def read_beat(self, addr):
+        if addr not in self.mem:
+            return self.rng.getrandbits(128)
+        return self.mem[addr]
+
+
+# =============================================================================
+# Bench
+# =============================================================================
+class Bench:
+    def __init__(self, dut, seed, p_gap=0.1, p_col_ready=0.85, **kw):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.mem = Memory(self.rng, **kw)
+        self.p_gap = p_gap
+        self.p_col_ready = p_col_ready
+        self.cycle = 0
+        self.contexts = {}
+        self.bin_queue = []
+        self.bin_current = None
+        self.bins_sent = 0
+        self.frame_end_seen = []
+        self.cube_done = []
+        self.rd_done = []
+        self.col_expect = None
+        self.col_frame = None
+        self.col_count = 0
+        self.col_errors = []
+        self.col_first_cycle = None
+        self.col_last_cycle = None
+        self.flush = 0
+        self.soft_reset = 0
+        self.p1_start = None
+        self.driven = {}
+        self.w_in_burst = False
+        self.ctx_dirty = False
+        self.idle = 0
+
+    def set(self, name, value):
+        if self.driven.get(name) != value:
+            getattr(self.dut, name).value = value
+            self.driven[name] = value
+
+    async def start(self):
+        d = self.dut
+        cocotb.start_soon(Clock(d.i_clk, 3, unit="ns").start())
+        for name in ["i_control", "i_bin_word", "i_r_word"]:
+            self.set(name, 0)
+        for tag in range(NUM_CTX):
+            self.contexts[tag] = CubeFrame(self.rng, tag, tag % 2, 128, 32, 1, BASES)
+        self.load_contexts()
+        self.set("i_rst_n", 0)
+        for cycle in range(4):
+            await FallingEdge(d.i_clk)
+            await ReadOnly()
+            if cycle:
+                assert int(d.o_status.value) & 0x7F == 0, "valid or ready high in reset"
+        await FallingEdge(d.i_clk)
+        self.set("i_rst_n", 1)
+
+    def load_contexts(self):
+        fields = {"i_ctx_loops": (9, "n_loops"), "i_ctx_ntx": (2, "n_tx"),
+                  "i_ctx_samples": (10, "n_samples"), "i_ctx_log2_nr": (4, "log2_nr"),
+                  "i_ctx_log2_nd": (4, "log2_nd"), "i_ctx_buf": (1, "buf")}
+        for port, (width, attr) in fields.items():
+            word = 0
+            for tag, frame in self.contexts.items():
+                word |= getattr(frame, attr) << (width * tag)
+            self.set(port, word)
+        for port, index in (("i_ctx_base0", 0), ("i_ctx_base1", 1)):
+            word = 0
+            for tag, frame in self.contexts.items():
+                word |= frame.bases[index] << (40 * tag)
+            self.set(port, word)
+
+    def use_frame(self, frame):
+        """Context of the frame's tag, applied at the next falling edge."""
+        self.contexts[frame.tag] = frame
+        self.ctx_dirty = True
+
+    def queue_bins(self, frame):
+        self.bin_queue.append(frame.bin_stream())
+
+    def start_read(self, frame):
+        self.col_frame = frame
+        self.col_expect = frame.col_stream()
+        self.col_count = 0
+        self.col_first_cycle = None
+        self.mem.readable = set(frame.image())
+        self.p1_start = frame.tag
+
+    # -------------------------------------------------------------------------
+    # One cycle
+    # -------------------------------------------------------------------------
+    async def tick(self):
+        d = self.dut
+        m = self.mem
+        rng = self.rng
+        await FallingEdge(d.i_clk)
+        if self.ctx_dirty:
+            self.load_contexts()
+            self.ctx_dirty = False
+
+        # range bins, held until taken
+        if self.bin_current is None and self.bin_queue and rng.random() >= self.p_gap:
+            self.bin_current = next(self.bin_queue[0], None)
+            if self.bin_current is None:
+                self.bin_queue.pop(0)
+        if self.bin_current is not None:
+            self.set("i_bin_word", self.bin_current | 1 << 59)
+        else:
+            self.set("i_bin_word", 0)
+
+        # B in order
+        b_now = None
+        if m.b_queue and m.b_queue[0][0] <= self.cycle and rng.random() < m.p_ready:
+            b_now = m.b_queue.pop(0)
+
+        # control word
+        start = self.p1_start is not None
+        aw_ready = rng.random() < m.p_ready
+        w_ready = rng.random() < m.p_ready
+        ar_ready = rng.random() < m.p_ready
+        col_ready = rng.random() < self.p_col_ready
+        control = (int(b_now is not None) | (b_now[2] if b_now else 0) << 1 | aw_ready << 3
+                   | w_ready << 4 | ar_ready << 5 | col_ready << 6 | start << 7
+                   | (self.p1_start or 0) << 8 | self.flush << 10 | self.soft_reset << 11)
+        self.p1_start = None
+        self.set("i_control", control)
+
+        # R: one beat of a random ready burst, in order within an ID
+        r_now = None
+        if m.r_bursts and rng.random() < m.p_ready:
+            ready = [s for s, b in m.r_bursts.items() if b["time"] <= self.cycle]
+            if ready:
+                r_now = rng.choice(ready)
+        if r_now is not None:
+            burst = m.r_bursts[r_now]
+            addr = burst["addr"] + 16 * burst["beat"]
+            word = (m.read_beat(addr) | r_now << 128 | int(burst["beat"] == 15) << 132
+                    | int(addr in m.r_err_addrs) << 133 | 1 << 134)
+            self.set("i_r_word", word)
+            burst["beat"] += 1
+            if burst["beat"] == 16:
+                del m.r_bursts[r_now]
+                m.outstanding_reads -= 1
+        else:
+            self.set("i_r_word", 0)
+
+        await ReadOnly()
+        status = int(d.o_status.value)
+
+        # bins
+        if self.bin_current is not None and status & 1:
+            if self.bin_current & 3 == KIND_FRAME_END:
+                self.frame_end_seen.append(self.cycle)
+            self.bin_current = None
+            self.bins_sent += 1
+
+        # AW
+        if aw_ready and status & 2:
+            addr = int(d.o_aw_addr.value)
+            if addr % 256 or int(d.o_aw_len.value) != 15:
+                m.errors.append(f"AW {addr:#x} len {int(d.o_aw_len.value)}")
+            m.aw_queue.append(addr)
+
+        # W: after its AW, no bubble inside a burst
+        w_valid = status & 4
+        if self.w_in_burst and not w_valid:
+            m.errors.append(f"W bubble at cycle {self.cycle}")
+        if w_valid and w_ready:
+            if m.w_open is None:
+                if not m.aw_queue:
+                    m.errors.append(f"W before AW at cycle {self.cycle}")
+                    m.aw_queue.append(0)
+                m.w_open = [m.aw_queue.pop(0), 0]
+            addr = m.w_open[0] + 16 * m.w_open[1]
+            strb = int(d.o_w_strb.value)
+            last = int(d.o_w_last.value)
+            if strb == 0xFFFF:
+                m.mem[addr] = int(d.o_w_data.value)
+                m.writes[addr] = m.writes.get(addr, 0) + 1
+            elif strb != 0:
+                m.errors.append(f"partial strobe {strb:#x}")
+            else:
+                m.errors.append("strobes off")
+            if last != int(m.w_open[1] == 15):
+                m.errors.append(f"wlast at beat {m.w_open[1]}")
+            m.w_open[1] += 1
+            self.w_in_burst = not last
+            if last:
+                lat = self.cycle + rng.randint(*m.latency) // 4
+                if m.b_queue:
+                    lat = max(lat, m.b_queue[-1][0])
+                resp = 2 if m.w_open[0] in m.b_err_addrs else 0
+                m.b_queue.append((lat, m.w_open[0], resp))
+                m.w_open = None
+        elif w_valid:
+            self.w_in_burst = True
+
+        # AR
+        if ar_ready and status & 8:
+            addr = int(d.o_ar_addr.value)
+            slot = int(d.o_ar_slot.value)
+            if addr % 256 or int(d.o_ar_len.value) != 15:
+                m.errors.append(f"AR {addr:#x} len {int(d.o_ar_len.value)}")
+            if m.readable is not None and addr not in m.readable:
+                m.errors.append(f"AR {addr:#x} outside the written cube")
+            if slot in m.r_bursts:
+                m.errors.append(f"AR on busy ID {slot}")
+            m.r_bursts[slot] = {"addr": addr, "beat": 0,
+                                "time": self.cycle + rng.randint(*m.latency)}
+            m.outstanding_reads += 1
+
+        # column samples
+        if col_ready and status & 16:
+            word = int(d.o_col_word.value)
+            if self.col_first_cycle is None:
+                self.col_first_cycle = self.cycle
+            self.col_last_cycle = self.cycle
+            expect = next(self.col_expect, None) if self.col_expect is not None else None
+            if word != expect and len(self.col_errors) < 8:
+                self.col_errors.append((self.col_count, decode_col(word),
+                                        decode_col(expect) if expect is not None else None))
+            self.col_count += 1
+
+        # events
+        if status & 32:
+            self.cube_done.append((self.cycle, int(d.o_cube_done_tag.value),
+                                   int(d.o_cube_done_err.value), list(m.b_queue),
+                                   m.w_open, list(m.aw_queue)))
+        if status & 64:
+            self.rd_done.append((self.cycle, int(d.o_rd_done_tag.value),
+                                 int(d.o_rd_done_err.value), m.outstanding_reads))
+        self.idle = status >> 7 & 1
+
+        self.cycle += 1
+        assert self.cycle < WATCHDOG, "cycle watchdog"
+
+    async def run_until(self, cond, limit, what):
+        for _ in range(limit):
+            await self.tick()
+            if cond():
+                return
+        raise AssertionError(f"timeout waiting for {what} at cycle {self.cycle}")
+
+    def check_clean(self):
+        assert not self.mem.errors, f"bus errors: {self.mem.errors[:8]}"
+        assert not self.col_errors, f"column mismatches: {self.col_errors}"
+
+
+# =============================================================================
+# Frame flows
+# =============================================================================
+def in_buffer(frame, addr):
+    return frame.base <= addr < frame.base + frame.size_bytes()
+
+
+async def write_frames(bench, frames):
+    """Stream the frames back to back and wait for one cube_done per frame."""
+    done_before = len(bench.cube_done)
+    for frame in frames:
+        for addr in [a for a in bench.mem.writes if in_buffer(frame, a)]:
+            del bench.mem.writes[addr]
+        bench.queue_bins(frame)
+    budget = sum(4 * f.n_r * f.n_loops * f.n_tx for f in frames) * 3 + 20_000
+    await bench.run_until(lambda: len(bench.cube_done) >= done_before + len(frames), budget,
+                          "cube_done")
+    for _ in range(50):
+        await bench.tick()
+    assert len(bench.cube_done) == done_before + len(frames), "extra cube_done"
+    for frame, done in zip(frames, bench.cube_done[done_before:]):
+        _, tag, _, b_left, w_open, aw_left = done
+        assert tag == frame.tag, f"cube_done tag {tag}, expected {frame.tag}"
+        for entry in b_left:
+            assert not in_buffer(frame, entry[1]), "cube_done before every B"
+        assert w_open is None or not in_buffer(frame, w_open[0]), "cube_done before W"
+        for addr in aw_left:
+            assert not in_buffer(frame, addr), "cube_done before W"
+
+
+def check_image(bench, frame):
+    image = frame.image()
+    m = bench.mem
+    written = {a for a in m.writes if in_buffer(frame, a)}
+    missing = [a for a in image if a not in written]
+    extra = [a for a in written if a not in image]
+    twice = [a for a in written if m.writes[a] != 1]
+    wrong = [a for a in image if a in written and m.mem[a] != image[a]]
+    assert not missing, f"{len(missing)} cube beats not written, first {missing[0]:#x}"
+    assert not extra, f"{len(extra)} beats written outside the written pairs, first {extra[0]:#x}"
+    assert not twice, f"{len(twice)} beats written more than once"
+    assert not wrong, f"{len(wrong)} beats with wrong data, first {wrong[0]:#x}"
+
+
+async def read_frame(bench, frame):
+    """Read the cube back, compare the column stream, wait for rd_done and idle."""
+    done_before = len(bench.rd_done)
+    await bench.run_until(lambda: bench.idle, 10_000, "reader idle before start")
+    bench.start_read(frame)
+    total = frame.col_samples()
+    budget = total * 4 + 20_000
+    await bench.run_until(lambda: bench.col_count >= total and len(bench.rd_done) > done_before
+                          and bench.idle, budget, "column stream")
+    bench.check_clean()
+    for _ in range(20):
+        await bench.tick()
+    assert bench.col_count == total, f"{bench.col_count} samples, expected {total}"
+    assert len(bench.rd_done) == done_before + 1, "rd_done count"
+    cycle, tag, _, outstanding = bench.rd_done[-1]
+    assert tag == frame.tag, "rd_done tag"
+    assert outstanding == 0, "rd_done before every read returned"
+    bench.mem.readable = None
+
+
+def frame_list(rng, sizes, p_missing=0.05):
+    frames = []
+    for index, (n_samples, n_loops, n_tx) in enumerate(sizes):
+        tag = index % NUM_CTX
+        missing = forced_pairs(rng, n_loops, n_tx)
+        frames.append(CubeFrame(rng, tag, index % 2, n_samples, n_loops, n_tx, BASES,
+                                p_missing=p_missing, missing=missing))
+    return frames
+
+
+async def write_and_read(bench, frames):
+    """Write frames in pairs (both buffers), check both images, read both back."""
+    for i in range(0, len(frames), 2):
+        group = frames[i:i + 2]
+        for frame in group:
+            bench.use_frame(frame)
+        await write_frames(bench, group)
+        bench.check_clean()
+        for frame in group:
+            check_image(bench, frame)
+        for frame in group:
+            await read_frame(bench, frame)
+        for _, _, err, *_ in bench.cube_done[-len(group):]:
+            assert err == 0, "unexpected cube_done error"
+
+
+# =============================================================================
+# Tests
+# =============================================================================
+SIZES_SMALL = [(128, 32, 1), (128, 33, 3), (200, 40, 2), (131, 35, 1)]
+SIZES_WIDE = [(300, 32, 1), (512, 33, 1), (128, 256, 1), (128, 129, 2)]
+SIZES_MID = [(255, 47, 3), (128, 64, 2)]
+
+
+@cocotb.test()
+async def test_sizes_small(dut):
+    """Odd and even loop counts at every TX count, missing and half-missing pairs."""
+    bench = Bench(dut, 11)
+    await bench.start()
+    await write_and_read(bench, frame_list(bench.rng, SIZES_SMALL))
+
+
+@cocotb.test()
+async def test_sizes_wide(dut):
+    """N_r 512 and N_l 256, and loop counts just above a power of two."""
+    bench = Bench(dut, 12)
+    await bench.start()
+    await write_and_read(bench, frame_list(bench.rng, SIZES_WIDE + SIZES_MID))
+
+
+@cocotb.test()
+async def test_sparse_frames(dut):
+    """Whole TX rows missing, a frame with one received chirp and an all-missing frame."""
+    bench = Bench(dut, 13)
+    await bench.start()
+    rng = bench.rng
+    frames = [
+        CubeFrame(rng, 0, 0, 128, 37, 3, BASES, p_missing=0.5),
+        CubeFrame(rng, 1, 1, 128, 32, 2, BASES, received_only={(31, 1)}),
+        CubeFrame(rng, 2, 0, 128, 33, 1, BASES, received_only=set()),
+        CubeFrame(rng, 3, 1, 128, 33, 2, BASES, received_only={(32, 0), (0, 1)}),
+    ]
+    await write_and_read(bench, frames)
+
+
+@cocotb.test()
+async def test_errors_and_drop(dut):
+    """A B error and an R error are reported, a dropped frame still completes."""
+    bench = Bench(dut, 14)
+    await bench.start()
+    rng = bench.rng
+    frame = CubeFrame(rng, 2, 0, 128, 32, 1, BASES, p_missing=0.1)
+    bench.use_frame(frame)
+    bench.mem.b_err_addrs.add(frame.addr(8, 2, 0) & ~0xFF)
+    await write_frames(bench, [frame])
+    assert bench.cube_done[-1][2] == 1, "B error not reported"
+    bench.mem.b_err_addrs.clear()
+
+    dropped = CubeFrame(rng, 3, 1, 128, 32, 2, BASES, drop=True)
+    bench.use_frame(dropped)
+    await write_frames(bench, [dropped])
+    assert bench.cube_done[-1][2] == 0, "dropped frame reported an error"
+    check_image(bench, dropped)
+
+    bench.mem.r_err_addrs.add(frame.addr(16, 4, 0))
+    await read_frame(bench, frame)
+    assert bench.rd_done[-1][2] == 1, "R error not reported"
+    bench.mem.r_err_addrs.clear()
+    await read_frame(bench, dropped)
+    assert bench.rd_done[-1][2] == 0, "clean read reported an error"
+
+
+@cocotb.test()
+async def test_flush(dut):
+    """Flush in mid-column with reads in flight, then a clean read of the same cube."""
+    bench = Bench(dut, 15)
+    await bench.start()
+    frame = CubeFrame(bench.rng, 1, 1, 256, 40, 3, BASES, p_missing=0.05)
+    bench.use_frame(frame)
+    await write_frames(bench, [frame])
+    check_image(bench, frame)
+    for stop_at in (700, 4000, 5):
+        bench.start_read(frame)
+        await bench.run_until(lambda: bench.col_count >= stop_at, 100_000, "partial column")
+        assert bench.mem.outstanding_reads > 0 or stop_at < 10, "no reads in flight at the flush"
+        bench.flush = 1
+        bench.col_expect = None
+        await bench.run_until(lambda: bench.idle and not bench.mem.r_bursts, 20_000,
+                              "idle after flush")
+        assert not bench.mem.r_bursts, "reader idle with reads outstanding"
+        for _ in range(5):
+            await bench.tick()
+        bench.flush = 0
+        await bench.tick()
+        assert len(bench.rd_done) == 0, "rd_done after a flush"
+        bench.check_clean()
+    await read_frame(bench, frame)
+
+
+@cocotb.test()
+async def test_read_rate(dut):
+    """Two samples a cycle with 200-cycle latency and 30% stalls, consumer always ready."""
+    bench = Bench(dut, 16, p_col_ready=1.0)
+    await bench.start()
+    frame = CubeFrame(bench.rng, 0, 0, 128, 64, 3, BASES)
+    bench.use_frame(frame)
+    await write_frames(bench, [frame])
+    await read_frame(bench, frame)
+    span = bench.col_last_cycle - bench.col_first_cycle + 1
+    cycles_per_col = frame.n_d * 16 * frame.n_tx
+    steady = span - cycles_per_col
+    ideal = frame.col_samples() - cycles_per_col
+    efficiency = ideal / steady
+    dut._log.info(f"read: {frame.col_samples()} transfers in {span} cycles, "
+                  f"steady-state efficiency {efficiency:.3f}")
+    assert efficiency >= 0.97, f"reader below two samples a cycle ({efficiency:.3f})"
+
+
+@cocotb.test()
+async def test_soft_reset(dut):
+    """Soft reset in mid-frame on both sides, then a clean frame."""
+    bench = Bench(dut, 17)
+    await bench.start()
+    frame = CubeFrame(bench.rng, 0, 0, 128, 40, 2, BASES)
+    bench.use_frame(frame)
+    bench.queue_bins(frame)
+    await bench.run_until(lambda: bench.bins_sent > 3000, 50_000, "mid-frame")
+    bench.soft_reset = 1
+    bench.bin_queue = []
+    await bench.run_until(lambda: not bench.mem.b_queue and bench.mem.w_open is None
+                          and not bench.mem.aw_queue, 20_000, "write drain")
+    for _ in range(100):
+        await bench.tick()
+    bench.soft_reset = 0
+    bench.bin_current = None
+    await bench.tick()
+    assert not bench.cube_done, "cube_done during a soft reset"
+    bench.mem.errors = [e for e in bench.mem.errors if e != "strobes off"]
+    fresh = frame_list(bench.rng, [(128, 33, 2), (256, 32, 1)])
+    await write_and_read(bench, fresh)
+
+
+# =============================================================================
+# Runner
+# =============================================================================
+ROOT = Path(__file__).resolve().parents[3]
+# A mutant run points these at a modified copy of the RTL and its own build folder
+RTL_DIR = Path(os.environ.get("CUBE_RTL_DIR", ROOT))
+BUILD = Path(os.environ.get("CUBE_BUILD_DIR", ROOT / "build" / "cube"))
+RTL = ["rtl/tdbs_cube_wr.sv", "rtl/tdbs_cube_rob.sv", "rtl/tdbs_cube_rd.sv", "rtl/tdbs_cube.sv"]
+
+
+def test_cube():
+    from cocotb_tools.runner import get_results, get_runner
+
+    from dv.common.runner import BUILD_ARGS, common_files
+
+    sources = common_files() + [RTL_DIR / f for f in RTL] + [Path(__file__).parent / "tb_cube.sv"]
+    sim = get_runner("verilator")
+    sim.build(sources=[str(s) for s in sources], hdl_toplevel="tb_cube", build_dir=BUILD,
+              build_args=BUILD_ARGS, timescale=("1ns", "1ps"), always=True)
+    results = sim.test(hdl_toplevel="tb_cube", test_module="dv.units.cube.test_cube",
+                       build_dir=BUILD, test_dir=BUILD, seed=20261,
+                       testcase=os.environ.get("CUBE_TESTCASE") or None,
+                       plusargs=["+verilator+rand+reset+2", "+verilator+seed+20261"],
+                       results_xml=str(BUILD / "results.xml"))
+    tests, failed = get_results(results)
+    assert tests > 0, "no cocotb test ran"
+    assert failed == 0, f"{failed} of {tests} cube tests failed"
