@@ -327,11 +327,11 @@ async def test_staged_commit_atomicity(dut):
 
     # COMMIT write meeting a frame start: the commit applies to that frame or
     # to the next one, never to none
+    before = new[2]
     for delta in range(-2, 4):
         await bench.run(300)
         value = 0x4000 + delta + 2
         assert await bench.write(reg("WATCHDOG"), value) == OKAY
-        before = await bench.read(reg("WATCHDOG")) and cfg_tuple(bench.starts[-1]["cfg"])[2]
         first = bench.frame_start(delay=3 + delta)
         second = bench.frame_start(delay=20)
         await bench.run(2)
@@ -344,6 +344,7 @@ async def test_staged_commit_atomicity(dut):
         if first["cycle"] > commit["b_cycle"]:
             assert got == value
         assert second["cfg"]["watchdog"] == value, "COMMIT lost at a same-cycle frame start"
+        before = value
 
     await drain(bench)
     check_records(bench)
