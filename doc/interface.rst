@@ -199,14 +199,17 @@ is idle, all frame state (contexts, record queue, ring indices, descriptor
 count, frame counters, ``FATAL``, ``RING_ERROR``) is reset, ``SOFT_RESET``
 reads 0 again and the ring must be set up anew. Registers other than status
 keep their values, tables keep their contents, and the AXI4-Lite port keeps
-working throughout.
+working throughout. A pending COMMIT, the table banks and any refresh in
+progress are kept across a soft reset.
 
 The drain is bounded by ``FATAL_TIMEOUT`` cycles. If responses are still
 missing then, the soft reset ends with ``STATUS.HARD_RESET_REQUIRED`` set:
 the master stays idle, ``o_s_axis_tready`` is high and every beat is
 discarded, and only a hardware reset of the block together with its
-interconnect port clears the state. A lost response cannot be recovered in
-any other way.
+interconnect port clears the state. Frame state is cleared as well when the
+drain expires, and further SOFT_RESET writes are ignored while
+HARD_RESET_REQUIRED is set. A lost response cannot be recovered in any other
+way.
 
 4. Registers
 ============

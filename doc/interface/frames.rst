@@ -72,7 +72,14 @@ before:
    descriptor (section 5.5) drops the frame with DESC_ERROR.
 
 A frame dropped at its start acquires nothing. Its record joins the record
-queue at once.
+queue at once: it takes the descriptor at HEAD at once when COUNT is not 0 and
+no record waits; otherwise it waits and takes one, in sequence order, when the
+host adds descriptors. A kept frame's descriptor claim completes before its
+pass 1 starts.
+
+Frame starts are numbered from 0 after a hardware or soft reset.
+``FRAME_COUNT`` reads the number of frame starts, which is the sequence number
+of the next frame. ``DROP_COUNT`` counts frames whose drop has been decided.
 
 5.3 Chirp errors
 ----------------
@@ -125,7 +132,9 @@ Code  Reason          Cause
 5     MISSING         More than MAX_MISSING positions missing at the frame end
 6     AXI_ERROR       SLVERR or DECERR on a cube, cell-map, image, grid or list access
 7     DESC_ERROR      Descriptor not owned by hardware, or a buffer address not 256-byte aligned
-8     WATCHDOG        Pass 1, ego or pass 2 ran longer than WATCHDOG cycles (record names the stage)
+8     WATCHDOG        Pass 1, ego or pass 2 ran longer than WATCHDOG cycles (record names the
+                      stage); the pass-2 window runs from its start to the end of the output
+                      writes (stage 3)
 ====  ==============  ==========================================================================
 
 A dropped stage stops issuing requests and drains: granted write bursts send
@@ -137,8 +146,10 @@ cell to 0 and that frame's record sets quality bit GRID_RESTART.
 
 An AXI error on a descriptor read or a record write is not a drop. It sets
 ``RING_ERROR``, records the index in ``RING_ERROR_INFO`` and raises
-``IRQ.RING_ERROR``; no frame starts until the ring is set up again or a soft
-reset completes. A response outstanding for ``FATAL_TIMEOUT`` cycles sets
+``IRQ.RING_ERROR``; no frame starts until a soft reset completes. While
+RING_ERROR is set no record is written, so the frame whose record failed stays
+live and RING_SETUP is refused. A descriptor read error also drops its frame,
+whose record is never written. A response outstanding for ``FATAL_TIMEOUT`` cycles sets
 ``FATAL`` and ``IRQ.FATAL``; no frame starts until a reset.
 
 5.5 Descriptor ring
@@ -165,10 +176,14 @@ data writes.
 ----------------
 
 Drop records that wait for a descriptor are queued in sequence order with
-their reason and start time. The queue keeps full records for at least
-16 frames. Further NO_DESCRIPTOR records are kept as a count, and their
-records are written later with ``START_KEPT`` = 0 and zero times. No record
-is ever lost. Queued records take descriptors, in order, before any new frame.
+their reason and start time. The queue keeps full records for 16 frames. When
+16 records wait, a further frame that would be dropped at its start is dropped
+with NO_DESCRIPTOR and counted, whatever its reason. While counted records
+wait, every frame start is dropped with NO_DESCRIPTOR and counted, so that the
+count covers consecutive sequence numbers. Counted records are written later
+with ``START_KEPT`` = 0 and zero times. A record of a frame dropped at its
+start has T_LAST = 0 and zero counts. No record is ever lost. Queued records
+take descriptors, in order, before any new frame.
 
 5.7 Quality word
 ----------------

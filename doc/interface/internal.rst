@@ -71,16 +71,21 @@ ingest frame_end              The acquiring frame ended; carries its counters an
                               MISSING decision. Not reported for a frame dropped at its
                               start.
 ingest overflow               A beat could not be stored; ingest has dropped the frame.
-ctl acq_drop                  Drop the acquiring frame now (DESC_ERROR).
+ctl acq_drop                  Drop the acquiring frame now (DESC_ERROR). A one-cycle pulse
+                              that applies to the frame acquiring before any frame start in
+                              the same cycle.
 rfft sat, dfft sat            Per-frame saturation counts, at the frame's last output (rfft:
                               the cycle after its FRAME_END is transferred).
-cube cube_done                Every B of the frame's cube writes has returned.
+cube cube_done                Every B of the frame's cube writes has returned. Reported for
+                              every frame that acquired, dropped or not.
 ctl p1_start                  Read the cube of this tag (pass 1).
 cube rd_done                  Every cube read of the frame has returned; the buffer is free.
 cfar stat                     Detection count and overflow count of the frame.
 dbf p1_done                   Every cell-map B has returned and every detection was sent.
 ctl ego_start, ego valid      Ego stage start and result; the result holds until the next.
-ctl p2_start                  Start pass 2 of this tag (dbsm and grid).
+ctl p2_start                  Start pass 2 of this tag (dbsm and grid). ``frame_time`` (the
+                              frame's T_LAST) and ``grid_restart`` are valid with the pulse
+                              and held.
 dbsm p2_done, grid grid_done  Pass-2 streams are complete.
 dma out_done                  Every B of the frame's image, grid and list writes has
                               returned.
@@ -89,5 +94,6 @@ ctl flush (level)             Drop the stage's frame: consume and discard inputs
                               outstanding responses. Held until the stage's units are idle.
 ctl soft_reset (level)        As flush for every unit, then clear all frame state.
 tbl_wr, tbl_refresh           Table word write into a bank; copy the other bank into the
-                              named bank, with ``refresh_busy`` high until done.
+                              named bank, with ``refresh_busy`` high from at most the second
+                              cycle after the command until the copy is done.
 ============================  ==============================================================

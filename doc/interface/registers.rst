@@ -73,16 +73,20 @@ CTRL.ENABLE        0       RW      Frames may start. When 0, chirps are discarde
 CTRL.COMMIT        1       W1S     Apply the staged set at the next frame start. Reads 1 while pending.
 CTRL.SOFT_RESET    2       W1S     Start a soft reset (section 3.2). Reads 1 until it ends.
 CTRL.RING_SETUP    3       W1S     Take RING_BASE and RING_SIZE, clear head, tail, count and
-                                   RING_ERROR. Self-clearing. Refused (SLVERR) while a frame is live.
+                                   RING_ERROR. Self-clearing. Refused (SLVERR, the whole CTRL write
+                                   changes nothing) while a frame is live or queued, in the cycle of
+                                   a frame start, during a soft reset, with HARD_RESET_REQUIRED set,
+                                   when RING_SIZE exceeds 256 or when RING_BASE is not 128-byte
+                                   aligned.
 STATUS.FATAL       0       RO      A response was missing for FATAL_TIMEOUT cycles.
 STATUS.RING_ERROR  1       RO      An AXI error hit a descriptor read or record write.
 STATUS.COMMIT_PEND 2       RO      Same as CTRL.COMMIT.
 STATUS.SOFT_RESET  3       RO      Soft reset in progress.
 STATUS.TABLE_BUSY  4       RO      The staging bank of some table is referenced or being refreshed.
-STATUS.ACQUIRING   5       RO      A frame is acquiring.
+STATUS.ACQUIRING   5       RO      A frame is acquiring (ingest's acquiring flag).
 STATUS.PROCESSING  6       RO      A frame is in pass 1, ego or pass 2.
 STATUS.HARD_RESET  7       RO      HARD_RESET_REQUIRED: a soft reset could not drain (section 3.2).
-STATUS.LIVE        10:8    RO      Number of live frames (0 to 3).
+STATUS.LIVE        10:8    RO      Number of live frames with a context (0 to 4).
 IRQ.FRAME          0       W1C     A record with DONE and not DROPPED was written.
 IRQ.DROP           1       W1C     A drop record was written.
 IRQ.DESC_ERROR     2       W1C     A descriptor was refused (not owned or misaligned buffer).
@@ -92,15 +96,19 @@ IRQ.TABLE_BUSY     5       W1C     A table or staged-register write was refused.
 RING_STATUS.HEAD   7:0     RO      Index of the next descriptor to be claimed.
 RING_STATUS.TAIL   15:8    RO      Index of the next descriptor whose ownership returns to the host.
 RING_STATUS.COUNT  24:16   RO      Descriptors given by the host and not yet claimed (0 to 256).
-RING_DOORBELL.N    8:0     WO      Add N descriptors. A write that would exceed RING_SIZE is refused
-                                   with SLVERR and changes nothing.
+RING_DOORBELL.N    8:0     WO      Add N descriptors. A write that would make COUNT plus the
+                                   descriptors claimed and not yet returned exceed RING_SIZE is
+                                   refused with SLVERR and changes nothing.
 RING_ERROR_INFO    7:0     RO      Descriptor index of the failing access; bit 8: 1 record write,
                                    0 descriptor read.
 FATAL_TIMEOUT      23:0    RW      Cycles a response may be outstanding before FATAL.
+RING_SIZE          8:0     RW      Descriptors in the ring, 0 to 256.
 =================  ======  ======  ===================================================================
 
 The interrupt output is ``o_irq = |(IRQ_STATUS[5:0] & IRQ_ENABLE[5:0])``,
-updated one cycle after its cause.
+updated one cycle after its cause. A cause in the same cycle as a W1C write
+of its bit leaves the bit set. Bits not listed in this section or in
+section 4.3 read 0.
 
 4.3 Staged fields
 -----------------
