@@ -294,11 +294,6 @@ async def run_frames(bench, frames, p_valid=1.0, p_dop=1.0, p_dec=1.0, hook=None
     cycles = await bench.run(inputs, len(exp_decs), p_valid, p_dop, p_dec, hook,
                              n_stats=len(frames))
     await bench.settle()
-    if os.environ.get("P1_DUMP"):
-        import pickle
-        with open(os.environ["P1_DUMP"], "wb") as handle:
-            pickle.dump((bench.dops[dop_start:], exp_dops, bench.decs[dec_start:], exp_decs,
-                         [(f.n_l, f.n_tx, f.scale) for f in frames]), handle)
     compare("dop", bench.dops[dop_start:], exp_dops, fmt_dop)
     compare("decision", bench.decs[dec_start:], exp_decs)
     assert bench.sats[sat_start:] == exp_sats, f"sat {bench.sats[sat_start:]} != {exp_sats}"
