@@ -235,10 +235,8 @@ module tdbs_dbf_beam
     logic signed [     SUM_W-1:0] a_im_i       [  GROUP_BINS];
     logic signed [     SUM_W-1:0] d_re_i       [  GROUP_BINS];
     logic signed [     SUM_W-1:0] d_im_i       [  GROUP_BINS];
-    logic signed [     ACC_W-1:0] s0_re_j      [  GROUP_BINS];
-    logic signed [     ACC_W-1:0] s0_im_j      [  GROUP_BINS];
-    logic signed [     SUM_W-1:0] a_re_j       [  GROUP_BINS];
-    logic signed [     SUM_W-1:0] a_im_j       [  GROUP_BINS];
+    logic signed [    BEAM_W-1:0] base_re_j    [  GROUP_BINS];
+    logic signed [    BEAM_W-1:0] base_im_j    [  GROUP_BINS];
     logic signed [    PROD_W-1:0] s3_re_prod_j [  GROUP_BINS];
     logic signed [    PROD_W-1:0] s3_im_prod_j [  GROUP_BINS];
     logic signed [    BEAM_W-1:0] beam_re_k    [  GROUP_BINS];
@@ -287,49 +285,60 @@ module tdbs_dbf_beam
       end
     end
 
-    // stage J: sqrt(3)/2 products
-    always_ff @(posedge i_clk) begin
-      for (int i = 0; i < GROUP_BINS; i++) begin
-        s3_re_prod_j[i] <= PROD_W'(d_re_i[i]) * PROD_W'(S3_CONST);
-        s3_im_prod_j[i] <= PROD_W'(d_im_i[i]) * PROD_W'(S3_CONST);
-        s0_re_j[i]      <= s0_re_i[i];
-        s0_im_j[i]      <= s0_im_i[i];
-        a_re_j[i]       <= a_re_i[i];
-        a_im_j[i]       <= a_im_i[i];
-      end
-    end
-
-    // stage K: hypothesis spectrum
+    // stage J: sqrt(3)/2 products and the part of the sum without them
     always_ff @(posedge i_clk) begin
       for (int i = 0; i < GROUP_BINS; i++) begin
         logic signed [BEAM_W-1:0] s0_re;
         logic signed [BEAM_W-1:0] s0_im;
         logic signed [BEAM_W-1:0] a_re;
         logic signed [BEAM_W-1:0] a_im;
-        logic signed [BEAM_W-1:0] s3_re;
-        logic signed [BEAM_W-1:0] s3_im;
-        s0_re = BEAM_W'(s0_re_j[i]);
-        s0_im = BEAM_W'(s0_im_j[i]);
-        a_re  = BEAM_W'(a_re_j[i]);
-        a_im  = BEAM_W'(a_im_j[i]);
-        s3_re = BEAM_W'((s3_re_prod_j[i] + PROD_W'(16384)) >>> 15);
-        s3_im = BEAM_W'((s3_im_prod_j[i] + PROD_W'(16384)) >>> 15);
-        case (ctl_r[ST_J].comb)
+        s0_re = BEAM_W'(s0_re_i[i]);
+        s0_im = BEAM_W'(s0_im_i[i]);
+        a_re  = BEAM_W'(a_re_i[i]);
+        a_im  = BEAM_W'(a_im_i[i]);
+        s3_re_prod_j[i] <= PROD_W'(d_re_i[i]) * PROD_W'(S3_CONST);
+        s3_im_prod_j[i] <= PROD_W'(d_im_i[i]) * PROD_W'(S3_CONST);
+        case (ctl_r[ST_I].comb)
           COMB_SUM: begin
-            beam_re_k[i] <= s0_re + a_re;
-            beam_im_k[i] <= s0_im + a_im;
+            base_re_j[i] <= s0_re + a_re;
+            base_im_j[i] <= s0_im + a_im;
           end
           COMB_DIFF: begin
-            beam_re_k[i] <= s0_re - a_re;
-            beam_im_k[i] <= s0_im - a_im;
-          end
-          COMB_PLUS: begin
-            beam_re_k[i] <= s0_re - (a_re >>> 1) + s3_im;
-            beam_im_k[i] <= s0_im - (a_im >>> 1) - s3_re;
+            base_re_j[i] <= s0_re - a_re;
+            base_im_j[i] <= s0_im - a_im;
           end
           default: begin
-            beam_re_k[i] <= s0_re - (a_re >>> 1) - s3_im;
-            beam_im_k[i] <= s0_im - (a_im >>> 1) + s3_re;
+            base_re_j[i] <= s0_re - (a_re >>> 1);
+            base_im_j[i] <= s0_im - (a_im >>> 1);
+          end
+        endcase
+      end
+    end
+
+    // stage K: hypothesis spectrum. rnd_15(p) = (p >>> 15) + p[14], so the
+    // rounding rides on the carry-in of the one add.
+    always_ff @(posedge i_clk) begin
+      for (int i = 0; i < GROUP_BINS; i++) begin
+        logic signed [BEAM_W-1:0] s3_re;
+        logic signed [BEAM_W-1:0] s3_im;
+        logic signed [BEAM_W-1:0] round_re;
+        logic signed [BEAM_W-1:0] round_im;
+        s3_re    = BEAM_W'(s3_re_prod_j[i] >>> 15);
+        s3_im    = BEAM_W'(s3_im_prod_j[i] >>> 15);
+        round_re = BEAM_W'(s3_re_prod_j[i][14]);
+        round_im = BEAM_W'(s3_im_prod_j[i][14]);
+        case (ctl_r[ST_J].comb)
+          COMB_PLUS: begin
+            beam_re_k[i] <= base_re_j[i] + s3_im + round_im;
+            beam_im_k[i] <= base_im_j[i] - s3_re - round_re;
+          end
+          COMB_MINUS: begin
+            beam_re_k[i] <= base_re_j[i] - s3_im - round_im;
+            beam_im_k[i] <= base_im_j[i] + s3_re + round_re;
+          end
+          default: begin
+            beam_re_k[i] <= base_re_j[i];
+            beam_im_k[i] <= base_im_j[i];
           end
         endcase
       end
