@@ -31,7 +31,9 @@ dfft → cfar, dbf       dop_smp_t     Bit-reversed Doppler position, then range
                                      ``dop`` holds the natural bin. Both consumers take each sample in
                                      the same cycle.
 cfar → dbf             cfar_dec_t    One decision per cell with its POWER, range then natural Doppler
-                                     order, ``last`` on the frame's final cell.
+                                     order, ``last`` on the frame's final cell. Rows 4 to 7 of a column
+                                     leave only after the next column's Doppler samples have all been
+                                     taken; those of the last column follow the frame's final column.
 dbf → ego              det_t         Detected cells in decision order, all sent before pass 1 reports
                                      done.
 dbsm → grid            polar_t       One mapped cell per cell of the cell map, in cell-map order.
@@ -74,8 +76,9 @@ ingest overflow               A beat could not be stored; ingest has dropped the
 ctl acq_drop                  Drop the acquiring frame now (DESC_ERROR). A one-cycle pulse
                               that applies to the frame acquiring before any frame start in
                               the same cycle.
-rfft sat, dfft sat            Per-frame saturation counts, at the frame's last output (rfft:
-                              the cycle after its FRAME_END is transferred).
+rfft sat, dfft sat            Per-frame saturation counts, saturating at 65,535, at the
+                              frame's last output (rfft: the cycle after its FRAME_END is
+                              transferred; dfft: after the frame's last Doppler sample).
 cube cube_done                Every B of the frame's cube writes has returned. Reported for
                               every frame that acquired, dropped or not.
 ctl p1_start                  Read the cube of this tag (pass 1).
@@ -95,5 +98,6 @@ ctl flush (level)             Drop the stage's frame: consume and discard inputs
 ctl soft_reset (level)        As flush for every unit, then clear all frame state.
 tbl_wr, tbl_refresh           Table word write into a bank; copy the other bank into the
                               named bank, with ``refresh_busy`` high from at most the second
-                              cycle after the command until the copy is done.
+                              cycle after the command until the copy is done. A flush or soft
+                              reset does not stop a refresh; only a hardware reset does.
 ============================  ==============================================================

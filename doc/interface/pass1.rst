@@ -55,7 +55,8 @@ A cell is detected when
 
 computed without overflow. Cells are decided in range order, then natural
 Doppler order. The first 1,024 detected cells keep DET = 1. Later detections
-get DET = 0, are counted, and set quality bit DET_CAPPED. DET_COUNT is the
+get DET = 0, are counted (saturating at 65,535), and set quality bit
+DET_CAPPED. DET_COUNT is the
 number of kept detections.
 
 8.5 Calibration and motion correction
