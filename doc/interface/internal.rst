@@ -28,14 +28,18 @@ rfft → cube            rbin_t        Per RX: the N_r bins in bit-reversed orde
 cube → dfft            col_smp_t     Section 8.1 order; ``first``/``last`` mark a column's first and last
                                      sample.
 dfft → cfar, dbf       dop_smp_t     Bit-reversed Doppler position, then range offset, then channel;
-                                     ``dop`` holds the natural bin. Both consumers take each sample in
-                                     the same cycle.
+                                     ``dop`` holds the natural bin, ``col`` the column, and
+                                     ``first``/``last`` mark a column's first and last sample. Both
+                                     consumers take each sample in the same cycle. After a frame's last
+                                     column, dbf holds its ready low until its pipeline is empty (about
+                                     45 cycles), so the TX count can change between frames.
 cfar → dbf             cfar_dec_t    One decision per cell with its POWER, range then natural Doppler
                                      order, ``last`` on the frame's final cell. Rows 4 to 7 of a column
                                      leave only after the next column's Doppler samples have all been
                                      taken; those of the last column follow the frame's final column.
 dbf → ego              det_t         Detected cells in decision order, all sent before pass 1 reports
-                                     done.
+                                     done; ``last`` on the frame's final detection. A frame without
+                                     detections sends none.
 dbsm → grid            polar_t       One mapped cell per cell of the cell map, in cell-map order.
 dbsm → dma             img_beat_t    75 beats a row (8 pixels a beat, pixel 8i in bits 15:0), rows 0 to
                                      N_r − 1; ``last`` on the frame's final beat.
@@ -84,7 +88,10 @@ cube cube_done                Every B of the frame's cube writes has returned. R
 ctl p1_start                  Read the cube of this tag (pass 1).
 cube rd_done                  Every cube read of the frame has returned; the buffer is free.
 cfar stat                     Detection count and overflow count of the frame.
-dbf p1_done                   Every cell-map B has returned and every detection was sent.
+dbf p1_done                   Every cell-map B has returned and every detection was sent;
+                              ``err`` when a cell-map B carried SLVERR or DECERR. No p1_done
+                              for a flushed frame. dbf takes the next frame's decisions only
+                              after p1_done.
 ctl ego_start, ego valid      Ego stage start and result; the result holds until the next.
 ctl p2_start                  Start pass 2 of this tag (dbsm and grid). ``frame_time`` (the
                               frame's T_LAST) and ``grid_restart`` are valid with the pulse
@@ -95,9 +102,11 @@ dma out_done                  Every B of the frame's image, grid and list writes
 ctl flush (level)             Drop the stage's frame: consume and discard inputs, issue no new
                               requests, finish owed W beats with strobes off, receive all
                               outstanding responses. Held until the stage's units are idle.
+                              A raised valid or AW is held until taken, even during a flush.
 ctl soft_reset (level)        As flush for every unit, then clear all frame state.
 tbl_wr, tbl_refresh           Table word write into a bank; copy the other bank into the
                               named bank, with ``refresh_busy`` high from at most the second
-                              cycle after the command until the copy is done. A flush or soft
-                              reset does not stop a refresh; only a hardware reset does.
+                              cycle after the command until the copy is done (one cycle for
+                              the calibration table). A flush or soft reset does not stop a
+                              refresh; only a hardware reset does.
 ============================  ==============================================================

@@ -122,7 +122,10 @@ With b_s = b for b < 16 and b − 32 otherwise, SINE = 64·b_s + δ (Q1.10, so
 8.8 Cell map and detections
 ---------------------------
 
-Every cell's word (section 6.3) is written to the cell map. Every cell with
+Every cell's word (section 6.3) is written to the cell map, in address order
+from CMAP_BASE in 16-beat bursts of 256 bytes, cell word d mod 4 in bits
+32·(d mod 4)+31 to 32·(d mod 4) of a beat. N_r·N_d·4 is a multiple of 256, so
+every burst is full, and a burst holds two rows when N_d = 32. Every cell with
 DET = 1 is also passed to the ego estimator as a detection (r, d, cell word),
 in decision order.
 
@@ -131,5 +134,7 @@ in decision order.
 
 The reference model's own tests hold the Doppler FFT to NumPy as in
 section 7.3, and the beamformer, for N_tx = 1 to 3 and a single target at
-random σ and d_s with unit calibration, to SINE within 24 LSB (0.023 in sine)
-of 1024·σ and to the correct alias k at a per-channel SNR of 20 dB or more.
+random σ from −0.9 to 0.9 and random d_s with unit calibration, to SINE within
+24 LSB (0.023 in sine) of 1024·σ and to the correct alias k, at a per-channel
+SNR of 20 dB or more with N_tx = 2 or 3 and 26 dB or more with N_tx = 1. A
+peak at abs(σ) near 1 wraps to the other end of the sine range.
