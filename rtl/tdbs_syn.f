@@ -62,4 +62,9 @@ rtl/tdbs_rfft.sv
 rtl/tdbs_rfft_stage.sv
 rtl/tdbs_rfft_twiddle_rom.sv
 rtl/tdbs_rfft_window.sv
+rtl/tdbs_grid_mul_iter.sv
+rtl/tdbs_grid_pose.sv
+rtl/tdbs_grid_rot.sv
+rtl/tdbs_grid_store.sv
+rtl/tdbs_grid_out.sv
 rtl/tdbs_top.sv
