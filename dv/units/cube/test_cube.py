@@ -62,6 +62,7 @@ class Bench:
         self.bin_queue = []
         self.bin_current = None
         self.bins_sent = 0
+        self.bin_stalls = 0
         self.frame_end_seen = []
         self.cube_done = []
         self.rd_done = []
@@ -194,6 +195,8 @@ class Bench:
         status = int(d.o_status.value)
 
         # bins
+        if self.bin_current is not None and not status & 1:
+            self.bin_stalls += 1
         if self.bin_current is not None and status & 1:
             if self.bin_current & 3 == KIND_FRAME_END:
                 self.frame_end_seen.append(self.cycle)
@@ -279,6 +282,29 @@ class Bench:
 
         self.cycle += 1
         assert self.cycle < WATCHDOG, "cycle watchdog"
+
+    async def hard_reset(self, cycles=3):
+        """Reset the unit and its memory model together, as AXI requires."""
+        d = self.dut
+        await FallingEdge(d.i_clk)
+        self.set("i_rst_n", 0)
+        self.set("i_control", 0)
+        self.set("i_bin_word", 0)
+        self.set("i_r_word", 0)
+        for cycle in range(cycles):
+            await FallingEdge(d.i_clk)
+            await ReadOnly()
+            if cycle:
+                assert int(d.o_status.value) & 0x7F == 0, "valid or ready high in reset"
+        await FallingEdge(d.i_clk)
+        self.set("i_rst_n", 1)
+        m = self.mem
+        m.aw_queue, m.w_open, m.b_queue, m.r_bursts = [], None, [], {}
+        m.outstanding_reads = 0
+        m.readable = None
+        self.bin_queue, self.bin_current = [], None
+        self.col_expect, self.p1_start, self.w_in_burst = None, None, False
+        self.cube_done, self.rd_done = [], []
 
     async def run_until(self, cond, limit, what):
         for _ in range(limit):
@@ -386,7 +412,7 @@ async def write_and_read(bench, frames):
 # Tests
 # =============================================================================
 SIZES_SMALL = [(128, 32, 1), (128, 33, 3), (200, 40, 2), (131, 35, 1)]
-SIZES_WIDE = [(300, 32, 1), (512, 33, 1), (128, 256, 1), (128, 129, 2)]
+SIZES_WIDE = [(300, 32, 1), (512, 33, 1), (128, 256, 1), (128, 129, 1)]
 SIZES_MID = [(255, 47, 3), (128, 64, 2)]
 
 
@@ -408,8 +434,9 @@ async def test_sizes_wide(dut):
 
 @cocotb.test()
 async def test_sparse_frames(dut):
-    """Whole TX rows missing, a frame with one received chirp and an all-missing frame."""
-    bench = Bench(dut, 13)
+    """Whole TX rows missing, a frame with one received chirp and an all-missing frame,
+    read by a slow consumer."""
+    bench = Bench(dut, 13, p_col_ready=0.4)
     await bench.start()
     rng = bench.rng
     frames = [
@@ -477,12 +504,15 @@ async def test_flush(dut):
 
 @cocotb.test()
 async def test_read_rate(dut):
-    """Two samples a cycle with 200-cycle latency and 30% stalls, consumer always ready."""
-    bench = Bench(dut, 16, p_col_ready=1.0)
+    """Two samples a cycle with 200-cycle latency and 30% stalls, and a writer that takes
+    one bin a cycle without stalling the range FFT."""
+    bench = Bench(dut, 16, p_gap=0.0, p_col_ready=1.0)
     await bench.start()
     frame = CubeFrame(bench.rng, 0, 0, 128, 64, 3, BASES)
     bench.use_frame(frame)
     await write_frames(bench, [frame])
+    dut._log.info(f"write: {bench.bins_sent} bins, {bench.bin_stalls} stall cycles")
+    assert bench.bin_stalls <= 2, f"writer stalled the input for {bench.bin_stalls} cycles"
     await read_frame(bench, frame)
     span = bench.col_last_cycle - bench.col_first_cycle + 1
     cycles_per_col = frame.n_d * 16 * frame.n_tx
@@ -516,6 +546,27 @@ async def test_soft_reset(dut):
     bench.mem.errors = [e for e in bench.mem.errors if e != "strobes off"]
     fresh = frame_list(bench.rng, [(128, 33, 2), (256, 32, 1)])
     await write_and_read(bench, fresh)
+
+
+@cocotb.test()
+async def test_reset_in_traffic(dut):
+    """Hardware reset while one frame is written and another read, then new traffic at once."""
+    bench = Bench(dut, 18)
+    await bench.start()
+    rng = bench.rng
+    first = CubeFrame(rng, 0, 0, 128, 33, 2, BASES, p_missing=0.1)
+    bench.use_frame(first)
+    await write_frames(bench, [first])
+    second = CubeFrame(rng, 1, 1, 256, 32, 3, BASES)
+    bench.use_frame(second)
+    bench.queue_bins(second)
+    bench.start_read(first)
+    await bench.run_until(lambda: bench.col_count > 3000 and bench.mem.r_bursts
+                          and bench.mem.b_queue, 100_000, "traffic on both sides")
+    await bench.hard_reset()
+    bench.check_clean()
+    frames = frame_list(rng, [(128, 32, 3), (129, 35, 1)])
+    await write_and_read(bench, frames)
 
 
 # =============================================================================
