@@ -57,6 +57,8 @@ rtl/tdbs_dma_wr.sv
 rtl/tdbs_ego.sv
 rtl/tdbs_grid.sv
 rtl/tdbs_ingest.sv
+rtl/tdbs_itfm_track.sv
+rtl/tdbs_itfm_taper.sv
 rtl/tdbs_itfm.sv
 rtl/tdbs_rfft.sv
 rtl/tdbs_rfft_stage.sv

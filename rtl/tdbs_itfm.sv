@@ -19,7 +19,13 @@ module tdbs_itfm
     input  ing_beat_t               i_beat,
     output logic                    o_smp_valid,
     input  logic                    i_smp_ready,
-    output smp_t                    o_smp
+    output smp_t                    o_smp,
+
+    // ITFM_CTRL fields of every tag; unconnected means mitigation off
+    input logic [NUM_CTX-1:0]      i_itfm_enable = '0,
+    input logic [NUM_CTX-1:0][1:0] i_itfm_dilate = '0,
+    input logic [NUM_CTX-1:0][7:0] i_itfm_factor = '0,
+    input logic [NUM_CTX-1:0][3:0] i_itfm_whole = '0
 );
 
   localparam int unsigned NUM_BUFS = 2;
@@ -28,10 +34,14 @@ module tdbs_itfm
   localparam int unsigned STORE_ADDR_W = $clog2(STORE_DEPTH);
   localparam int unsigned IDX_W = $clog2(MAX_NS);
   localparam int unsigned JOB_DEPTH = 4;
-  localparam int unsigned OUT_DEPTH = 8;
+  localparam int unsigned JOB_CNT_W = $clog2(JOB_DEPTH + 1);
+  localparam int unsigned OUT_DEPTH = 24;
   localparam int unsigned OUT_CNT_W = $clog2(OUT_DEPTH + 1);
-  localparam int unsigned WEIGHT_W = 16;
-  localparam int unsigned PROD_W = SAMPLE_W + WEIGHT_W + 1;
+  localparam int unsigned MAG_W = SAMPLE_W;
+  localparam int unsigned FACTOR_W = 8;
+  localparam int unsigned WHOLE_W = 4;
+  localparam int unsigned DILATE_W = 2;
+  localparam int unsigned LIMIT_W = NS_W + 4;
   localparam int unsigned BEAT_W = $bits(ing_beat_t);
   localparam int unsigned SMP_W = $bits(smp_t);
 
@@ -43,6 +53,7 @@ module tdbs_itfm
     logic              buffer;
     logic              zero;
     logic [NUM_RX-1:0] rx_sat;
+    logic [NUM_RX-1:0] whole;
     logic              drop;
     logic [NS_W-1:0]   count;
   } job_t;
@@ -78,47 +89,43 @@ module tdbs_itfm
   assign o_beat_ready = skid_ready || i_soft_reset;
 
   // ===========================================================================
-  // Write side
+  // Write admission
   // ===========================================================================
-  logic                    wr_buf_r;
-  logic [    NUM_BUFS-1:0] full_r;
-  logic [    NUM_BUFS-1:0] full_nxt;
-  logic                    release_buf;
-  logic                    release_id;
+  // Buffer ownership is settled here, two cycles before the store write and
+  // the job push, so a CHIRP_END closes its half for the beats behind it.
+  logic                      wr_buf_r;
+  logic      [ NUM_BUFS-1:0] full_r;
+  logic      [ NUM_BUFS-1:0] full_nxt;
+  logic                      release_buf;
+  logic                      release_id;
+  logic                      accept;
+  logic                      job_room;
+  logic      [JOB_CNT_W-1:0] job_count;
+  logic      [JOB_CNT_W-1:0] tokens_ahead;
 
-  logic                    job_push;
-  logic                    job_ready;
-  job_t                    job_in;
-  logic                    store_write;
-  logic [STORE_ADDR_W-1:0] store_waddr;
+  logic                      s1_valid_r;
+  logic                      s2_valid_r;
+  ing_beat_t                 s1_beat_r;
+  ing_beat_t                 s2_beat_r;
 
   always_comb begin
-    job_in        = '0;
-    job_in.kind   = in_beat.kind;
-    job_in.tag    = in_beat.tag;
-    job_in.loop   = in_beat.loop;
-    job_in.tx     = in_beat.tx;
-    job_in.buffer = wr_buf_r;
-    job_in.zero   = in_beat.zero;
-    job_in.rx_sat = in_beat.rx_sat;
-    job_in.drop   = in_beat.drop;
-    job_in.count  = in_beat.index;
+    tokens_ahead = JOB_CNT_W'(s1_valid_r && s1_beat_r.kind != TOK_DATA) +
+        JOB_CNT_W'(s2_valid_r && s2_beat_r.kind != TOK_DATA);
+    job_room = job_count + tokens_ahead < JOB_CNT_W'(JOB_DEPTH);
 
     if (in_beat.kind == TOK_DATA) begin
       in_ready = !full_r[wr_buf_r];
     end else begin
-      in_ready = job_ready;
+      in_ready = job_room;
     end
-    store_write = in_valid && in_beat.kind == TOK_DATA && !full_r[wr_buf_r];
-    store_waddr = {wr_buf_r, in_beat.index[IDX_W-1:0]};
-    job_push    = in_valid && in_beat.kind != TOK_DATA && job_ready;
+    accept   = in_valid && in_ready;
 
     // a closed chirp claims its half until the last read is issued
-    full_nxt    = full_r;
+    full_nxt = full_r;
     if (release_buf) begin
       full_nxt[release_id] = 1'b0;
     end
-    if (job_push && in_beat.kind == TOK_CHIRP_END) begin
+    if (accept && in_beat.kind == TOK_CHIRP_END) begin
       full_nxt[wr_buf_r] = 1'b1;
     end
   end
@@ -129,20 +136,150 @@ module tdbs_itfm
       full_r   <= '0;
     end else begin
       full_r <= full_nxt;
-      if (job_push && in_beat.kind == TOK_CHIRP_END) begin
+      if (accept && in_beat.kind == TOK_CHIRP_END) begin
         wr_buf_r <= !wr_buf_r;
       end
     end
   end
 
   // ===========================================================================
+  // Write stage 1: magnitude and frame settings
+  // ===========================================================================
+  logic                           s1_buf_r;
+  logic [  NUM_RX-1:0][MAG_W-1:0] s1_mag_r;
+  logic                           s1_enable_r;
+  logic [FACTOR_W-1:0]            s1_factor_r;
+  logic [ WHOLE_W-1:0]            s1_whole_r;
+  logic [    NS_W-1:0]            s1_samples_r;
+  logic [  NUM_RX-1:0][MAG_W-1:0] in_mag;
+
+  function automatic logic [MAG_W-1:0] magnitude(input logic [CPLX_W-1:0] value);
+    logic signed [SAMPLE_W-1:0] re;
+    logic signed [SAMPLE_W-1:0] im;
+    logic        [   MAG_W-1:0] abs_re;
+    logic        [   MAG_W-1:0] abs_im;
+    re     = value[SAMPLE_W-1:0];
+    im     = value[CPLX_W-1:SAMPLE_W];
+    abs_re = re < 0 ? MAG_W'(-re) : MAG_W'(re);
+    abs_im = im < 0 ? MAG_W'(-im) : MAG_W'(im);
+    if (abs_re > abs_im) return abs_re + (abs_im >> 1);
+    return abs_im + (abs_re >> 1);
+  endfunction
+
+  always_comb begin
+    for (int r = 0; r < NUM_RX; r++) begin
+      in_mag[r] = magnitude(in_beat.data[r]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!core_rst_n) begin
+      s1_valid_r <= 1'b0;
+    end else begin
+      s1_valid_r <= accept;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    s1_beat_r    <= in_beat;
+    s1_buf_r     <= wr_buf_r;
+    s1_mag_r     <= in_mag;
+    s1_enable_r  <= i_itfm_enable[in_beat.tag];
+    s1_factor_r  <= i_itfm_factor[in_beat.tag];
+    s1_whole_r   <= i_itfm_whole[in_beat.tag];
+    s1_samples_r <= i_ctx[in_beat.tag].cfg.n_samples;
+  end
+
+  // ===========================================================================
+  // Write stage 2: flags, store write and job push
+  // ===========================================================================
+  logic                               s2_buf_r;
+  logic [      NUM_RX-1:0][MAG_W-1:0] s2_mag_r;
+  logic                               s2_enable_r;
+  logic [    FACTOR_W-1:0]            s2_factor_r;
+  logic [     LIMIT_W-1:0]            s2_limit_r;
+
+  logic                               s2_sample;
+  logic                               s2_chirp_end;
+  logic                               s2_frame_end;
+  logic [      NUM_RX-1:0]            flag;
+  logic [      NUM_RX-1:0]            whole;
+
+  logic                               job_push;
+  logic                               job_ready;
+  job_t                               job_in;
+  logic                               store_write;
+  logic [STORE_ADDR_W-1:0]            store_waddr;
+
+  always_ff @(posedge i_clk) begin
+    if (!core_rst_n) begin
+      s2_valid_r <= 1'b0;
+    end else begin
+      s2_valid_r <= s1_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    s2_beat_r   <= s1_beat_r;
+    s2_buf_r    <= s1_buf_r;
+    s2_mag_r    <= s1_mag_r;
+    s2_enable_r <= s1_enable_r;
+    s2_factor_r <= s1_factor_r;
+    s2_limit_r  <= s1_whole_r * s1_samples_r;
+  end
+
+  always_comb begin
+    s2_sample    = s2_valid_r && s2_beat_r.kind == TOK_DATA;
+    s2_chirp_end = s2_valid_r && s2_beat_r.kind == TOK_CHIRP_END;
+    s2_frame_end = s2_valid_r && s2_beat_r.kind == TOK_FRAME_END;
+  end
+
+  for (genvar r = 0; r < NUM_RX; r++) begin : g_track
+    tdbs_itfm_track #(
+        .MAG_W   (MAG_W),
+        .FACTOR_W(FACTOR_W),
+        .COUNT_W (NS_W),
+        .LIMIT_W (LIMIT_W)
+    ) u_track (
+        .i_clk      (i_clk),
+        .i_rst_n    (core_rst_n),
+        .i_enable   (s2_enable_r),
+        .i_factor   (s2_factor_r),
+        .i_limit    (s2_limit_r),
+        .i_sample   (s2_sample),
+        .i_mag      (s2_mag_r[r]),
+        .i_chirp_end(s2_chirp_end),
+        .i_frame_end(s2_frame_end),
+        .o_flag     (flag[r]),
+        .o_whole    (whole[r])
+    );
+  end
+
+  always_comb begin
+    job_in        = '0;
+    job_in.kind   = s2_beat_r.kind;
+    job_in.tag    = s2_beat_r.tag;
+    job_in.loop   = s2_beat_r.loop;
+    job_in.tx     = s2_beat_r.tx;
+    job_in.buffer = s2_buf_r;
+    job_in.zero   = s2_beat_r.zero;
+    job_in.rx_sat = s2_beat_r.rx_sat;
+    job_in.whole  = whole;
+    job_in.drop   = s2_beat_r.drop;
+    job_in.count  = s2_beat_r.index;
+
+    store_write   = s2_sample;
+    store_waddr   = {s2_buf_r, s2_beat_r.index[IDX_W-1:0]};
+    job_push      = s2_valid_r && s2_beat_r.kind != TOK_DATA;
+  end
+
+  // ===========================================================================
   // Job queue
   // ===========================================================================
-  logic                           job_valid;
-  logic                           job_pop;
-  logic [              JOB_W-1:0] job_rdata;
-  logic [$clog2(JOB_DEPTH+1)-1:0] job_count;
-  job_t                           job;
+  logic             job_valid;
+  logic             job_pop;
+  logic [JOB_W-1:0] job_rdata;
+  job_t             job;
 
   tdbs_fifo #(
       .WIDTH(JOB_W),
@@ -164,6 +301,8 @@ module tdbs_itfm
   // ===========================================================================
   // Read sequencer
   // ===========================================================================
+  // Every issue becomes exactly one output, so one count of issued and not
+  // yet delivered items bounds the output queue.
   logic [        RX_W-1:0] rd_rx_r;
   logic [        RX_W-1:0] rd_rx_nxt;
   logic [        NS_W-1:0] rd_index_r;
@@ -176,14 +315,14 @@ module tdbs_itfm
   logic [        NS_W-1:0] miss_done_nxt;
   logic                    miss_started_r;
   logic                    miss_started_nxt;
+  logic [   OUT_CNT_W-1:0] pending_r;
+  logic [   OUT_CNT_W-1:0] pending_nxt;
 
-  logic [   OUT_CNT_W-1:0] out_count;
-  logic [             2:0] in_flight;
   logic                    credit;
   logic                    issue;
+  logic                    deliver;
   logic [        NS_W-1:0] job_samples;
   logic [       NTX_W-1:0] job_ntx;
-  logic [    WEIGHT_W-1:0] job_weight;
   logic                    last_sample;
   logic [      LOOP_W-1:0] tok_loop;
   logic [        TX_W-1:0] tok_tx;
@@ -193,9 +332,7 @@ module tdbs_itfm
   smp_t                    p1_smp_r;
   logic                    p1_zero_r;
   logic                    p1_weigh_r;
-  logic [    WEIGHT_W-1:0] p1_weight_r;
-  logic                    p2_valid_r;
-  logic                    p3_valid_r;
+  logic                    p1_whole_r;
 
   logic [      NUM_RX-1:0] store_ren;
   logic [STORE_ADDR_W-1:0] store_raddr;
@@ -204,11 +341,11 @@ module tdbs_itfm
   always_comb begin
     job_samples      = i_ctx[job.tag].cfg.n_samples;
     job_ntx          = i_ctx[job.tag].cfg.n_tx;
-    job_weight       = i_ctx[job.tag].cfg.sat_weight;
-    in_flight        = 3'(p1_valid_r) + 3'(p2_valid_r) + 3'(p3_valid_r);
-    credit           = 4'(out_count) + 4'(in_flight) < 4'(OUT_DEPTH);
+    deliver          = o_smp_valid && i_smp_ready;
+    credit           = pending_r < OUT_CNT_W'(OUT_DEPTH);
     issue            = job_valid && credit;
     last_sample      = rd_index_r == job_samples - 1'b1;
+    pending_nxt      = pending_r + OUT_CNT_W'(issue) - OUT_CNT_W'(deliver);
 
     // position of the next token of a MISSING run
     tok_loop         = miss_started_r ? miss_loop_r : job.loop;
@@ -275,6 +412,7 @@ module tdbs_itfm
       miss_tx_r      <= '0;
       miss_done_r    <= '0;
       miss_started_r <= 1'b0;
+      pending_r      <= '0;
       p1_valid_r     <= 1'b0;
     end else begin
       rd_rx_r        <= rd_rx_nxt;
@@ -283,6 +421,7 @@ module tdbs_itfm
       miss_tx_r      <= miss_tx_nxt;
       miss_done_r    <= miss_done_nxt;
       miss_started_r <= miss_started_nxt;
+      pending_r      <= pending_nxt;
       p1_valid_r     <= issue;
     end
   end
@@ -299,7 +438,7 @@ module tdbs_itfm
     p1_smp_r.drop  <= job.kind == TOK_FRAME_END && job.drop;
     p1_zero_r      <= job.zero || job.kind != TOK_CHIRP_END;
     p1_weigh_r     <= job.rx_sat[rd_rx_r];
-    p1_weight_r    <= job_weight;
+    p1_whole_r     <= job.whole[rd_rx_r];
   end
 
   // ===========================================================================
@@ -313,8 +452,7 @@ module tdbs_itfm
         .i_clk  (i_clk),
         .i_wen  (store_write),
         .i_waddr(store_waddr),
-        // interference flag, cleared until mitigation sets it on write
-        .i_wdata({1'b0, in_beat.data[r]}),
+        .i_wdata({flag[r], s2_beat_r.data[r]}),
         .i_ren  (store_ren[r]),
         .i_raddr(store_raddr),
         .o_rdata(store_rdata[r])
@@ -322,88 +460,64 @@ module tdbs_itfm
   end
 
   // ===========================================================================
-  // Read pipeline
+  // Read word
   // ===========================================================================
-  logic        [  WORD_W-1:0] word;
-  smp_t                       p2_smp_r;
-  logic                       p2_zero_r;
-  logic                       p2_weigh_r;
-  logic                       p2_flag_r;
-  logic signed [SAMPLE_W-1:0] p2_re_r;
-  logic signed [SAMPLE_W-1:0] p2_im_r;
-  logic signed [  WEIGHT_W:0] p2_weight_r;
-  smp_t                       p3_smp_r;
-  logic                       p3_zero_r;
-  logic                       p3_weigh_r;
-  logic signed [SAMPLE_W-1:0] p3_re_r;
-  logic signed [SAMPLE_W-1:0] p3_im_r;
-  logic signed [  PROD_W-1:0] p3_prod_re_r;
-  logic signed [  PROD_W-1:0] p3_prod_im_r;
-  smp_t                       out_smp;
-  logic                       unused_flag;
+  logic [WORD_W-1:0] word;
+  logic              p2_valid_r;
+  smp_t              p2_smp_r;
+  logic              p2_zero_r;
+  logic              p2_weigh_r;
+  logic              p2_whole_r;
+  logic              p2_flag_r;
 
   assign word = store_rdata[p1_smp_r.rx];
 
   always_ff @(posedge i_clk) begin
     if (!core_rst_n) begin
       p2_valid_r <= 1'b0;
-      p3_valid_r <= 1'b0;
     end else begin
       p2_valid_r <= p1_valid_r;
-      p3_valid_r <= p2_valid_r;
     end
   end
 
-  // Interference detection and the taper belong between the store word and
-  // the weighting below; the flag bit travels with the sample for them.
   always_ff @(posedge i_clk) begin
-    p2_smp_r    <= p1_smp_r;
-    p2_zero_r   <= p1_zero_r;
-    p2_weigh_r  <= p1_weigh_r;
-    p2_flag_r   <= word[CPLX_W];
-    p2_re_r     <= word[SAMPLE_W-1:0];
-    p2_im_r     <= word[CPLX_W-1:SAMPLE_W];
-    p2_weight_r <= {1'b0, p1_weight_r};
+    p2_smp_r        <= p1_smp_r;
+    p2_smp_r.sample <= word[CPLX_W-1:0];
+    p2_zero_r       <= p1_zero_r;
+    p2_weigh_r      <= p1_weigh_r;
+    p2_whole_r      <= p1_whole_r;
+    p2_flag_r       <= word[CPLX_W];
   end
 
-  // weighting multiply
-  always_ff @(posedge i_clk) begin
-    p3_smp_r     <= p2_smp_r;
-    p3_zero_r    <= p2_zero_r;
-    p3_weigh_r   <= p2_weigh_r;
-    p3_re_r      <= p2_re_r;
-    p3_im_r      <= p2_im_r;
-    p3_prod_re_r <= p2_re_r * p2_weight_r;
-    p3_prod_im_r <= p2_im_r * p2_weight_r;
-  end
+  // ===========================================================================
+  // Zeroing, taper and clipping weight
+  // ===========================================================================
+  logic out_valid;
+  smp_t out_smp;
 
-  function automatic logic [SAMPLE_W-1:0] weigh(input logic signed [PROD_W-1:0] product);
-    logic signed [PROD_W-15:0] rounded;
-    rounded = (PROD_W - 14)'((product + PROD_W'(1 << 14)) >>> 15);
-    if (rounded > (PROD_W - 14)'(2 ** (SAMPLE_W - 1) - 1))
-      return SAMPLE_W'(2 ** (SAMPLE_W - 1) - 1);
-    if (rounded < -(PROD_W - 14)'(2 ** (SAMPLE_W - 1))) return SAMPLE_W'(-(2 ** (SAMPLE_W - 1)));
-    return rounded[SAMPLE_W-1:0];
-  endfunction
-
-  always_comb begin
-    out_smp = p3_smp_r;
-    if (p3_zero_r) begin
-      out_smp.sample = '0;
-    end else if (p3_weigh_r) begin
-      out_smp.sample = {weigh(p3_prod_im_r), weigh(p3_prod_re_r)};
-    end else begin
-      out_smp.sample = {p3_im_r, p3_re_r};
-    end
-  end
-
-  assign unused_flag = p2_flag_r;
+  tdbs_itfm_taper #(
+      .DILATE_W(DILATE_W)
+  ) u_taper (
+      .i_clk   (i_clk),
+      .i_rst_n (core_rst_n),
+      .i_ctx   (i_ctx),
+      .i_dilate(i_itfm_dilate),
+      .i_valid (p2_valid_r),
+      .i_smp   (p2_smp_r),
+      .i_flag  (p2_flag_r),
+      .i_zero  (p2_zero_r),
+      .i_weigh (p2_weigh_r),
+      .i_whole (p2_whole_r),
+      .o_valid (out_valid),
+      .o_smp   (out_smp)
+  );
 
   // ===========================================================================
   // Output queue
   // ===========================================================================
-  logic [SMP_W-1:0] out_rdata;
-  logic             out_ready;
+  logic [    SMP_W-1:0] out_rdata;
+  logic                 out_ready;
+  logic [OUT_CNT_W-1:0] out_count;
 
   tdbs_fifo #(
       .WIDTH(SMP_W),
@@ -411,7 +525,7 @@ module tdbs_itfm
   ) u_out_queue (
       .i_clk  (i_clk),
       .i_rst_n(core_rst_n),
-      .i_valid(p3_valid_r),
+      .i_valid(out_valid),
       .o_ready(out_ready),
       .i_data (out_smp),
       .o_valid(o_smp_valid),
@@ -426,10 +540,6 @@ module tdbs_itfm
   // Assertions
   // ===========================================================================
 `ifndef SYNTHESIS
-  logic [$clog2(JOB_DEPTH+1)-1:0] unused_job_count;
-
-  assign unused_job_count = job_count;
-
   a_out_hold :
   assert property (@(posedge i_clk) disable iff (!core_rst_n)
                    o_smp_valid && !i_smp_ready |=> o_smp_valid && $stable(
@@ -438,22 +548,29 @@ module tdbs_itfm
 
   // credit keeps the output queue from overflowing
   a_out_room :
-  assert property (@(posedge i_clk) disable iff (!core_rst_n) p3_valid_r |-> out_ready);
+  assert property (@(posedge i_clk) disable iff (!core_rst_n) out_valid |-> out_ready);
+
+  a_pending_covers_queue :
+  assert property (@(posedge i_clk) disable iff (!core_rst_n) out_count <= pending_r);
+
+  a_job_room :
+  assert property (@(posedge i_clk) disable iff (!core_rst_n) job_push |-> job_ready);
 
   a_write_in_range :
   assert property (@(posedge i_clk) disable iff (!core_rst_n)
-                   store_write |-> in_beat.index < NS_W'(MAX_NS));
+                   accept && in_beat.kind == TOK_DATA |-> in_beat.index < NS_W'(MAX_NS));
 
-  // reads come only from a closed half, writes only into an open one
+  // reads come only from a closed half, beats are admitted only into an open one
   a_read_closed :
   assert property (@(posedge i_clk) disable iff (!core_rst_n) |store_ren |-> full_r[job.buffer]);
 
-  a_write_open :
-  assert property (@(posedge i_clk) disable iff (!core_rst_n) store_write |-> !full_r[wr_buf_r]);
+  a_admit_open :
+  assert property (@(posedge i_clk) disable iff (!core_rst_n)
+                   accept && in_beat.kind == TOK_DATA |-> !full_r[wr_buf_r]);
 
   a_missing_run :
   assert property (@(posedge i_clk) disable iff (!core_rst_n)
-                   job_push && in_beat.kind == TOK_MISSING |-> in_beat.index != '0);
+                   job_push && s2_beat_r.kind == TOK_MISSING |-> s2_beat_r.index != '0);
 `endif
 
 endmodule

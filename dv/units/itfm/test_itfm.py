@@ -202,6 +202,7 @@ async def test_read_rate(dut):
 ROOT = Path(__file__).resolve().parents[3]
 BUILD = ROOT / "build" / "acq" / "itfm"
 SEED = 7521
+ITFM_FILES = ("tdbs_itfm_track.sv", "tdbs_itfm_taper.sv", "tdbs_itfm.sv")
 
 
 def test_itfm():
@@ -209,8 +210,8 @@ def test_itfm():
 
     from dv.common.runner import BUILD_ARGS, common_files
 
-    sources = common_files() + [ROOT / "rtl" / "tdbs_itfm.sv",
-                                Path(__file__).parent / "tb_itfm.sv"]
+    sources = common_files() + [ROOT / "rtl" / name for name in ITFM_FILES] + \
+        [Path(__file__).parent / "tb_itfm.sv"]
     sim = get_runner("verilator")
     sim.build(sources=[str(s) for s in sources], hdl_toplevel="tb_itfm", build_dir=BUILD,
               build_args=BUILD_ARGS + ["-j", "2"], timescale=("1ns", "1ps"), always=True)
