@@ -279,6 +279,8 @@ class Bench:
             self.rd_done.append((self.cycle, int(d.o_rd_done_tag.value),
                                  int(d.o_rd_done_err.value), m.outstanding_reads))
         self.idle = status >> 7 & 1
+        if self.idle and (m.r_bursts or status & 8 or status & 16):
+            m.errors.append(f"reader idle with reads or samples pending at cycle {self.cycle}")
 
         self.cycle += 1
         assert self.cycle < WATCHDOG, "cycle watchdog"
