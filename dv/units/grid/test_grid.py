@@ -260,10 +260,19 @@ async def run_frame(bench, model, frame, log, now=False):
         y, x = bad[0]
         raise AssertionError(f"tag {frame.tag}: {len(bad)} grid cells differ, first row {y} "
                              f"column {x}: got {got[y, x]:#06x}, model {want[y, x]:#06x}")
+    check_pose(bench.dut, model)
     inside = np.count_nonzero(want)
     log.info("frame tag %d at %.3f s: %d cells, %d grid cells set, origin %s", frame.tag,
              frame.time / 1e9, len(frame.cells), inside, model.origin())
     return got
+
+
+def check_pose(dut, model):
+    """The pose registers hold the model's pose modulo 256 cells and a turn."""
+    pose = dut.u_grid.u_pose
+    got = [int(pose.pos_x_r.value), int(pose.pos_y_r.value), int(pose.phi_r.value)]
+    want = [model.px & 0xFFFFFF, model.py & 0xFFFFFF, model.phi & 0xFFFFFF]
+    assert got == want, f"pose {[hex(v) for v in got]}, model {[hex(v) for v in want]}"
 
 
 async def stop_frame(bench, frame, name, when, log):
