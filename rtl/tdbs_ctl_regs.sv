@@ -344,7 +344,9 @@ module tdbs_ctl_regs
     staged_refused = wr_staged && commit_r;
     table_refused = wr_tbl_hit && (commit_r || i_tbl_refuse[wr_tbl_sel]);
     ctrl_refused = wr_reg && (wr_word == A_CTRL) && wd[C_RING_SETUP] && !ring_setup_ok;
-    doorbell_refused = wr_reg && (wr_word == A_RING_DOORBELL) && (wd[RING_CNT_W-1:0] > i_ring_room);
+    // A doorbell during a soft reset would land after the ring is cleared
+    doorbell_refused = wr_reg && (wr_word == A_RING_DOORBELL) &&
+        ((wd[RING_CNT_W-1:0] > i_ring_room) || soft_active_r || hard_reset_r);
 
     wr_refuse = staged_refused || table_refused || ctrl_refused || doorbell_refused;
   end

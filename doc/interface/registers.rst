@@ -97,8 +97,9 @@ RING_STATUS.HEAD   7:0     RO      Index of the next descriptor to be claimed.
 RING_STATUS.TAIL   15:8    RO      Index of the next descriptor whose ownership returns to the host.
 RING_STATUS.COUNT  24:16   RO      Descriptors given by the host and not yet claimed (0 to 256).
 RING_DOORBELL.N    8:0     WO      Add N descriptors. A write that would make COUNT plus the
-                                   descriptors claimed and not yet returned exceed RING_SIZE is
-                                   refused with SLVERR and changes nothing.
+                                   descriptors claimed and not yet returned exceed RING_SIZE, or
+                                   that comes during a soft reset or with HARD_RESET_REQUIRED set,
+                                   is refused with SLVERR and changes nothing.
 RING_ERROR_INFO    7:0     RO      Descriptor index of the failing access; bit 8: 1 record write,
                                    0 descriptor read.
 FATAL_TIMEOUT      23:0    RW      Cycles a response may be outstanding before FATAL.
