@@ -235,6 +235,14 @@ module tdbs_itfm_taper
     q2_entry_r.weigh <= q1_entry_r.weigh;
     q2_mode_r <= mode;
     q2_coef_r <= taper_coef(code);
+
+    // the frame's burst count rides on its FRAME_END token
+    if (frame_end) begin
+      q2_entry_r.smp.sample <= CPLX_W'(stat_count_r);
+      q2_entry_r.zero       <= 1'b0;
+      q2_entry_r.weigh      <= 1'b0;
+      q2_mode_r             <= MODE_PASS;
+    end
   end
 
   // ===========================================================================

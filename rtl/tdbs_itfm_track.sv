@@ -41,6 +41,7 @@ module tdbs_itfm_track #(
   logic [    MED_W:0] median_up;
   logic [  MED_W-1:0] median_down;
   logic [LEVEL_W-1:0] level;
+  logic               gated;
   logic               restart;
 
   // ===========================================================================
@@ -55,6 +56,8 @@ module tdbs_itfm_track #(
     median_up   = {1'b0, median_r} + {1'b0, step};
     median_down = median_r - step;
 
+    // samples above half the threshold leave the estimate alone
+    gated       = warm_r == 2'(WARM) && PROD_W'({level, 1'b0}) > thresh_r;
     o_flag      = i_enable && warm_r == 2'(WARM) && PROD_W'(level) > thresh_r;
     o_whole     = i_enable && LIMIT_W'({count_r, 4'b0}) > i_limit;
     restart     = i_frame_end || (i_chirp_end && o_whole);
@@ -63,7 +66,7 @@ module tdbs_itfm_track #(
     warm_nxt    = warm_r;
     count_nxt   = count_r;
     if (i_sample) begin
-      if (!o_flag) begin
+      if (!gated) begin
         if (mag_q4 > median_r) begin
           median_nxt = median_up[MED_W] ? MED_MAX : median_up[MED_W-1:0];
         end else if (mag_q4 < median_r) begin

@@ -1,5 +1,5 @@
-7.2a Interference mitigation
-----------------------------
+7.5 Interference mitigation
+--------------------------
 
 Bursts from other radars are found as the chirp store is written and removed
 as it is read. Each RX has its own running median of the sample magnitude.
@@ -35,8 +35,10 @@ m = 0xFFFFF and the sample count k = 0. A restart happens
   RX r alone.
 
 Let m(j) be the estimate after j samples since the restart, so m(0) =
-0xFFFFF. Sample k with magnitude a is first flagged (below) and then, unless
-it is flagged, moves the estimate by one step:
+0xFFFFF, and let F = ``ITFM_CTRL.FACTOR`` (unsigned Q4.4). Sample k with
+magnitude a moves the estimate only when k < 2 or 512·a ≤ F · m(k − 2), that
+is, when it is at most half the threshold (below). Such a sample moves it by
+one step:
 
    s = (m(k) >> 4) + 1
 
@@ -44,16 +46,17 @@ it is flagged, moves the estimate by one step:
 
    m(k+1) = m(k) − s                  if 16·a < m(k)
 
-   m(k+1) = m(k)                      if 16·a = m(k) or the sample is flagged
-
-The estimate falls by a factor of about 16/15 a sample, so from its restart
-value it reaches a median of a few hundred within about 90 samples. Because flagged samples do not move it, a
-burst cannot raise its own threshold.
+and m(k+1) = m(k) otherwise. The estimate falls by a factor of about 16/15 a
+sample, so from its restart value it reaches a median of a few hundred within
+about 90 samples. Because samples above half the threshold do not move it, a
+burst cannot raise its own threshold, and the estimate is the median of the
+samples below that gate, which for Gaussian noise and F = 6.0 is within 0.2%
+of the true median.
 
 Burst flag
 ~~~~~~~~~~
 
-With F = ``ITFM_CTRL.FACTOR`` (unsigned Q4.4), sample k is flagged when
+Sample k is flagged when
 
    ENABLE = 1,  k ≥ 2  and  256·a > F · m(k − 2)
 

@@ -1,0 +1,282 @@
+# =============================================================================
+# itfm_model.py : interference mitigation model, section 7.2a
+# =============================================================================
+
+from dataclasses import dataclass
+
+import numpy as np
+
+TOK_DATA = 0
+TOK_CHIRP_END = 1
+TOK_MISSING = 2
+TOK_FRAME_END = 3
+
+NUM_RX = 4
+MEDIAN_MAX = (1 << 20) - 1
+WARM = 2
+TAPER = (988, 3833, 8192, 13539, 19229, 24576, 28935, 31780)
+TAPER_LEN = len(TAPER)
+COUNT_MAX = 65535
+ONE = 1 << 15
+
+
+@dataclass
+class ItfmCtrl:
+    enable: int = 0
+    dilate: int = 0
+    factor: int = 0
+    whole: int = 0
+
+    @classmethod
+    def from_word(cls, word):
+        return cls(word & 1, (word >> 4) & 3, (word >> 8) & 0xFF, (word >> 16) & 0xF)
+
+    def word(self):
+        return self.enable | self.dilate << 4 | self.factor << 8 | self.whole << 16
+
+
+RESET_CTRL = ItfmCtrl.from_word(0x0008_6021)
+
+
+# =============================================================================
+# Arithmetic
+# =============================================================================
+def signed16(value):
+    value &= 0xFFFF
+    return value - 0x10000 if value & 0x8000 else value
+
+
+def magnitude(re, im):
+    """max(|I|, |Q|) + (min(|I|, |Q|) >> 1), element-wise."""
+    a = np.abs(np.asarray(re, dtype=np.int64))
+    b = np.abs(np.asarray(im, dtype=np.int64))
+    return np.maximum(a, b) + (np.minimum(a, b) >> 1)
+
+
+def rnd15(x):
+    return (np.asarray(x, dtype=np.int64) + (1 << 14)) >> 15
+
+
+def weigh(x, weight):
+    """sat_16(rnd_15(x * WEIGHT)) of section 7.2."""
+    return np.clip(rnd15(np.asarray(x, dtype=np.int64) * weight), -32768, 32767)
+
+
+class Tracker:
+    """Median tracker and flag of one RX."""
+
+    def __init__(self):
+        self.count = 0
+        self.restart()
+
+    def restart(self):
+        self.history = [MEDIAN_MAX]
+        self.k = 0
+
+    @property
+    def median(self):
+        return self.history[-1]
+
+    def sample(self, a, ctrl):
+        median = self.history[-1]
+        warm = self.k >= WARM
+        threshold = ctrl.factor * self.history[-1 - WARM] if warm else 0
+        flag = bool(ctrl.enable and warm and 256 * a > threshold)
+        gated = warm and 512 * a > threshold
+        if not gated:
+            step = (median >> 4) + 1
+            if 16 * a > median:
+                median = min(median + step, MEDIAN_MAX)
+            elif 16 * a < median:
+                median = median - step
+        self.history = (self.history + [median])[-(WARM + 1):]
+        self.k += 1
+        self.count += flag
+        return flag
+
+
+# =============================================================================
+# Read-side weights
+# =============================================================================
+def sample_weights(flags, dilate):
+    """Per-sample weight code: 0 zero, 1..8 taper index, None pass."""
+    flags = np.asarray(flags, dtype=bool)
+    n = len(flags)
+    where = np.flatnonzero(flags)
+    if len(where) == 0:
+        return np.full(n, TAPER_LEN + 1 + dilate, dtype=np.int64)
+    positions = np.arange(n)
+    nearest = np.abs(positions[:, None] - where[None, :]).min(axis=1)
+    return nearest - dilate
+
+
+def taper_rx(re, im, flags, dilate, whole):
+    """x' of one RX of one chirp and its burst count."""
+    re = np.asarray(re, dtype=np.int64)
+    im = np.asarray(im, dtype=np.int64)
+    if whole:
+        return np.zeros_like(re), np.zeros_like(im), 1
+    code = sample_weights(flags, dilate)
+    out_re = re.copy()
+    out_im = im.copy()
+    zero = code <= 0
+    out_re[zero] = 0
+    out_im[zero] = 0
+    for d in range(1, TAPER_LEN + 1):
+        sel = code == d
+        out_re[sel] = rnd15(re[sel] * TAPER[d - 1])
+        out_im[sel] = rnd15(im[sel] * TAPER[d - 1])
+    starts = zero & ~np.concatenate([[False], zero[:-1]])
+    return out_re, out_im, int(np.count_nonzero(starts))
+
+
+# =============================================================================
+# Stream model
+# =============================================================================
+class ItfmModel:
+    """ingest -> itfm items in, itfm -> rfft items out, in stream order.
+
+    Items are dicts with kind, tag, loop, tx, index, data (128-bit beat),
+    zero, rx_sat and drop. Outputs are tuples (kind, tag, loop, tx, rx, index,
+    last, sample, drop).
+    """
+
+    def __init__(self, samples, ntx, weight, ctrl):
+        self.samples = samples
+        self.ntx = ntx
+        self.weight = weight
+        self.ctrl = ctrl
+        self.trackers = [Tracker() for _ in range(NUM_RX)]
+        self.beats = {}
+        self.flags = {}
+        self.frame_count = 0
+        self.chirp_counts = []
+
+    def reset(self):
+        for tracker in self.trackers:
+            tracker.restart()
+            tracker.count = 0
+        self.beats = {}
+        self.flags = {}
+        self.frame_count = 0
+
+    def run(self, items):
+        out = []
+        for item in items:
+            out += self.step(item)
+        return out
+
+    def step(self, item):
+        kind = item["kind"]
+        tag = item["tag"]
+        ctrl = self.ctrl[tag]
+        if kind == TOK_DATA:
+            self._store(item, ctrl)
+            return []
+        if kind == TOK_CHIRP_END:
+            return self._chirp(item, ctrl)
+        if kind == TOK_MISSING:
+            return self._missing(item)
+        return self._frame_end(item)
+
+    def _store(self, item, ctrl):
+        word = item.get("data", 0)
+        index = item["index"]
+        lanes = []
+        flags = []
+        for rx, tracker in enumerate(self.trackers):
+            lane = (word >> (32 * rx)) & 0xFFFF_FFFF
+            re, im = signed16(lane), signed16(lane >> 16)
+            a = int(magnitude(re, im))
+            flags.append(tracker.sample(a, ctrl))
+            lanes.append((re, im))
+        self.beats[index] = lanes
+        self.flags[index] = flags
+
+    def _chirp(self, item, ctrl):
+        tag = item["tag"]
+        ns = self.samples[tag]
+        whole = []
+        for tracker in self.trackers:
+            hit = bool(ctrl.enable and 16 * tracker.count > ctrl.whole * ns)
+            whole.append(hit)
+            tracker.count = 0
+            if hit:
+                tracker.restart()
+        out = []
+        chirp_count = 0
+        zero = item.get("zero", 0)
+        rx_sat = item.get("rx_sat", 0)
+        for rx in range(NUM_RX):
+            if zero:
+                re = np.zeros(ns, dtype=np.int64)
+                im = np.zeros(ns, dtype=np.int64)
+            else:
+                re = np.array([self.beats[i][rx][0] for i in range(ns)], dtype=np.int64)
+                im = np.array([self.beats[i][rx][1] for i in range(ns)], dtype=np.int64)
+                flags = [self.flags[i][rx] for i in range(ns)]
+                re, im, bursts = taper_rx(re, im, flags, ctrl.dilate, whole[rx])
+                chirp_count += bursts
+                if rx_sat >> rx & 1:
+                    re, im = weigh(re, self.weight[tag]), weigh(im, self.weight[tag])
+            for index in range(ns):
+                sample = ((int(im[index]) & 0xFFFF) << 16) | (int(re[index]) & 0xFFFF)
+                out.append((TOK_DATA, tag, item["loop"], item["tx"], rx, index,
+                            int(index == ns - 1), sample, 0))
+        self.chirp_counts.append(chirp_count)
+        self.frame_count = min(COUNT_MAX, self.frame_count + chirp_count)
+        self.beats = {}
+        self.flags = {}
+        return out
+
+    def _missing(self, item):
+        out = []
+        tag, loop, tx = item["tag"], item["loop"], item["tx"]
+        for _ in range(item["index"]):
+            out.append((TOK_MISSING, tag, loop, tx, 0, 0, 0, 0, 0))
+            tx += 1
+            if tx >= self.ntx[tag]:
+                tx, loop = 0, loop + 1
+        return out
+
+    def _frame_end(self, item):
+        for tracker in self.trackers:
+            tracker.restart()
+            tracker.count = 0
+        self.beats = {}
+        self.flags = {}
+        count = self.frame_count
+        self.frame_count = 0
+        return [(TOK_FRAME_END, item["tag"], 0, 0, 0, 0, 0, count, item.get("drop", 0))]
+
+
+# =============================================================================
+# Whole-chirp arrays (scene measurements)
+# =============================================================================
+def mitigate_frame(re, im, ctrl, n_samples=None):
+    """Mitigate a frame given as (chirps, RX, N_s) int arrays, in chirp order.
+
+    Returns the mitigated arrays and the frame's burst count. The clipping
+    weight is not applied.
+    """
+    re = np.asarray(re, dtype=np.int64)
+    im = np.asarray(im, dtype=np.int64)
+    n_chirps, n_rx, ns = re.shape
+    ns = n_samples or ns
+    out_re = re.copy()
+    out_im = im.copy()
+    trackers = [Tracker() for _ in range(n_rx)]
+    mags = magnitude(re, im)
+    count = 0
+    for c in range(n_chirps):
+        for rx in range(n_rx):
+            tracker = trackers[rx]
+            flags = [tracker.sample(int(a), ctrl) for a in mags[c, rx, :ns]]
+            whole = bool(ctrl.enable and 16 * tracker.count > ctrl.whole * ns)
+            tracker.count = 0
+            if whole:
+                tracker.restart()
+            out_re[c, rx], out_im[c, rx], bursts = taper_rx(re[c, rx], im[c, rx], flags,
+                                                           ctrl.dilate, whole)
+            count += bursts
+    return out_re, out_im, min(count, COUNT_MAX)

@@ -1,0 +1,303 @@
+# =============================================================================
+# test_itfm_mitig.py : tdbs_itfm burst flags, taper, whole-chirp rule, count
+# =============================================================================
+
+import os
+from pathlib import Path
+
+import cocotb
+import numpy as np
+from cocotb.triggers import FallingEdge
+
+from dv.units.itfm.itfm_model import (NUM_RX, RESET_CTRL, TOK_CHIRP_END, TOK_DATA,
+                                      TOK_FRAME_END, TOK_MISSING, ItfmCtrl, ItfmModel)
+from dv.units.itfm.itfm_scene import pack_beats, quantize, scene_frame
+from dv.units.itfm.test_itfm import NUM_CTX, ItfmBench
+
+NOISE = 300
+
+
+class MitigBench(ItfmBench):
+    def __init__(self, dut, seed):
+        super().__init__(dut, seed)
+        self.ctrl = [ItfmCtrl() for _ in range(NUM_CTX)]
+        self.np_rng = np.random.default_rng(seed)
+
+    async def start(self):
+        await super().start()
+
+    def set_mitig(self, tag, ctrl):
+        self.ctrl[tag] = ctrl
+        self.apply_ctx()
+
+    def apply_ctx(self):
+        super().apply_ctx()
+        dut = self.dut
+        ctrl = getattr(self, "ctrl", [ItfmCtrl() for _ in range(NUM_CTX)])
+        dut.i_ctx_enable.value = sum(c.enable << t for t, c in enumerate(ctrl))
+        dut.i_ctx_dilate.value = sum(c.dilate << (2 * t) for t, c in enumerate(ctrl))
+        dut.i_ctx_factor.value = sum(c.factor << (8 * t) for t, c in enumerate(ctrl))
+        dut.i_ctx_whole.value = sum(c.whole << (4 * t) for t, c in enumerate(ctrl))
+
+    def model(self):
+        return ItfmModel(self.samples, self.ntx, self.weight, self.ctrl)
+
+    def chirp_data(self, ns, bursts):
+        """Noise on every RX plus bursts (rx, start, length, amplitude)."""
+        rng = self.np_rng
+        x = rng.normal(0, NOISE, (NUM_RX, ns)) + 1j * rng.normal(0, NOISE, (NUM_RX, ns))
+        for rx, start, length, amplitude in bursts:
+            stop = min(ns, start + length)
+            n = np.arange(stop - start)
+            x[rx, start:stop] += amplitude * np.exp(1j * (0.9 * n * n / max(length, 1) +
+                                                          rng.uniform(0, 2 * np.pi)))
+        return quantize(x)
+
+    def frame_items(self, tag, chirps, plan, p_missing=0.2, p_zero=0.15, drop=False):
+        """Items of one frame; plan(c) gives the bursts of chirp c."""
+        rng = self.rng
+        ns, ntx = self.samples[tag], self.ntx[tag]
+        items = []
+        loop, tx = 0, 0
+        for c in range(chirps):
+            if rng.random() < p_missing:
+                count = rng.randrange(1, 4)
+                items.append(dict(kind=TOK_MISSING, tag=tag, loop=loop, tx=tx, index=count))
+                for _ in range(count):
+                    tx += 1
+                    if tx >= ntx:
+                        tx, loop = 0, loop + 1
+            re, im = self.chirp_data(ns, plan(c))
+            zero = int(rng.random() < p_zero)
+            beats = rng.randrange(10, ns) if zero and rng.random() < 0.5 else ns
+            for index, word in enumerate(pack_beats(re, im)[:beats]):
+                items.append(dict(kind=TOK_DATA, tag=tag, loop=loop, tx=tx, index=index,
+                                  data=word))
+            items.append(dict(kind=TOK_CHIRP_END, tag=tag, loop=loop, tx=tx, zero=zero,
+                              rx_sat=rng.randrange(16) if rng.random() < 0.3 else 0))
+            tx += 1
+            if tx >= ntx:
+                tx, loop = 0, loop + 1
+        if drop:
+            for index in range(rng.randrange(1, 40)):
+                items.append(dict(kind=TOK_DATA, tag=tag, loop=loop, tx=tx, index=index,
+                                  data=rng.getrandbits(128)))
+        items.append(dict(kind=TOK_FRAME_END, tag=tag, drop=int(drop)))
+        return items
+
+
+def random_plan(rng, ns, amplitude):
+    """Bursts of several lengths and positions, edges and near pairs included."""
+    def plan(_chirp):
+        bursts = []
+        for _ in range(rng.randrange(0, 4)):
+            length = rng.choice((1, 2, 3, 8, 17, 40, 100))
+            where = rng.random()
+            if where < 0.2:
+                start = 0
+            elif where < 0.4:
+                start = ns - length
+            else:
+                start = rng.randrange(0, ns - length)
+            rx = rng.randrange(NUM_RX)
+            bursts.append((rx, start, length, amplitude))
+            if rng.random() < 0.3 and start + length + 12 < ns:
+                gap = rng.randrange(1, 12)
+                bursts.append((rx, start + length + gap, rng.randrange(1, 6), amplitude))
+        return bursts
+    return plan
+
+
+def frame_end_counts(outputs):
+    return [(o[1], o[7]) for o in outputs if o[0] == TOK_FRAME_END]
+
+
+# =============================================================================
+# Tests
+# =============================================================================
+@cocotb.test()
+async def test_bursts(dut):
+    """Bursts of several lengths and positions, every DILATE, stalls, bit-exact."""
+    bench = MitigBench(dut, 31)
+    await bench.start()
+    settings = [(0, 512, 3, 0x8000, ItfmCtrl(1, 2, 0x60, 8)),
+                (1, 200, 2, 0x4000, ItfmCtrl(1, 0, 0x40, 4)),
+                (2, 128, 1, 0x2345, ItfmCtrl(1, 3, 0x30, 15)),
+                (3, 300, 3, 0x8000, ItfmCtrl(1, 1, 0x80, 0))]
+    counts = []
+    for p_valid, p_ready in ((1.0, 1.0), (0.7, 0.6)):
+        items = []
+        for tag, ns, ntx, weight, ctrl in settings:
+            bench.set_ctx(tag, ns, ntx, weight)
+            bench.set_mitig(tag, ctrl)
+            plan = random_plan(bench.rng, ns, 12 * NOISE)
+            items += bench.frame_items(tag, 5, plan, drop=bench.rng.random() < 0.25)
+        expected = bench.model().run(items)
+        counts += frame_end_counts(expected)
+        await bench.run(items, expected, p_valid, p_ready)
+    dut._log.info("frame counts (tag, bursts): %s", counts)
+    assert any(count > 0 for _, count in counts), "no burst was mitigated"
+
+
+@cocotb.test()
+async def test_whole_chirp(dut):
+    """A burst filling one RX's whole chirp zeroes that RX alone."""
+    bench = MitigBench(dut, 37)
+    await bench.start()
+    ns = 256
+    bench.set_ctx(0, ns, 1, 0x8000)
+    bench.set_mitig(0, RESET_CTRL)
+
+    def plan(chirp):
+        if chirp == 2:
+            return [(1, 0, ns, 10 * NOISE)]
+        if chirp == 3:
+            return [(2, 50, 30, 10 * NOISE)]
+        return []
+
+    items = bench.frame_items(0, 5, plan, p_missing=0.0, p_zero=0.0)
+    expected = bench.model().run(items)
+    await bench.run(items, expected, 1.0, 0.8)
+
+    # independent of the model: RX 1 of chirp 2 is all zero, its other RX are not
+    chirp2 = [e for e in expected if e[0] == TOK_DATA and e[2] == 2]
+    for rx in range(NUM_RX):
+        values = [e[7] for e in chirp2 if e[4] == rx]
+        assert len(values) == ns
+        if rx == 1:
+            assert all(v == 0 for v in values), "whole-chirp RX not zeroed"
+        else:
+            assert sum(v != 0 for v in values) > ns - 4, f"RX {rx} zeroed with RX 1"
+    count = frame_end_counts(expected)[0][1]
+    assert count == 2, f"whole-chirp RX and one burst give {count} bursts"
+
+
+@cocotb.test()
+async def test_enable_off(dut):
+    """With ENABLE = 0 strong bursts pass unchanged and nothing is counted."""
+    bench = MitigBench(dut, 41)
+    await bench.start()
+    ns = 160
+    bench.set_ctx(1, ns, 2, 0x8000)
+    bench.set_mitig(1, ItfmCtrl(0, 3, 0x20, 0))
+    plan = random_plan(bench.rng, ns, 20 * NOISE)
+    items = bench.frame_items(1, 6, plan, p_zero=0.0)
+    expected = bench.model().run(items)
+
+    # independent of the model: every sample equals its input beat
+    beats = {}
+    chirp = 0
+    for item in items:
+        if item["kind"] == TOK_DATA:
+            beats[(chirp, item["index"])] = item["data"]
+        elif item["kind"] == TOK_CHIRP_END:
+            chirp += 1
+    chirp = -1
+    for e in expected:
+        if e[0] == TOK_DATA and e[4] == 0 and e[5] == 0:
+            chirp += 1
+        if e[0] == TOK_DATA:
+            word = beats[(chirp, e[5])] >> (32 * e[4]) & 0xFFFF_FFFF
+            assert e[7] == word
+    assert frame_end_counts(expected) == [(1, 0)]
+    await bench.run(items, expected, 0.8, 0.9)
+
+
+@cocotb.test()
+async def test_scene(dut):
+    """Target-measurement scene through the RTL at the reset settings, bit-exact."""
+    bench = MitigBench(dut, 43)
+    await bench.start()
+    ns = 512
+    bench.set_ctx(2, ns, 3, 0x8000)
+    bench.set_mitig(2, RESET_CTRL)
+    _, interfered, _ = scene_frame(bench.np_rng, 6, ns)
+    re, im = quantize(interfered)
+    items = []
+    for c in range(re.shape[0]):
+        loop, tx = divmod(c, 3)
+        for index, word in enumerate(pack_beats(re[c], im[c])):
+            items.append(dict(kind=TOK_DATA, tag=2, loop=loop, tx=tx, index=index, data=word))
+        items.append(dict(kind=TOK_CHIRP_END, tag=2, loop=loop, tx=tx, zero=0, rx_sat=0))
+    items.append(dict(kind=TOK_FRAME_END, tag=2, drop=0))
+    expected = bench.model().run(items)
+    count = frame_end_counts(expected)[0][1]
+    dut._log.info("scene frame: %d bursts mitigated", count)
+    # the first chirp's burst may fall while the tracker is still settling
+    assert count >= 5 * NUM_RX, "a scene burst was missed"
+    await bench.run(items, expected, 1.0, 1.0)
+
+
+@cocotb.test()
+async def test_read_rate_mitig(dut):
+    """One sample a cycle out with mitigation on."""
+    bench = MitigBench(dut, 47)
+    await bench.start()
+    ns = 512
+    bench.set_ctx(0, ns, 3, 0x8000)
+    bench.set_mitig(0, RESET_CTRL)
+    plan = random_plan(bench.rng, ns, 12 * NOISE)
+    items = bench.frame_items(0, 6, plan, p_missing=0.0, p_zero=0.0)
+    expected = bench.model().run(items)
+    cycles = await bench.run(items, expected, 1.0, 1.0)
+    assert cycles <= len(expected) + 512 + 64, f"{cycles} cycles for {len(expected)} outputs"
+
+
+@cocotb.test()
+async def test_soft_reset(dut):
+    """A soft reset in mid-frame restarts the trackers; the next frame is exact."""
+    bench = MitigBench(dut, 53)
+    await bench.start()
+    ns = 128
+    bench.set_ctx(3, ns, 1, 0x8000)
+    bench.set_mitig(3, RESET_CTRL)
+    plan = random_plan(bench.rng, ns, 12 * NOISE)
+    first = bench.frame_items(3, 4, plan, p_missing=0.0, p_zero=0.0)
+    dut.i_smp_ready.value = 1
+    for item in first[:len(first) * 2 // 3]:
+        while True:
+            bench.drive(item)
+            ready = int(dut.o_beat_ready.value)
+            await FallingEdge(dut.i_clk)
+            if ready:
+                break
+    bench.drive(None)
+    dut.i_soft_reset.value = 1
+    for _ in range(3):
+        await FallingEdge(dut.i_clk)
+    dut.i_soft_reset.value = 0
+    await FallingEdge(dut.i_clk)
+    assert not int(dut.o_smp_valid.value), "output valid after soft reset"
+    items = bench.frame_items(3, 4, plan, p_missing=0.1, p_zero=0.1)
+    expected = bench.model().run(items)
+    await bench.run(items, expected, 1.0, 0.7)
+
+
+# =============================================================================
+# Runner
+# =============================================================================
+ROOT = Path(__file__).resolve().parents[3]
+BUILD = ROOT / "build" / "itfm" / "mitig"
+SEED = 7523
+ITFM_FILES = ("tdbs_itfm_track.sv", "tdbs_itfm_taper.sv", "tdbs_itfm.sv")
+
+
+def test_itfm_mitig():
+    from cocotb_tools.runner import get_results, get_runner
+
+    from dv.common.runner import BUILD_ARGS, common_files
+
+    sources = common_files() + [ROOT / "rtl" / name for name in ITFM_FILES] + \
+        [Path(__file__).parent / "tb_itfm_mitig.sv"]
+    sim = get_runner("verilator")
+    sim.build(sources=[str(s) for s in sources], hdl_toplevel="tb_itfm_mitig",
+              build_dir=BUILD, build_args=BUILD_ARGS + ["-j", "2"], timescale=("1ns", "1ps"),
+              always=True)
+    results = sim.test(hdl_toplevel="tb_itfm_mitig", test_module="dv.units.itfm.test_itfm_mitig",
+                       build_dir=BUILD, test_dir=BUILD, seed=SEED,
+                       testcase=os.environ.get("ITFM_TESTCASE") or None,
+                       plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{SEED}"],
+                       results_xml=str(BUILD / "results.xml"))
+    tests, failed = get_results(results)
+    assert tests > 0, "no cocotb test ran"
+    assert failed == 0, f"{failed} of {tests} itfm mitigation tests failed"
