@@ -36,6 +36,10 @@ module tdbs_dbsm_rowbuf
   localparam int LEAD_W = 6;
   localparam logic [A_W-1:0] LAST_ADDR = A_W'(BANK_DEPTH - 1);
 
+  // Each bank RAM is padded from 75 to 128 words so that the wrapper maps it
+  // to one register-file macro rather than 3,300 flops and their read mux.
+  localparam int RAM_DEPTH = 1 << A_W;
+
   typedef logic [7:0] log_table_t[256];
 
   function automatic log_table_t make_log_table();
@@ -241,7 +245,7 @@ module tdbs_dbsm_rowbuf
   for (genvar b = 0; b < 2; b++) begin : g_buffer
     for (genvar k = 0; k < BANKS; k++) begin : g_bank
       tdbs_ram_1r1w #(
-          .DEPTH(BANK_DEPTH),
+          .DEPTH(RAM_DEPTH),
           .WIDTH(ACC_W)
       ) u_ram (
           .i_clk  (i_clk),
