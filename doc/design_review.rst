@@ -150,8 +150,9 @@ plan as it then stood.
      - major
      - A drop after the grid pass began makes the next frame's decay pass
        clear the grid, and that record sets GRID_RESTART (section 5.4).
-     - Grid not built yet; the rule is in the specification and the test
-       plan.
+     - Grid unit testbench: flush in the decay pass, the merge and the
+       write-out, each followed by a restart frame compared bit for bit with
+       the model.
    * - R2-2
      - Every missing chirp was written to DRAM as a zero slot, so a run of
        60 missing chirps at full size overflowed the input and dropped a

@@ -243,6 +243,8 @@ that follows a ``COMMIT`` (section 5.2). *Live* registers act at once.
 
 .. include:: interface/acquisition.rst
 
+.. include:: interface/itfm.rst
+
 8. Pass-1 arithmetic
 ====================
 

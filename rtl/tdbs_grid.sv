@@ -14,9 +14,6 @@ module tdbs_grid
     input  logic        [  TAG_W-1:0] i_p2_start_tag,
     input  logic                      i_grid_restart,
     input  ego_t                      i_ego,
-    // The ego result type has no yaw rate field yet, so it comes on its own
-    // port. Left open, it reads as zero (no heading change).
-    input  logic signed [       23:0] i_ego_yaw = '0,
     input  logic        [ TIME_W-1:0] i_frame_time,
     input  logic                      i_pt_valid,
     output logic                      o_pt_ready,
@@ -211,7 +208,7 @@ module tdbs_grid
       .i_speed       (i_ego.speed),
       .i_heading     (i_ego.heading),
       .i_good        (i_ego.good),
-      .i_yaw         (i_ego_yaw),
+      .i_yaw         (i_ego.yaw),
       .i_mount_x     (i_ctx[i_p2_start_tag].cfg.mount_x),
       .i_mount_y     (i_ctx[i_p2_start_tag].cfg.mount_y),
       .i_mount_yaw   (i_ctx[i_p2_start_tag].cfg.mount_yaw),

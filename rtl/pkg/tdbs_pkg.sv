@@ -313,6 +313,7 @@ package tdbs_pkg;
     logic signed [23:0]    vy;
     logic [23:0]           speed;
     logic [15:0]           heading;
+    logic signed [23:0]    yaw;
     logic [15:0]           health;
     logic                  good;
     logic                  in_range;

@@ -77,6 +77,7 @@ module tb_grid
     ego.speed    = i_ego_speed;
     ego.heading  = i_ego_heading;
     ego.good     = i_ego_good;
+    ego.yaw      = i_ego_yaw;
     ego.vx       = 24'h5A5A5A;
     ego.vy       = 24'hA5A5A5;
 
@@ -98,7 +99,6 @@ module tb_grid
       .i_p2_start_tag   (i_start_tag),
       .i_grid_restart   (i_grid_restart),
       .i_ego            (ego),
-      .i_ego_yaw        (i_ego_yaw),
       .i_frame_time     (i_frame_time),
       .i_pt_valid       (i_pt_valid),
       .o_pt_ready       (o_pt_ready),
