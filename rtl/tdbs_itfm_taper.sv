@@ -379,9 +379,13 @@ module tdbs_itfm_taper
   // Assertions
   // ===========================================================================
 `ifndef SYNTHESIS
-  // the leaving sample never waits on a flag that has not arrived
-  a_window_complete :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) shift && !i_valid |-> !tail_open_r);
+  // an RX enters the window without gaps, which the distance search relies on
+  a_rx_contiguous :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_valid && i_smp.kind == TOK_DATA && i_smp.index != '0 |->
+                   win_valid_r[0] && win_entry_r[0].smp.kind == TOK_DATA &&
+                   win_entry_r[0].smp.rx == i_smp.rx &&
+                   win_entry_r[0].smp.index == i_smp.index - 1'b1);
 
   a_bubble_between_rx :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -126,10 +126,12 @@ A burst is a run of consecutive samples with g_i = 0 in one RX of a chirp
 that is not zeroed, and an RX zeroed by the whole-chirp rule counts as one
 burst. The chirp's burst count is the sum over its four RX. The frame count
 is the sum of the burst counts of the frame's chirps, saturating at 65,535.
-itfm reports it to ctl once per FRAME_END token on its stat event
-(section 11.3), no later than the cycle in which that FRAME_END is first
-offered on its output, whether or not the frame is dropped. ctl sets quality
-bit INTERFERENCE (section 5.7) for a frame whose count is not zero.
+The frame count leaves itfm on the frame's FRAME_END token, in bits 15:0 of
+its ``sample`` field (bits 31:16 are 0), whether or not the frame is
+dropped. The FRAME_END token is otherwise unchanged, and MISSING tokens still
+carry a zero sample. ctl takes the count where the FRAME_END token passes from
+itfm to rfft and sets quality bit INTERFERENCE (section 5.7) for a frame
+whose count is not zero.
 
 Register
 ~~~~~~~~
@@ -137,7 +139,7 @@ Register
 ``ITFM_CTRL`` is a staged register at offset 0x0A8 with reset value
 0x0008_6021. Mitigation resets on at a factor of 6.0, because the threshold
 follows each RX's own median and so suits any front-end gain, while a
-Gaussian noise sample exceeds it with a probability near 10^−10. The table
+Gaussian noise sample exceeds it with a probability below 10^−9. The table
 lists its fields. Every value is legal.
 
 ==================  ======  =====  =====================================================
@@ -149,16 +151,3 @@ ITFM_CTRL.FACTOR    15:8    0x60   Threshold over the median, unsigned Q4.4
 ITFM_CTRL.WHOLE     19:16   8      Flagged fraction of a chirp, in sixteenths of N_s,
                                    above which an RX is zeroed whole
 ==================  ======  =====  =====================================================
-
-Stat event
-~~~~~~~~~~
-
-The table lists the event that itfm sends to ctl.
-
-=================  =====  ==========================================================
-Port               Width  Meaning
-=================  =====  ==========================================================
-``o_stat_valid``   1      One-cycle pulse, once per FRAME_END token
-``o_stat_tag``     2      Frame tag of the FRAME_END
-``o_stat_count``   16     Frame count of mitigated bursts, saturating at 65,535
-=================  =====  ==========================================================
