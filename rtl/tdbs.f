@@ -56,17 +56,17 @@ rtl/tdbs_dma_wbuf.sv
 rtl/tdbs_dma_wr.sv
 rtl/tdbs_ego.sv
 rtl/tdbs_grid.sv
+rtl/tdbs_grid_mul_iter.sv
+rtl/tdbs_grid_out.sv
+rtl/tdbs_grid_pose.sv
+rtl/tdbs_grid_rot.sv
+rtl/tdbs_grid_store.sv
 rtl/tdbs_ingest.sv
-rtl/tdbs_itfm_track.sv
-rtl/tdbs_itfm_taper.sv
 rtl/tdbs_itfm.sv
+rtl/tdbs_itfm_taper.sv
+rtl/tdbs_itfm_track.sv
 rtl/tdbs_rfft.sv
 rtl/tdbs_rfft_stage.sv
 rtl/tdbs_rfft_twiddle_rom.sv
 rtl/tdbs_rfft_window.sv
-rtl/tdbs_grid_mul_iter.sv
-rtl/tdbs_grid_pose.sv
-rtl/tdbs_grid_rot.sv
-rtl/tdbs_grid_store.sv
-rtl/tdbs_grid_out.sv
 rtl/tdbs_top.sv

@@ -17,3 +17,7 @@ lint_off -rule UNUSEDPARAM -file "*rtl/tdbs_*_pkg.sv"
 // An output that the parent does not need is connected to nothing with an
 // empty named connection, which states the intent at the instance.
 lint_off -rule PINCONNECTEMPTY
+
+// The ego result's yaw rate is used by the grid only.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/tdbs_dbsm.sv" -match "*'i_ego'[41:18]*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/tdbs_ctl_seq.sv" -match "*'i_ego'[41:18]*"
