@@ -475,8 +475,8 @@ module tdbs_cube_rd
   logic [RX_W-1:0] rx_nxt;
   logic            col_fire;
 
+  assign o_col_valid = pf_valid && !stop;
   always_comb begin
-    o_col_valid   = pf_valid && !stop;
     col_fire      = o_col_valid && i_col_ready;
     pf_pop        = pf_valid && (stop || (i_col_ready && rx_r == RX_W'(NUM_RX - 1)));
 

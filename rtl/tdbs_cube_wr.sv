@@ -650,17 +650,18 @@ module tdbs_cube_wr
   logic                  b_err;
   logic                  push_last;
 
-  always_comb begin
-    o_wr_aw_valid = aq_valid && ready_bursts_r != '0 && (!i_soft_reset || aw_hold_r);
-    o_wr_aw.addr = aq_out;
-    o_wr_aw.len = LAST_BEAT;
-    aw_fire = o_wr_aw_valid && i_wr_aw_ready;
+  // Valid and payload stay apart from the ready logic below
+  assign o_wr_aw_valid = aq_valid && ready_bursts_r != '0 && (!i_soft_reset || aw_hold_r);
+  assign o_wr_aw.addr  = aq_out;
+  assign o_wr_aw.len   = LAST_BEAT;
+  assign w_last        = w_beat_r == LAST_BEAT;
+  assign o_wr_w_valid  = wq_valid && w_credit_r != '0;
+  assign o_wr_w.data   = wq_out;
+  assign o_wr_w.strb   = i_soft_reset ? '0 : '1;
+  assign o_wr_w.last   = w_last;
 
-    w_last = w_beat_r == LAST_BEAT;
-    o_wr_w_valid = wq_valid && w_credit_r != '0;
-    o_wr_w.data = wq_out;
-    o_wr_w.strb = i_soft_reset ? '0 : '1;
-    o_wr_w.last = w_last;
+  always_comb begin
+    aw_fire = o_wr_aw_valid && i_wr_aw_ready;
     w_fire = o_wr_w_valid && i_wr_w_ready;
 
     // Complete bursts whose AW was never raised are dropped on a soft reset

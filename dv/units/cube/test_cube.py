@@ -33,6 +33,7 @@ class Memory:
         self.writes = {}
         self.aw_queue = []
         self.w_open = None
+        self.w_early = []
         self.b_queue = []
         self.b_err_addrs = set()
         self.r_err_addrs = set()
@@ -79,6 +80,8 @@ class Bench:
         self.w_in_burst = False
         self.ctx_dirty = False
         self.idle = 0
+        # tb_cube_dma puts the AXI4 master of tdbs_dma at these ports
+        self.axi_level = dut._name == "tb_cube_dma"
 
     def set(self, name, value):
         if self.driven.get(name) != value:
@@ -210,39 +213,20 @@ class Bench:
                 m.errors.append(f"AW {addr:#x} len {int(d.o_aw_len.value)}")
             m.aw_queue.append(addr)
 
-        # W: after its AW, no bubble inside a burst
+        # W: no bubble inside a burst, and at the client port never ahead of its AW
         w_valid = status & 4
         if self.w_in_burst and not w_valid:
             m.errors.append(f"W bubble at cycle {self.cycle}")
         if w_valid and w_ready:
-            if m.w_open is None:
-                if not m.aw_queue:
-                    m.errors.append(f"W before AW at cycle {self.cycle}")
-                    m.aw_queue.append(0)
-                m.w_open = [m.aw_queue.pop(0), 0]
-            addr = m.w_open[0] + 16 * m.w_open[1]
-            strb = int(d.o_w_strb.value)
             last = int(d.o_w_last.value)
-            if strb == 0xFFFF:
-                m.mem[addr] = int(d.o_w_data.value)
-                m.writes[addr] = m.writes.get(addr, 0) + 1
-            elif strb != 0:
-                m.errors.append(f"partial strobe {strb:#x}")
-            else:
-                m.errors.append("strobes off")
-            if last != int(m.w_open[1] == 15):
-                m.errors.append(f"wlast at beat {m.w_open[1]}")
-            m.w_open[1] += 1
+            if m.w_open is None and not m.aw_queue and not self.axi_level:
+                m.errors.append(f"W before AW at cycle {self.cycle}")
+            m.w_early.append((int(d.o_w_data.value), int(d.o_w_strb.value), last))
             self.w_in_burst = not last
-            if last:
-                lat = self.cycle + rng.randint(*m.latency) // 4
-                if m.b_queue:
-                    lat = max(lat, m.b_queue[-1][0])
-                resp = 2 if m.w_open[0] in m.b_err_addrs else 0
-                m.b_queue.append((lat, m.w_open[0], resp))
-                m.w_open = None
         elif w_valid:
             self.w_in_burst = True
+        while m.w_early and (m.w_open is not None or m.aw_queue):
+            self.apply_w(*m.w_early.pop(0))
 
         # AR
         if ar_ready and status & 8:
@@ -285,6 +269,29 @@ class Bench:
         self.cycle += 1
         assert self.cycle < WATCHDOG, "cycle watchdog"
 
+    def apply_w(self, data, strb, last):
+        m = self.mem
+        if m.w_open is None:
+            m.w_open = [m.aw_queue.pop(0), 0]
+        addr = m.w_open[0] + 16 * m.w_open[1]
+        if strb == 0xFFFF:
+            m.mem[addr] = data
+            m.writes[addr] = m.writes.get(addr, 0) + 1
+        elif strb != 0:
+            m.errors.append(f"partial strobe {strb:#x}")
+        else:
+            m.errors.append("strobes off")
+        if last != int(m.w_open[1] == 15):
+            m.errors.append(f"wlast at beat {m.w_open[1]}")
+        m.w_open[1] += 1
+        if last:
+            lat = self.cycle + self.rng.randint(*m.latency) // 4
+            if m.b_queue:
+                lat = max(lat, m.b_queue[-1][0])
+            resp = 2 if m.w_open[0] in m.b_err_addrs else 0
+            m.b_queue.append((lat, m.w_open[0], resp))
+            m.w_open = None
+
     async def hard_reset(self, cycles=3):
         """Reset the unit and its memory model together, as AXI requires."""
         d = self.dut
@@ -301,7 +308,7 @@ class Bench:
         await FallingEdge(d.i_clk)
         self.set("i_rst_n", 1)
         m = self.mem
-        m.aw_queue, m.w_open, m.b_queue, m.r_bursts = [], None, [], {}
+        m.aw_queue, m.w_open, m.b_queue, m.r_bursts, m.w_early = [], None, [], {}, []
         m.outstanding_reads = 0
         m.readable = None
         self.bin_queue, self.bin_current = [], None
@@ -345,9 +352,9 @@ async def write_frames(bench, frames):
         assert tag == frame.tag, f"cube_done tag {tag}, expected {frame.tag}"
         for entry in b_left:
             assert not in_buffer(frame, entry[1]), "cube_done before every B"
-        assert w_open is None or not in_buffer(frame, w_open[0]), "cube_done before W"
+        assert w_open is None or not in_buffer(frame, w_open[0]), "cube_done before its last W"
         for addr in aw_left:
-            assert not in_buffer(frame, addr), "cube_done before W"
+            assert not in_buffer(frame, addr), f"cube_done before the W beats of {addr:#x}"
 
 
 def check_image(bench, frame):
@@ -581,20 +588,36 @@ BUILD = Path(os.environ.get("CUBE_BUILD_DIR", ROOT / "build" / "cube"))
 RTL = ["rtl/tdbs_cube_wr.sv", "rtl/tdbs_cube_rob.sv", "rtl/tdbs_cube_rd.sv", "rtl/tdbs_cube.sv"]
 
 
-def test_cube():
+DMA_RTL = ["rtl/tdbs_dma_wr.sv", "rtl/tdbs_dma_rd.sv", "rtl/tdbs_dma_wbuf.sv",
+           "rtl/tdbs_dma_out.sv", "rtl/tdbs_dma_ring.sv", "rtl/tdbs_dma.sv"]
+DMA_TESTS = ["test_errors_and_drop", "test_flush", "test_read_rate"]
+
+
+def run_bench(toplevel, rtl, build_dir, testcase):
     from cocotb_tools.runner import get_results, get_runner
 
     from dv.common.runner import BUILD_ARGS, common_files
 
-    sources = common_files() + [RTL_DIR / f for f in RTL] + [Path(__file__).parent / "tb_cube.sv"]
+    sources = common_files() + [RTL_DIR / f for f in rtl] + [Path(__file__).parent / f"{toplevel}.sv"]
     sim = get_runner("verilator")
-    sim.build(sources=[str(s) for s in sources], hdl_toplevel="tb_cube", build_dir=BUILD,
+    sim.build(sources=[str(s) for s in sources], hdl_toplevel=toplevel, build_dir=build_dir,
               build_args=BUILD_ARGS, timescale=("1ns", "1ps"), always=True)
-    results = sim.test(hdl_toplevel="tb_cube", test_module="dv.units.cube.test_cube",
-                       build_dir=BUILD, test_dir=BUILD, seed=20261,
-                       testcase=os.environ.get("CUBE_TESTCASE") or None,
+    results = sim.test(hdl_toplevel=toplevel, test_module="dv.units.cube.test_cube",
+                       build_dir=build_dir, test_dir=build_dir, seed=20261, testcase=testcase,
                        plusargs=["+verilator+rand+reset+2", "+verilator+seed+20261"],
-                       results_xml=str(BUILD / "results.xml"))
+                       results_xml=str(build_dir / "results.xml"))
     tests, failed = get_results(results)
     assert tests > 0, "no cocotb test ran"
-    assert failed == 0, f"{failed} of {tests} cube tests failed"
+    assert failed == 0, f"{failed} of {tests} {toplevel} tests failed"
+
+
+def test_cube():
+    """Every test on the unit with the memory model at its client ports."""
+    run_bench("tb_cube", RTL, BUILD, os.environ.get("CUBE_TESTCASE") or None)
+
+
+def test_cube_dma():
+    """The interface tests again through tdbs_dma and its AXI4 master."""
+    selected = os.environ.get("CUBE_TESTCASE")
+    run_bench("tb_cube_dma", RTL + DMA_RTL, BUILD / "dma",
+              [selected] if selected else DMA_TESTS)
