@@ -124,6 +124,7 @@ module tdbs_ctl_regs
   localparam logic [WORD_W-1:0] A_WATCHDOG = WORD_W'('h09C >> 2);
   localparam logic [WORD_W-1:0] A_VEL_SPAN = WORD_W'('h0A0 >> 2);
   localparam logic [WORD_W-1:0] A_RANGE_BIN = WORD_W'('h0A4 >> 2);
+  localparam logic [WORD_W-1:0] A_ITFM_CTRL = WORD_W'('h0A8 >> 2);
   localparam logic [WORD_W-1:0] A_CAN_SPEED_TS_LO = WORD_W'('h100 >> 2);
   localparam logic [WORD_W-1:0] A_CAN_SPEED_TS_HI = WORD_W'('h104 >> 2);
   localparam logic [WORD_W-1:0] A_CAN_SPEED = WORD_W'('h108 >> 2);
@@ -335,7 +336,7 @@ module tdbs_ctl_regs
       wr_tbl_index = {1'b0, aw_addr_r[7:0]};
     end
 
-    wr_staged = wr_reg && (wr_word >= A_FRAME_SIZE) && (wr_word <= A_RANGE_BIN) &&
+    wr_staged = wr_reg && (wr_word >= A_FRAME_SIZE) && (wr_word <= A_ITFM_CTRL) &&
         (wr_word != WORD_W'('h07C >> 2));
 
     ring_setup_ok = !i_ring_busy && !soft_active_r && !hard_reset_r && (ring_size_r <= RING_MAX) &&
@@ -445,6 +446,12 @@ module tdbs_ctl_regs
         A_WATCHDOG:        staged_nxt.watchdog = wd[23:0];
         A_VEL_SPAN:        staged_nxt.vel_span = wd[23:0];
         A_RANGE_BIN:       staged_nxt.range_bin = wd[15:0];
+        A_ITFM_CTRL: begin
+          staged_nxt.itfm_enable = wd[0];
+          staged_nxt.itfm_dilate = wd[5:4];
+          staged_nxt.itfm_factor = wd[15:8];
+          staged_nxt.itfm_whole  = wd[19:16];
+        end
         A_CAN_SPEED_TS_LO: can_speed_shadow_nxt[31:0] = wd;
         A_CAN_SPEED_TS_HI: can_speed_shadow_nxt[63:32] = wd;
         A_CAN_SPEED: begin
@@ -550,6 +557,10 @@ module tdbs_ctl_regs
       staged_r.watchdog      <= 24'h40_0000;
       staged_r.vel_span      <= 24'h20_7230;
       staged_r.range_bin     <= 16'h199A;
+      staged_r.itfm_enable   <= 1'b1;
+      staged_r.itfm_dilate   <= 2'd2;
+      staged_r.itfm_factor   <= 8'h60;
+      staged_r.itfm_whole    <= 4'd8;
       enable_r               <= 1'b0;
       commit_r               <= 1'b0;
       irq_status_r           <= '0;
@@ -676,6 +687,16 @@ module tdbs_ctl_regs
         A_WATCHDOG: rd_value = {8'd0, staged_r.watchdog};
         A_VEL_SPAN: rd_value = {8'd0, staged_r.vel_span};
         A_RANGE_BIN: rd_value = {16'd0, staged_r.range_bin};
+        A_ITFM_CTRL:
+        rd_value = {
+          12'd0,
+          staged_r.itfm_whole,
+          staged_r.itfm_factor,
+          2'd0,
+          staged_r.itfm_dilate,
+          3'd0,
+          staged_r.itfm_enable
+        };
         A_CAN_SPEED_TS_LO: rd_value = can_speed_ts_r[31:0];
         A_CAN_SPEED_TS_HI: rd_value = can_speed_ts_r[63:32];
         A_CAN_SPEED: rd_value = can_speed_r;

@@ -49,6 +49,9 @@ module tdbs_ctl_seq
     input  logic          [     TAG_W-1:0] i_overflow_tag,
     input  logic                           i_frame_end_valid,
     input  acq_stat_t                      i_frame_end_stat,
+    input  logic                           i_itfm_valid,
+    input  logic          [     TAG_W-1:0] i_itfm_tag,
+    input  logic          [          15:0] i_itfm_count,
     input  logic                           i_rfft_sat_valid,
     input  logic          [     TAG_W-1:0] i_rfft_sat_tag,
     input  logic          [          15:0] i_rfft_sat_count,
@@ -455,6 +458,10 @@ module tdbs_ctl_seq
       end
       if (overflow_hit) reason = DROP_INPUT_OVERFLOW;
 
+      if (live && !was_dropped && i_itfm_valid && (i_itfm_tag == TAG_W'(i))) begin
+        rec_nxt[i].itfm_bursts             = i_itfm_count;
+        rec_nxt[i].quality[Q_INTERFERENCE] = i_itfm_count != '0;
+      end
       if (live && !was_dropped && i_rfft_sat_valid && (i_rfft_sat_tag == TAG_W'(i))) begin
         rec_nxt[i].rfft_sat            = i_rfft_sat_count;
         rec_nxt[i].quality[Q_RFFT_SAT] = i_rfft_sat_count != '0;

@@ -211,7 +211,7 @@ module tdbs_dma_ring
     body[1] = {8'd0, rec_r.ego_speed, 5'd0, rec_r.det_count, rec_r.list_count, rec_r.t_last};
     body[2] = {rec_r.dfft_sat, rec_r.rfft_sat, 12'd0, rec_r.sat_rx, rec_r.duplicate, 2'd0,
                rec_r.short_long, rec_r.crc, rec_r.missing, rec_r.ego_health, rec_r.ego_heading};
-    body[3] = '0;
+    body[3] = {112'd0, rec_r.itfm_bursts};
   end
 
   assign o_rec_ready = (rec_state_r == REC_IDLE);

@@ -19,14 +19,21 @@ module tdbs_itfm
     input  ing_beat_t               i_beat,
     output logic                    o_smp_valid,
     input  logic                    i_smp_ready,
-    output smp_t                    o_smp,
-
-    // ITFM_CTRL fields of every tag; unconnected means mitigation off
-    input logic [NUM_CTX-1:0]      i_itfm_enable = '0,
-    input logic [NUM_CTX-1:0][1:0] i_itfm_dilate = '0,
-    input logic [NUM_CTX-1:0][7:0] i_itfm_factor = '0,
-    input logic [NUM_CTX-1:0][3:0] i_itfm_whole = '0
+    output smp_t                    o_smp
 );
+
+  // ITFM_CTRL fields of every tag
+  logic [NUM_CTX-1:0]      itfm_enable;
+  logic [NUM_CTX-1:0][1:0] itfm_dilate;
+  logic [NUM_CTX-1:0][7:0] itfm_factor;
+  logic [NUM_CTX-1:0][3:0] itfm_whole;
+
+  for (genvar t = 0; t < NUM_CTX; t++) begin : g_itfm_cfg
+    assign itfm_enable[t] = i_ctx[t].cfg.itfm_enable;
+    assign itfm_dilate[t] = i_ctx[t].cfg.itfm_dilate;
+    assign itfm_factor[t] = i_ctx[t].cfg.itfm_factor;
+    assign itfm_whole[t]  = i_ctx[t].cfg.itfm_whole;
+  end
 
   localparam int unsigned NUM_BUFS = 2;
   localparam int unsigned WORD_W = CPLX_W + 1;
@@ -184,9 +191,9 @@ module tdbs_itfm
     s1_beat_r    <= in_beat;
     s1_buf_r     <= wr_buf_r;
     s1_mag_r     <= in_mag;
-    s1_enable_r  <= i_itfm_enable[in_beat.tag];
-    s1_factor_r  <= i_itfm_factor[in_beat.tag];
-    s1_whole_r   <= i_itfm_whole[in_beat.tag];
+    s1_enable_r  <= itfm_enable[in_beat.tag];
+    s1_factor_r  <= itfm_factor[in_beat.tag];
+    s1_whole_r   <= itfm_whole[in_beat.tag];
     s1_samples_r <= i_ctx[in_beat.tag].cfg.n_samples;
   end
 
@@ -501,7 +508,7 @@ module tdbs_itfm
       .i_clk   (i_clk),
       .i_rst_n (core_rst_n),
       .i_ctx   (i_ctx),
-      .i_dilate(i_itfm_dilate),
+      .i_dilate(itfm_dilate),
       .i_valid (p2_valid_r),
       .i_smp   (p2_smp_r),
       .i_flag  (p2_flag_r),

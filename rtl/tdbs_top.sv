@@ -107,6 +107,9 @@ module tdbs_top
   acq_stat_t          frame_end_stat;
   logic               acquiring;
 
+  logic               itfm_valid;
+  logic [TAG_W-1:0]   itfm_tag;
+  logic [15:0]        itfm_count;
   logic               rfft_sat_valid;
   logic [TAG_W-1:0]   rfft_sat_tag;
   logic [15:0]        rfft_sat_count;
@@ -299,6 +302,11 @@ module tdbs_top
       .i_smp_ready  (smp_ready),
       .o_smp        (smp)
   );
+
+  // The chirp store reports its burst count on the frame's FRAME_END token
+  assign itfm_valid = smp_valid && smp_ready && (smp.kind == TOK_FRAME_END);
+  assign itfm_tag   = smp.tag;
+  assign itfm_count = smp.sample[15:0];
 
   tdbs_rfft u_rfft (
       .i_clk               (i_clk),
@@ -662,6 +670,9 @@ module tdbs_top
       .i_frame_end_valid   (frame_end_valid),
       .i_frame_end_stat    (frame_end_stat),
       .i_acquiring         (acquiring),
+      .i_itfm_valid        (itfm_valid),
+      .i_itfm_tag          (itfm_tag),
+      .i_itfm_count        (itfm_count),
       .i_rfft_sat_valid    (rfft_sat_valid),
       .i_rfft_sat_tag      (rfft_sat_tag),
       .i_rfft_sat_count    (rfft_sat_count),

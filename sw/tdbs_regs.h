@@ -48,6 +48,7 @@
 #define TDBS_WATCHDOG               0x009C
 #define TDBS_VEL_SPAN               0x00A0
 #define TDBS_RANGE_BIN              0x00A4
+#define TDBS_ITFM_CTRL              0x00A8
 #define TDBS_CAN_SPEED_TS_LO        0x0100
 #define TDBS_CAN_SPEED_TS_HI        0x0104
 #define TDBS_CAN_SPEED              0x0108
@@ -105,6 +106,7 @@
 #define TDBS_WATCHDOG_RESET         0x00400000
 #define TDBS_VEL_SPAN_RESET         0x00207230
 #define TDBS_RANGE_BIN_RESET        0x0000199A
+#define TDBS_ITFM_CTRL_RESET        0x00086021
 #define TDBS_CAN_SPEED_TS_LO_RESET  0x00000000
 #define TDBS_CAN_SPEED_TS_HI_RESET  0x00000000
 #define TDBS_CAN_SPEED_RESET        0x00000000
@@ -222,6 +224,14 @@
 #define TDBS_WATCHDOG_MASK              0x00FFFFFF
 #define TDBS_VEL_SPAN_MASK              0x00FFFFFF
 #define TDBS_RANGE_BIN_MASK             0x0000FFFF
+#define TDBS_ITFM_CTRL_ENABLE_SHIFT     0
+#define TDBS_ITFM_CTRL_ENABLE_MASK      0x00000001
+#define TDBS_ITFM_CTRL_DILATE_SHIFT     4
+#define TDBS_ITFM_CTRL_DILATE_MASK      0x00000030
+#define TDBS_ITFM_CTRL_FACTOR_SHIFT     8
+#define TDBS_ITFM_CTRL_FACTOR_MASK      0x0000FF00
+#define TDBS_ITFM_CTRL_WHOLE_SHIFT      16
+#define TDBS_ITFM_CTRL_WHOLE_MASK       0x000F0000
 
 /* ----------------------------------------------------------------------------
  * Drop reasons and record stages

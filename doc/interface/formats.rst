@@ -124,7 +124,8 @@ Bytes   Size   Field
 100-103 32     9:0 MISSING, 19:10 CRC, 29:20 SHORT_LONG
 104-107 32     9:0 DUPLICATE, 19:10 SAT_RX
 108-111 32     15:0 RFFT_SAT, 31:16 DFFT_SAT (saturating counts)
-112-127        Zero
+112-115 32     15:0 ITFM_BURSTS, interference bursts mitigated (section 7.5)
+116-127        Zero
 ======  =====  ==================================================================
 
 A drop record has DROPPED set, the reason and the counts known when it was

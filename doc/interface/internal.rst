@@ -21,7 +21,8 @@ ingest → itfm          ing_beat_t    DATA beats of a chirp (index = sample num
 itfm → rfft            smp_t         Per closed chirp: RX 0 to 3 in turn, samples 0 to N_s − 1, zeroing
                                      and weighting applied, ``last`` on sample N_s − 1 of each RX.
                                      MISSING runs are expanded to one token a position. MISSING and
-                                     FRAME_END tokens pass in order.
+                                     FRAME_END tokens pass in order; FRAME_END carries the frame's
+                                     interference burst count in ``sample[15:0]``.
 rfft → cube            rbin_t        Per RX: the N_r bins in bit-reversed order, ``bin`` holding the
                                      natural bin number, ``last`` on the RX's final bin. Tokens pass in
                                      order.

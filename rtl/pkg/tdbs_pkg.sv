@@ -173,6 +173,10 @@ package tdbs_pkg;
     logic [23:0]           watchdog;
     logic [23:0]           vel_span;
     logic [15:0]           range_bin;
+    logic                  itfm_enable;
+    logic [1:0]            itfm_dilate;
+    logic [7:0]            itfm_factor;
+    logic [3:0]            itfm_whole;
   } cfg_t;
 
   // Context entry, looked up by frame tag
@@ -432,6 +436,7 @@ package tdbs_pkg;
     logic [9:0]            sat_rx;
     logic [15:0]           rfft_sat;
     logic [15:0]           dfft_sat;
+    logic [15:0]           itfm_bursts;
   } record_t;
 
   // ===========================================================================

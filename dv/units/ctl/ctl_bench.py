@@ -25,7 +25,8 @@ CFG_FIELDS = [
     ("alias_margin", 16), ("mount_x", 16), ("mount_y", 16), ("mount_yaw", 16),
     ("can_max_age", 32), ("ego_gate", 16), ("dbs_vtol", 16), ("dbs_atol", 16),
     ("dbs_xtol", 16), ("grid_decay", 16), ("watchdog", 24), ("vel_span", 24),
-    ("range_bin", 16),
+    ("range_bin", 16), ("itfm_enable", 1), ("itfm_dilate", 2), ("itfm_factor", 8),
+    ("itfm_whole", 4),
 ]
 CFG_W = sum(w for _, w in CFG_FIELDS)
 CTX_FIELDS = [
@@ -38,6 +39,7 @@ RECORD_FIELDS = [
     ("start_kept", 1), ("t_start", 64), ("t_last", 64), ("list_count", 16), ("det_count", 11),
     ("ego_speed", 24), ("ego_heading", 16), ("ego_health", 16), ("missing", 10), ("crc", 10),
     ("short_long", 10), ("duplicate", 10), ("sat_rx", 10), ("rfft_sat", 16), ("dfft_sat", 16),
+    ("itfm_bursts", 16),
 ]
 ACQ_STAT_FIELDS = [
     ("tag", 2), ("t_last", 64), ("missing", 10), ("crc", 10), ("short_long", 10),
@@ -46,7 +48,7 @@ ACQ_STAT_FIELDS = [
 P1_STAT_FIELDS = [("tag", 2), ("det_count", 11), ("det_over", 16)]
 P2_STAT_FIELDS = [("tag", 2), ("list_count", 16), ("list_over", 16), ("dbs_cells", 16)]
 EGO_FIELDS = [
-    ("tag", 2), ("vx", 24), ("vy", 24), ("speed", 24), ("heading", 16), ("health", 16),
+    ("tag", 2), ("vx", 24), ("vy", 24), ("speed", 24), ("heading", 16), ("yaw", 24), ("health", 16),
     ("good", 1), ("in_range", 1),
 ]
 TBL_WR_FIELDS = [("sel", 2), ("bank", 1), ("index", 9), ("data", 32)]
@@ -83,7 +85,7 @@ def header_defines(path=HEADER):
 
 REGS = header_defines()
 PULSES = [
-    "i_frame_start", "i_overflow_valid", "i_frame_end_valid", "i_rfft_sat_valid",
+    "i_frame_start", "i_overflow_valid", "i_frame_end_valid", "i_itfm_valid", "i_rfft_sat_valid",
     "i_cube_done_valid", "i_rd_done_valid", "i_dfft_sat_valid", "i_cfar_stat_valid",
     "i_p1_done_valid", "i_ego_valid", "i_p2_done_valid", "i_grid_done_valid",
     "i_out_done_valid", "i_claim_done_valid", "i_rec_done_valid",

@@ -67,6 +67,7 @@ SPEC_REGS = [
     ("WATCHDOG", 0x09C, "RW", 0x0040_0000, 0x00FF_FFFF),
     ("VEL_SPAN", 0x0A0, "RW", 0x0020_7230, 0x00FF_FFFF),
     ("RANGE_BIN", 0x0A4, "RW", 0x0000_199A, 0x0000_FFFF),
+    ("ITFM_CTRL", 0x0A8, "RW", 0x0008_6021, 0x000F_FF31),
     ("CAN_SPEED_TS_LO", 0x100, "CAN", 0, 0),
     ("CAN_SPEED_TS_HI", 0x104, "CAN", 0, 0),
     ("CAN_SPEED", 0x108, "RW", 0, 0xFFFF_FFFF),
@@ -166,7 +167,7 @@ async def test_reset_values_and_access(dut):
         assert await bench.read(offset + 4 * (words - 1)) == 0
 
     # Unmapped addresses read 0 and ignore writes
-    for offset in [0x03C, 0x07C, 0x0A8, 0x118, 0x200, 0x0FFC, 0x1C30, 0x2000, 0xFFFC]:
+    for offset in [0x03C, 0x07C, 0x0AC, 0x118, 0x200, 0x0FFC, 0x1C30, 0x2000, 0xFFFC]:
         assert await bench.write(offset, 0xFFFF_FFFF) == OKAY
         assert await bench.read(offset) == 0, f"unmapped {offset:#x} reads non-zero"
 

@@ -321,7 +321,7 @@ async def test_claim_outputs_record(dut):
     rec_fields = dict(seq=0x1234, quality=0x00A5, t_start=0x1111222233334444, t_last=0x5555666677778888,
                       list_count=5, det_count=77, ego_speed=0x0ABCDE, ego_heading=0x4000,
                       ego_health=0x0003, missing=3, crc=2, short_long=1, duplicate=4, sat_rx=5,
-                      rfft_sat=6, dfft_sat=7)
+                      rfft_sat=6, dfft_sat=7, itfm_bursts=9)
     rec = pack_record(rec_fields)
     state = {"sent": False}
 
@@ -348,6 +348,8 @@ async def test_claim_outputs_record(dut):
     assert int.from_bytes(body[36:40], "little") == (1 << 20) | (2 << 10) | 3
     assert int.from_bytes(body[40:44], "little") == (5 << 10) | 4
     assert int.from_bytes(body[44:48], "little") == (7 << 16) | 6
+    assert int.from_bytes(body[48:52], "little") == 9
+    assert body[52:64] == bytes(12)
     word0 = int.from_bytes(mem.read_bytes(base, 4), "little")
     assert word0 == 0b010, f"word 0 {word0:#x}"
     assert int.from_bytes(mem.read_bytes(base + 8, 8), "little") == img, "host field overwritten"
@@ -364,7 +366,7 @@ def pack_record(f):
               ("start_kept", 1), ("t_start", 64), ("t_last", 64), ("list_count", 16),
               ("det_count", 11), ("ego_speed", 24), ("ego_heading", 16), ("ego_health", 16),
               ("missing", 10), ("crc", 10), ("short_long", 10), ("duplicate", 10), ("sat_rx", 10),
-              ("rfft_sat", 16), ("dfft_sat", 16)]
+              ("rfft_sat", 16), ("dfft_sat", 16), ("itfm_bursts", 16)]
     f = dict(f)
     f.setdefault("start_kept", 1)
     v = 0

@@ -54,6 +54,10 @@ module tb_itfm_mitig
       ctx[t].cfg.n_samples  = i_ctx_samples[t*NS_W+:NS_W];
       ctx[t].cfg.n_tx       = i_ctx_ntx[t*NTX_W+:NTX_W];
       ctx[t].cfg.sat_weight = i_ctx_weight[t*16+:16];
+      ctx[t].cfg.itfm_enable = i_ctx_enable[t];
+      ctx[t].cfg.itfm_dilate = i_ctx_dilate[t*2+:2];
+      ctx[t].cfg.itfm_factor = i_ctx_factor[t*8+:8];
+      ctx[t].cfg.itfm_whole  = i_ctx_whole[t*4+:4];
     end
   end
 
@@ -77,11 +81,7 @@ module tb_itfm_mitig
       .i_beat       (beat),
       .o_smp_valid  (o_smp_valid),
       .i_smp_ready  (i_smp_ready),
-      .o_smp        (smp),
-      .i_itfm_enable(i_ctx_enable),
-      .i_itfm_dilate(i_ctx_dilate),
-      .i_itfm_factor(i_ctx_factor),
-      .i_itfm_whole (i_ctx_whole)
+      .o_smp        (smp)
   );
 
   assign o_smp_kind   = smp.kind;
