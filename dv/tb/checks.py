@@ -108,6 +108,29 @@ def split_cube_writes(env, model, kept):
     return out, bursts[pos:]
 
 
+def cube_diff_summary(cfg, base, expected, seen, wrong, limit=12):
+    """Which chirps and RX the differing cube beats belong to."""
+    hits = {}
+    for addr in wrong:
+        burst = (addr - base) // 256
+        pair8 = burst % 8
+        rest = burst // 8
+        t = rest % cfg.n_tx
+        rest //= cfg.n_tx
+        group = rest % cfg.groups
+        for beat in range(16):
+            e = expected[addr][16 * beat:16 * beat + 16]
+            g = seen[addr][16 * beat:16 * beat + 16]
+            if e == g:
+                continue
+            loop = group * 16 + pair8 * 2 + beat // 8
+            for rx in range(4):
+                if e[4 * rx:4 * rx + 4] != g[4 * rx:4 * rx + 4]:
+                    hits[(loop, t, rx)] = hits.get((loop, t, rx), 0) + 1
+    items = sorted(hits.items())
+    return ", ".join(f"{k}:{v}" for k, v in items[:limit]) + (" ..." if len(items) > limit else "")
+
+
 def check_cube(env, model, report, bases, frames=None):
     """Every kept frame's cube bursts equal the model's, none lost or duplicated."""
     kept = frames if frames is not None else model.kept()
@@ -138,6 +161,8 @@ def check_cube(env, model, report, bases, frames=None):
             report.fail(f"frame {frame.seq}: {len(extra)} unexpected cube bursts, first {extra[0]:#x}")
         wrong = [a for a in expected if a in seen and seen[a] != expected[a]]
         if wrong:
+            report.fail(f"frame {frame.seq}: differing cube beats by (loop, tx, rx): "
+                        f"{cube_diff_summary(frame.cfg, base, expected, seen, wrong)}")
             a = wrong[0]
             diff = next(i for i in range(256) if seen[a][i] != expected[a][i])
             report.fail(f"frame {frame.seq}: {len(wrong)} cube bursts differ, first {a:#x} byte {diff} "

@@ -42,6 +42,8 @@ class TopEnv:
         self.desc_log = []         # (cycle, index, Descriptor)
         self.reset_log = []        # cycles at which a reset began
         dut.time_base.value = Immediate(TIME_BASE)
+        dut.stall_percent.value = Immediate(int(round(100 * stall)))
+        dut.stall_seed.value = Immediate(self.rng.getrandbits(32))
         dut.rst_n.value = Immediate(0)
         dut.s_axis_tvalid.value = Immediate(0)
         start_clock(dut, CLOCK_NS, "clk")
@@ -50,7 +52,8 @@ class TopEnv:
             self.attach_axil()
         self.source = AxiStreamSource(AxiStreamBus.from_prefix(dut, "s_axis"), dut.clk, dut.rst_n,
                                       reset_active_level=False)
-        self.dram = Dram(dut, dut.clk, dut.rst_n, latency, stall, seed)
+        # stalls are made in the wrapper, which costs no Python per cycle
+        self.dram = Dram(dut, dut.clk, dut.rst_n, latency, 0.0, seed)
         self.host = Host(self, ring_size=ring_size, list_cap=list_cap)
         self.irq_log = []
         cocotb.start_soon(self._beat_monitor())
@@ -80,11 +83,12 @@ class TopEnv:
     # reset
     async def reset(self, cycles=4):
         self.in_reset = True
-        self.reset_log.append(self.cycle())
         self.dut.rst_n.value = 0
         self.dram.reset_state()
         for _ in range(cycles):
             await FallingEdge(self.dut.clk)
+        # the cycle counter holds its initial value only after the first edge
+        self.reset_log.append(self.cycle())
         self.dut.rst_n.value = 1
         self.in_reset = False
 
@@ -170,7 +174,9 @@ class TopEnv:
                 for r in range(4):
                     payload += int(beat[r, 0] & 0xFFFF).to_bytes(2, "little")
                     payload += int(beat[r, 1] & 0xFFFF).to_bytes(2, "little")
-            await self.source.send(AxiStreamFrame(bytes(payload), tuser=[int(u) for u in tusers[a:b]]))
+            # cocotbext-axi takes tuser per byte and drives the last byte's value
+            per_byte = [int(u) for u in tusers[a:b] for _ in range(16)]
+            await self.source.send(AxiStreamFrame(bytes(payload), tuser=per_byte))
         await self.source.wait()
 
     async def idle(self, cycles):
@@ -186,6 +192,19 @@ class TopEnv:
             await ClockCycles(self.dut.clk, 500)
             waited += 500
         return True
+
+    async def diagnose(self):
+        """Registers and log sizes for a failure message."""
+        parts = []
+        for name in ("STATUS", "FRAME_COUNT", "DROP_COUNT", "RING_STATUS", "IRQ_STATUS", "CTRL"):
+            value, _ = await self.read(REG[name])
+            parts.append(f"{name}={value:#x}")
+        starts = [(c, u) for c, u, _ in self.beat_log if u & 1]
+        parts.append(f"chirp starts={len(starts)} first={starts[:2]} resets={self.reset_log} "
+                     f"regs={len(self.reg_log)} first reg={self.reg_log[:1]}")
+        parts.append(f"beats={len(self.beat_log)} records={len(self.host.captures)} "
+                     f"writes={len(self.dram.write_log)} reads={len(self.dram.read_log)}")
+        return " ".join(parts)
 
     # model
     def build_model(self, since_reset=True):

@@ -2,6 +2,7 @@
 # harness.py : build the top-level wrapper once and run cocotb tests
 # =============================================================================
 
+import hashlib
 import os
 import zlib
 from pathlib import Path
@@ -10,11 +11,25 @@ from cocotb_tools.runner import get_results, get_runner
 
 from dv.common.runner import BUILD_ARGS, ROOT, read_filelist
 
-BUILD_DIR = ROOT / "build" / "dv" / "top"
+# TDBS_RTL_DIR points at a copy of rtl/ to simulate a fixed snapshot of the design.
+RTL_DIR = Path(os.environ["TDBS_RTL_DIR"]).resolve() if os.environ.get("TDBS_RTL_DIR") else ROOT / "rtl"
+BUILD_DIR = ROOT / "build" / "dv" / ("top" if RTL_DIR == ROOT / "rtl" else "top_snapshot")
 WRAPPER = ROOT / "dv" / "tb" / "tdbs_tb_top.sv"
 TOPLEVEL = "tdbs_tb_top"
 
 _built = {}
+
+
+def sources():
+    """The simulation list, plus unit files not yet listed in it (packages first)."""
+    listed = [RTL_DIR / Path(s).relative_to(ROOT / "rtl") for s in read_filelist(RTL_DIR / "tdbs.f")]
+    names = {p.resolve() for p in listed}
+    extra = [p for p in sorted(RTL_DIR.glob("tdbs_*.sv")) if p.resolve() not in names]
+    packages = [p for p in extra if p.name.endswith("_pkg.sv")]
+    others = [p for p in extra if not p.name.endswith("_pkg.sv")]
+    head = [p for p in listed if "/pkg/" in str(p) or "/common/" in str(p) or "/macros/" in str(p)]
+    tail = [p for p in listed if p not in head]
+    return [str(p) for p in head + packages + tail + others] + [str(WRAPPER)]
 
 
 def build(build_dir=BUILD_DIR):
@@ -22,16 +37,29 @@ def build(build_dir=BUILD_DIR):
     key = str(build_dir)
     if key in _built:
         return _built[key]
-    sources = [str(s) for s in read_filelist()] + [str(WRAPPER)]
+    files = sources()
+    args = BUILD_ARGS + ["-j", "2", "-Wno-fatal"]
+    digest = hashlib.sha256(" ".join(args).encode())
+    for name in files:
+        digest.update(name.encode())
+        digest.update(Path(name).read_bytes())
+    stamp = Path(build_dir) / "sources.sha256"
+    binary = Path(build_dir) / TOPLEVEL
     runner = get_runner("verilator")
-    runner.build(
-        sources=sources,
-        hdl_toplevel=TOPLEVEL,
-        build_args=BUILD_ARGS + ["-j", "2", "-Wno-fatal"],
-        build_dir=build_dir,
-        timescale=("1ns", "1ps"),
-        always=False,
-    )
+    # Verilator rewrites its output on every call, which makes the C++ build start
+    # over, so an unchanged design is not handed to the runner's build at all.
+    if not (binary.exists() and stamp.exists() and stamp.read_text() == digest.hexdigest()):
+        if stamp.exists():
+            stamp.unlink()
+        runner.build(
+            sources=files,
+            hdl_toplevel=TOPLEVEL,
+            build_args=args,
+            build_dir=build_dir,
+            timescale=("1ns", "1ps"),
+            always=True,
+        )
+        stamp.write_text(digest.hexdigest())
     _built[key] = runner
     return runner
 
@@ -48,6 +76,7 @@ def run(test_module, testcase, seed=None, extra_env=None, name=None):
     env.update(extra_env or {})
     results = runner.test(
         hdl_toplevel=TOPLEVEL,
+        hdl_toplevel_lang="verilog",
         test_module=test_module,
         testcase=testcase,
         build_dir=BUILD_DIR,

@@ -8,6 +8,8 @@ module tdbs_tb_top
     input  logic                   clk,
     input  logic                   rst_n,
     input  logic [     TIME_W-1:0] time_base,
+    input  logic [            7:0] stall_percent,
+    input  logic [           31:0] stall_seed,
     output logic [     TIME_W-1:0] time_ns,
     output logic [           63:0] cycle,
     // ADC stream
@@ -91,6 +93,52 @@ module tdbs_tb_top
   assign time_ns = time_base + cycle_r * TIME_STEP_NS;
 
   // ===========================================================================
+  // Random stalls on every AXI4 channel
+  // ===========================================================================
+  // A stalled channel shows valid low to its sink and ready low to its source,
+  // so no transfer happens in that cycle whichever side is the model.
+  localparam int NUM_CHANNELS = 5;
+
+  logic [NUM_CHANNELS-1:0][31:0] lfsr_r;
+  logic [NUM_CHANNELS-1:0]       stall;
+  logic                          dut_awvalid;
+  logic                          dut_wvalid;
+  logic                          dut_arvalid;
+  logic                          dut_bready;
+  logic                          dut_rready;
+
+  function automatic logic [31:0] xorshift(input logic [31:0] value);
+    logic [31:0] x;
+    x = value;
+    x = x ^ (x << 13);
+    x = x ^ (x >> 17);
+    x = x ^ (x << 5);
+    return x;
+  endfunction
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      if (cycle_r < 64'd2) begin
+        lfsr_r[c] <= (stall_seed ^ (32'h9E37_79B9 * 32'(c + 1))) | 32'd1;
+      end else begin
+        lfsr_r[c] <= xorshift(lfsr_r[c]);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      stall[c] = (32'(lfsr_r[c][15:0]) * 32'd100) < (32'(stall_percent) << 16);
+    end
+  end
+
+  assign m_axi_awvalid = dut_awvalid & ~stall[0];
+  assign m_axi_wvalid  = dut_wvalid & ~stall[1];
+  assign m_axi_arvalid = dut_arvalid & ~stall[2];
+  assign m_axi_bready  = dut_bready & ~stall[3];
+  assign m_axi_rready  = dut_rready & ~stall[4];
+
+  // ===========================================================================
   // Device under test
   // ===========================================================================
   tdbs_top u_dut (
@@ -120,8 +168,8 @@ module tdbs_tb_top
       .i_s_axil_rready  (s_axil_rready),
       .o_s_axil_rdata   (s_axil_rdata),
       .o_s_axil_rresp   (s_axil_rresp),
-      .o_m_axi_awvalid  (m_axi_awvalid),
-      .i_m_axi_awready  (m_axi_awready),
+      .o_m_axi_awvalid  (dut_awvalid),
+      .i_m_axi_awready  (m_axi_awready & ~stall[0]),
       .o_m_axi_awid     (m_axi_awid),
       .o_m_axi_awaddr   (m_axi_awaddr),
       .o_m_axi_awlen    (m_axi_awlen),
@@ -130,17 +178,17 @@ module tdbs_tb_top
       .o_m_axi_awcache  (m_axi_awcache),
       .o_m_axi_awprot   (m_axi_awprot),
       .o_m_axi_awlock   (m_axi_awlock),
-      .o_m_axi_wvalid   (m_axi_wvalid),
-      .i_m_axi_wready   (m_axi_wready),
+      .o_m_axi_wvalid   (dut_wvalid),
+      .i_m_axi_wready   (m_axi_wready & ~stall[1]),
       .o_m_axi_wdata    (m_axi_wdata),
       .o_m_axi_wstrb    (m_axi_wstrb),
       .o_m_axi_wlast    (m_axi_wlast),
-      .i_m_axi_bvalid   (m_axi_bvalid),
-      .o_m_axi_bready   (m_axi_bready),
+      .i_m_axi_bvalid   (m_axi_bvalid & ~stall[3]),
+      .o_m_axi_bready   (dut_bready),
       .i_m_axi_bid      (m_axi_bid),
       .i_m_axi_bresp    (m_axi_bresp),
-      .o_m_axi_arvalid  (m_axi_arvalid),
-      .i_m_axi_arready  (m_axi_arready),
+      .o_m_axi_arvalid  (dut_arvalid),
+      .i_m_axi_arready  (m_axi_arready & ~stall[2]),
       .o_m_axi_arid     (m_axi_arid),
       .o_m_axi_araddr   (m_axi_araddr),
       .o_m_axi_arlen    (m_axi_arlen),
@@ -149,8 +197,8 @@ module tdbs_tb_top
       .o_m_axi_arcache  (m_axi_arcache),
       .o_m_axi_arprot   (m_axi_arprot),
       .o_m_axi_arlock   (m_axi_arlock),
-      .i_m_axi_rvalid   (m_axi_rvalid),
-      .o_m_axi_rready   (m_axi_rready),
+      .i_m_axi_rvalid   (m_axi_rvalid & ~stall[4]),
+      .o_m_axi_rready   (dut_rready),
       .i_m_axi_rid      (m_axi_rid),
       .i_m_axi_rdata    (m_axi_rdata),
       .i_m_axi_rresp    (m_axi_rresp),

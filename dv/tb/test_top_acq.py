@@ -85,6 +85,9 @@ async def acquisition(dut):
         check_record_order(env, report)
     if not frame_writes(env, WID_CUBE):
         report.fail("the cube writer wrote nothing")
+    if not report.ok():
+        env.fail(await env.diagnose())
+        env.fail(f"model frames: {[(f.seq, f.drop, f.end_kind) for f in model.frames]}")
     env.check()
     if not report.ok():
         raise CheckFailure("\n".join(report.lines[:30]))

@@ -14,6 +14,14 @@ from dv.tb.units import REGISTERS, needs
 READY_VALID_IN_RESET = ("s_axis_tready", "s_axil_awready", "s_axil_wready", "s_axil_arready", "m_axi_bready",
                         "m_axi_rready", "s_axil_bvalid", "s_axil_rvalid", "m_axi_awvalid", "m_axi_wvalid",
                         "m_axi_arvalid", "irq")
+def port(dut, name):
+    """Value at the DUT's own port, ahead of the wrapper's stall gates."""
+    if name.startswith("m_axi_"):
+        prefix = "o_" if name.endswith(("valid", "bready", "rready")) else "i_"
+        return int(getattr(dut.u_dut, prefix + name).value)
+    return int(getattr(dut, name).value)
+
+
 UNMAPPED = (0x03C, 0x07C, 0x0A8, 0x0FC, 0x118, 0x200, 0x0FFC, 0x1C30, 0x1FFC, 0x8000, 0xFFFC)
 MAX_RESPONSE = 4
 
@@ -24,9 +32,10 @@ async def reset_checked(env, cycles=4):
     env.in_reset = True
     dut.rst_n.value = 0
     env.dram.reset_state()
-    for _ in range(cycles):
+    for edge in range(cycles):
         await RisingEdge(dut.clk)
-        bad = [n for n in READY_VALID_IN_RESET if int(getattr(dut, n).value)]
+        # values seen at the first edge predate the reset
+        bad = [n for n in READY_VALID_IN_RESET if port(dut, n)] if edge else []
         if bad:
             env.fail(f"in reset: {', '.join(bad)} high")
         await FallingEdge(dut.clk)
@@ -168,7 +177,8 @@ async def registers(dut):
         if not got & CTRL_SOFT_RESET:
             break
     else:
-        env.fail("CTRL.SOFT_RESET never returned to 0")
+        status, _ = await env.read(REG["STATUS"])
+        env.fail(f"CTRL.SOFT_RESET never returned to 0 (CTRL {got:#x}, STATUS {status:#x})")
     got, resp = await env.read(REG["ID"])
     if got != RESET["ID"] or resp != OKAY:
         env.fail("ID read right after soft reset failed")

@@ -12,7 +12,7 @@ from dv.tb.checks import Report, check_all, check_cube
 from dv.tb.env import CheckFailure, TopEnv
 from dv.tb.scenario import BASES, make_config, make_samples, make_stream
 from dv.tb.test_top_acq import settle_cube
-from dv.tb.test_top_regs import READY_VALID_IN_RESET
+from dv.tb.test_top_regs import READY_VALID_IN_RESET, port
 from dv.tb.units import ACQUISITION, FULL, landed, needs
 
 CASE = {"name": "reset", "n_s": 128, "n_l": 32, "n_tx": 2, "seed": 61, "speed": 11.0}
@@ -34,15 +34,16 @@ async def wait_mid_burst(env, limit=400_000):
 async def reset_with_checks(env, cycles=3):
     dut = env.dut
     env.in_reset = True
-    env.reset_log.append(env.cycle())
     dut.rst_n.value = 0
     env.dram.reset_state()
-    for _ in range(cycles):
+    for edge in range(cycles):
         await RisingEdge(dut.clk)
-        bad = [n for n in READY_VALID_IN_RESET if int(getattr(dut, n).value)]
+        # values seen at the first edge predate the reset
+        bad = [n for n in READY_VALID_IN_RESET if port(dut, n)] if edge else []
         if bad:
             env.fail(f"in reset: {', '.join(bad)} high")
         await FallingEdge(dut.clk)
+    env.reset_log.append(env.cycle())
     dut.rst_n.value = 1
     env.in_reset = False
 
