@@ -463,7 +463,7 @@ module tdbs_dbsm
       const_r.tag      <= i_p2_start_tag;
       const_r.log2_nd  <= start_ctx.log2_nd;
       const_r.n_tx     <= start_ctx.cfg.n_tx;
-      const_r.vel_span <= VEL_SPAN_DEFAULT;
+      const_r.vel_span <= start_ctx.cfg.vel_span;
       const_r.vx10     <= V10_W'(vx_rounded);
       const_r.vy10     <= V10_W'(vy_rounded);
       const_r.heading  <= i_ego.heading;

@@ -31,10 +31,6 @@ package tdbs_dbsm_pkg;
   localparam int EXP_W = 9;
   localparam int WEIGHT_W = 9;
 
-  // Reset value of the proposed VEL_SPAN register, 32.445 m/s in Q8.16. The
-  // context does not carry the register yet, so the mapper uses this value.
-  localparam logic [VEL_W-1:0] VEL_SPAN_DEFAULT = 24'h20_7230;
-
   // Sine offset of one alias step, round(1024 / (2 N_tx))
   localparam int OFF_TX3 = 171;
   localparam int OFF_TX2 = 256;

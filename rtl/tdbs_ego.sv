@@ -479,6 +479,7 @@ module tdbs_ego
         ego_r.vy                    <= vy_r;
         ego_r.speed                 <= speed_r;
         ego_r.heading               <= heading_rounded[15:0];
+        ego_r.yaw                   <= yaw_r;
         ego_r.health                <= '0;
         ego_r.health[H_GOOD]        <= good;
         ego_r.health[H_IN_RANGE]    <= in_range;

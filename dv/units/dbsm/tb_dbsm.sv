@@ -16,6 +16,7 @@ module tb_dbsm
     input logic [          15:0] i_vtol,
     input logic [          15:0] i_atol,
     input logic [          15:0] i_xtol,
+    input logic [          23:0] i_vel_span,
     input logic [     SEQ_W-1:0] i_seq,
 
     // ego result
@@ -90,6 +91,7 @@ module tb_dbsm
       ctx[tag].cfg.dbs_vtol  = i_vtol;
       ctx[tag].cfg.dbs_atol  = i_atol;
       ctx[tag].cfg.dbs_xtol  = i_xtol;
+      ctx[tag].cfg.vel_span  = i_vel_span;
       ctx[tag].log2_nr       = i_log2_nr;
       ctx[tag].log2_nd       = i_log2_nd;
       ctx[tag].seq           = i_seq;

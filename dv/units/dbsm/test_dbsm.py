@@ -165,7 +165,7 @@ class Bench:
         for name in ("i_soft_reset", "i_flush", "i_start", "i_start_tag", "i_ar_ready",
                      "i_r_valid", "i_r_data", "i_r_err", "i_img_ready", "i_list_ready",
                      "i_pt_ready", "i_n_tx", "i_log2_nr", "i_log2_nd", "i_cmap_base", "i_vtol",
-                     "i_atol", "i_xtol", "i_seq", "i_ego_vx", "i_ego_vy", "i_ego_speed",
+                     "i_atol", "i_xtol", "i_vel_span", "i_seq", "i_ego_vx", "i_ego_vy", "i_ego_speed",
                      "i_ego_heading", "i_ego_good", "i_ego_in_range"):
             self.set(name, 0)
         self.set("i_rst_n", 0)
@@ -181,6 +181,7 @@ class Bench:
         self.later("i_vtol", cfg.dbs_vtol)
         self.later("i_atol", cfg.dbs_atol)
         self.later("i_xtol", cfg.dbs_xtol)
+        self.later("i_vel_span", cfg.vel_span)
         self.later("i_seq", seq)
         self.later("i_ego_vx", ego.vx & 0xFFFFFF)
         self.later("i_ego_vy", ego.vy & 0xFFFFFF)
@@ -376,9 +377,11 @@ async def test_random_frames(dut):
     await bench.start()
     rng = np.random.default_rng(11)
     cases = [(32, 3, 12.0, 20.0, True), (64, 2, 25.0, -35.0, True), (32, 1, 8.0, 80.0, True),
-             (128, 3, 33.0, 5.0, True), (32, 3, 20.0, 170.0, False), (64, 3, 0.0, 0.0, True)]
-    for n_d, n_tx, speed, heading, good in cases:
-        cfg = make_cfg(n_d, n_tx)
+             (128, 3, 33.0, 5.0, True), (32, 3, 20.0, 170.0, False), (64, 3, 0.0, 0.0, True),
+             (64, 3, 15.0, -20.0, True)]
+    for index, (n_d, n_tx, speed, heading, good) in enumerate(cases):
+        # the last frame takes another velocity span from the context
+        cfg = make_cfg(n_d, n_tx, vel_span=0x18_0000 if index == len(cases) - 1 else 0x20_7230)
         ego = ego_result(speed, heading, good)
         scene = stationary_scene(rng, cfg, ego, 40)
         for _ in range(10):

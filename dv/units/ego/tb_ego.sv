@@ -31,6 +31,7 @@ module tb_ego
     output logic [      23:0] o_ego_speed,
     output logic [      15:0] o_ego_heading,
     output logic [      15:0] o_ego_health,
+    output logic [      23:0] o_ego_yaw,
     output logic              o_ego_good,
     output logic              o_ego_in_range,
     output logic              o_idle
@@ -82,6 +83,7 @@ module tb_ego
   assign o_ego_speed    = ego.speed;
   assign o_ego_heading  = ego.heading;
   assign o_ego_health   = ego.health;
+  assign o_ego_yaw      = ego.yaw;
   assign o_ego_good     = ego.good;
   assign o_ego_in_range = ego.in_range;
 

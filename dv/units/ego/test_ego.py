@@ -57,7 +57,8 @@ async def ego_frame(dut, case, tag, dets=0):
             result = dict(tag=int(dut.o_ego_tag.value), vx=s24(int(dut.o_ego_vx.value)),
                           vy=s24(int(dut.o_ego_vy.value)), speed=int(dut.o_ego_speed.value),
                           heading=int(dut.o_ego_heading.value),
-                          health=int(dut.o_ego_health.value), good=int(dut.o_ego_good.value),
+                          health=int(dut.o_ego_health.value), yaw=s24(int(dut.o_ego_yaw.value)),
+                          good=int(dut.o_ego_good.value),
                           in_range=int(dut.o_ego_in_range.value), cycles=cycle)
             await FallingEdge(dut.i_clk)
             return result
@@ -99,7 +100,7 @@ async def test_ego_against_model(dut):
         case = random_case(rng)
         got = await ego_frame(dut, case, index % 4, dets=rng.choice([0, 3, 40]))
         want = expected(case)
-        for field in ("vx", "vy", "speed", "heading", "health"):
+        for field in ("vx", "vy", "speed", "heading", "health", "yaw"):
             assert got[field] == getattr(want, field), (index, field, got, want)
         assert got["good"] == int(want.good) and got["in_range"] == int(want.in_range)
         assert got["tag"] == index % 4
