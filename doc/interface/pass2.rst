@@ -32,19 +32,8 @@ from a sensor moving with speed v_s in direction ψ_v (sensor frame) has
 
    v_r = −v_s·cos(θ − ψ_v) = −(v_x·cos θ + v_y·sin θ)
 
-Two staged registers are needed in addition to section 4.3. The table gives
-their fields.
-
-===================  ======  ======  =============  ==========================================
-Field                Offset  Bits    Reset          Meaning
-===================  ======  ======  =============  ==========================================
-VEL_SPAN             0x0A0   23:0    0x20_7230      Doppler velocity span λ / (2·T_loop),
-                                                    unsigned Q8.16 m/s (32.445 m/s)
-RANGE_BIN            0x0A4   15:0    0x199A         Range bin size for the frame's N_r,
-                                                    unsigned Q0.16 m (0.1 m)
-===================  ======  ======  =============  ==========================================
-
-The Doppler bin velocity is VEL_SPAN / N_d. It does not depend on N_l, because
+The Doppler velocity span ``VEL_SPAN`` (λ / (2·T_loop)) and the range bin
+size ``RANGE_BIN`` are staged registers (section 4.3). The Doppler bin velocity is VEL_SPAN / N_d. It does not depend on N_l, because
 the Doppler FFT is zero-padded to N_d.
 
 9.2 CORDIC
