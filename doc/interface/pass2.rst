@@ -33,8 +33,9 @@ from a sensor moving with speed v_s in direction ψ_v (sensor frame) has
    v_r = −v_s·cos(θ − ψ_v) = −(v_x·cos θ + v_y·sin θ)
 
 The Doppler velocity span ``VEL_SPAN`` (λ / (2·T_loop)) and the range bin
-size ``RANGE_BIN`` are staged registers (section 4.3). The Doppler bin velocity is VEL_SPAN / N_d. It does not depend on N_l, because
-the Doppler FFT is zero-padded to N_d.
+size ``RANGE_BIN`` are staged registers (section 4.3). The Doppler bin
+velocity is VEL_SPAN / N_d. It does not depend on N_l, because the Doppler
+FFT is zero-padded to N_d.
 
 9.2 CORDIC
 ----------
