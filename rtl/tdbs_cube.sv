@@ -101,4 +101,26 @@ module tdbs_cube
       .i_map_written   (map_written)
   );
 
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+`ifndef SYNTHESIS
+  a_bin_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_bin_valid && !o_bin_ready && !i_soft_reset |=> i_bin_valid && $stable(
+      i_bin
+  ));
+
+  a_no_start_in_flush :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_p1_flush || i_soft_reset |-> !i_p1_start_valid);
+
+  a_done_tags_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cube_done_valid |-> !$isunknown(
+      o_cube_done_tag
+  ) && !$isunknown(
+      o_cube_done_err
+  ));
+`endif
+
 endmodule
