@@ -107,7 +107,8 @@ module tdbs_dma_rd
   dma_r_t r_beat_r;
   logic   r_last_take;
 
-  assign o_rready    = 1'b1;
+  // Read data is always taken, but never while in reset
+  assign o_rready    = i_rst_n;
   assign r_last_take = i_rvalid && i_rlast;
 
   always_ff @(posedge i_clk) begin

@@ -153,7 +153,8 @@ module tdbs_dma_wr
   logic [1:0]             b_resp_r;
   logic                   b_take;
 
-  assign o_bready = 1'b1;
+  // Responses are always taken, but never while in reset
+  assign o_bready = i_rst_n;
   assign b_take   = i_bvalid;
 
   always_ff @(posedge i_clk) begin

@@ -180,7 +180,8 @@ class Bench:
             await ReadOnly()
             if cycle == 0:
                 continue
-            for name in ["o_m_axi_awvalid", "o_m_axi_wvalid", "o_m_axi_arvalid"]:
+            for name in ["o_m_axi_awvalid", "o_m_axi_wvalid", "o_m_axi_arvalid", "o_m_axi_bready",
+                         "o_m_axi_rready"]:
                 assert int(getattr(d, name).value) == 0, f"{name} high in reset"
         await FallingEdge(d.i_clk)
         d.i_rst_n.value = 1
