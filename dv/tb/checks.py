@@ -6,6 +6,8 @@ import numpy as np
 
 from dv.model import ingest as ing
 from dv.model import pass2 as p2
+from dv.model.cube import cube_read
+from dv.model.pass1 import pass1
 from dv.model.records import compare_record
 from dv.model.top import TopModel
 
@@ -131,6 +133,30 @@ def cube_diff_summary(cfg, base, expected, seen, wrong, limit=12):
     return ", ".join(f"{k}:{v}" for k, v in items[:limit]) + (" ..." if len(items) > limit else "")
 
 
+def rebase_pass1(frame, base, seen):
+    """Take pass 1's expectation from the cube the block really wrote, so later
+    units are still checked bit for bit when an earlier one differs."""
+    cfg = frame.cfg
+    n_pairs = cfg.n_l_even // 2
+    words = np.zeros((cfg.n_l_even, cfg.n_tx, 4, cfg.n_r), dtype=np.int64)
+    for pair in range(n_pairs):
+        for t in range(cfg.n_tx):
+            for col in range(cfg.n_r // 8):
+                from dv.model.cube import cube_addr
+                addr = cube_addr(cfg, base, col * 8, 2 * pair, t)
+                if addr not in seen:
+                    continue
+                block = np.frombuffer(seen[addr], dtype="<u4").reshape(2, 8, 4).astype(np.int64)
+                for parity in range(2):
+                    words[2 * pair + parity, t, :, col * 8:col * 8 + 8] = block[parity].T
+    re = ((words & 0xFFFF) ^ 0x8000) - 0x8000
+    im = (((words >> 16) & 0xFFFF) ^ 0x8000) - 0x8000
+    cre, cim = cube_read(cfg, re, im, frame.received)
+    frame._expect["pass1"] = pass1(cfg, cre, cim)
+    frame._expect.pop("pass2", None)
+    frame.rebased = "cube"
+
+
 def check_cube(env, model, report, bases, frames=None):
     """Every kept frame's cube bursts equal the model's, none lost or duplicated."""
     kept = frames if frames is not None else model.kept()
@@ -160,6 +186,8 @@ def check_cube(env, model, report, bases, frames=None):
         if extra:
             report.fail(f"frame {frame.seq}: {len(extra)} unexpected cube bursts, first {extra[0]:#x}")
         wrong = [a for a in expected if a in seen and seen[a] != expected[a]]
+        if (wrong or missing) and not extra:
+            rebase_pass1(frame, base, seen)
         if wrong:
             report.fail(f"frame {frame.seq}: differing cube beats by (loop, tx, rx): "
                         f"{cube_diff_summary(frame.cfg, base, expected, seen, wrong)}")
@@ -242,12 +270,14 @@ def check_outputs(env, model, report, frames=None):
 
 
 def check_all(env, model, report, bases, cube=True, cellmap=True, outputs=True, frames=None):
-    check_records(env, model, report, frames)
-    check_record_order(env, report)
     if cube:
         check_cube(env, model, report, bases, frames)
     if cellmap:
         check_cellmap(env, model, report, frames)
+    if outputs:
+        model.expect_pass2()
+    check_records(env, model, report, frames)
+    check_record_order(env, report)
     if outputs:
         check_outputs(env, model, report, frames)
     for cycle, addr, data, want, got in getattr(model, "reg_mismatch", []):

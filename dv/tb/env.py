@@ -232,6 +232,9 @@ class TopEnv:
                 want = model.reg_write(cycle, addr, data)
                 if want is not None and want != resp:
                     model.reg_mismatch.append((cycle, addr, data, want, resp))
+                    # keep the model's ring count with the block's after a reported refusal
+                    if addr == REG["RING_DOORBELL"] and want == 0:
+                        model.count -= data & 0x1FF
             elif event[0] == "desc":
                 model.set_descriptor(event[1], event[2])
             else:

@@ -73,9 +73,16 @@ class Host:
         if count:
             await self.give(count)
 
-    async def give(self, count):
+    async def give(self, count, retries=50):
+        """Doorbell; a refused write is reported and tried again later, as a driver would."""
         self.given += count
-        return await self.env.write(REG["RING_DOORBELL"], count)
+        resp = await self.env.write(REG["RING_DOORBELL"], count)
+        for _ in range(retries):
+            if resp == 0:
+                break
+            await ClockCycles(self.env.dut.clk, 200)
+            resp = await self.env.write(REG["RING_DOORBELL"], count, expect=None)
+        return resp
 
     # record collection
     def poll(self):

@@ -14,7 +14,7 @@ from dv.tb import harness
 from dv.tb.checks import Report, check_all, check_records, check_record_order
 from dv.tb.env import CheckFailure, TopEnv
 from dv.tb.scenario import BASES, load_cases, make_config, make_samples, make_stream
-from dv.tb.units import FULL, needs
+from dv.tb.units import long_case, FULL, needs
 
 CASE_FILE = "frames.json"
 CASES = load_cases(CASE_FILE)
@@ -139,7 +139,8 @@ async def health_gate(dut):
 
 
 @needs(FULL)
-@pytest.mark.parametrize("name", [c["name"] for c in CASES])
+@pytest.mark.parametrize("name", [
+    pytest.param(c["name"], marks=long_case(c["long"])) if c.get("long") else c["name"] for c in CASES])
 def test_frames(name):
     harness.run("dv.tb.test_top_frames", "frames", extra_env={"TDBS_CASE": name}, name=f"frames_{name}")
 

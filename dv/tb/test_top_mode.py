@@ -12,7 +12,7 @@ from dv.tb.checks import Report, check_all
 from dv.tb.env import CheckFailure, TopEnv
 from dv.tb.scenario import BASES, make_config, make_samples
 from dv.scene.stream import Stream, chirp_period
-from dv.tb.units import FULL, needs
+from dv.tb.units import long_case, FULL, needs
 
 SMALL = {"name": "small", "n_s": 128, "n_l": 32, "n_tx": 1, "seed": 51, "speed": 9.0}
 LARGE = {"name": "large", "n_s": 128, "n_l": 256, "n_tx": 3, "seed": 52, "speed": 9.0}
@@ -71,5 +71,6 @@ async def mode_change(dut):
 
 
 @needs(FULL)
+@long_case("about 1.2 million cycles (a 256 x 3 frame of 768 chirps and its processing)")
 def test_mode_change():
     harness.run("dv.tb.test_top_mode", "mode_change", name="mode_change")

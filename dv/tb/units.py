@@ -38,3 +38,8 @@ def needs(*units):
         return lambda fn: fn
     names = ", ".join(f"tdbs_{u}" for u in missing)
     return pytest.mark.xfail(reason=f"unit not built yet: {names}", run=False, strict=False)
+
+
+def long_case(reason):
+    """Keep a slow case out of make test; make test-long sets TDBS_LONG=1 to run it."""
+    return pytest.mark.skipif(not os.environ.get("TDBS_LONG"), reason=f"long case, run by make test-long: {reason}")
