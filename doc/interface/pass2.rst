@@ -1,5 +1,5 @@
-The ego estimator turns the CAN speed and yaw rate into the velocity of the
-sensor once a frame. Pass 2 then maps every cell of the cell map to an
+The ego estimator fits the velocity of the sensor to the frame's detections
+and fuses it with the CAN speed and yaw rate once a frame. Pass 2 then maps every cell of the cell map to an
 azimuth, splats its power into the polar image, lists moving targets and
 hands every cell to the grid, which places it in a world-aligned map. The
 notation of section 7 applies. All other arithmetic is on exact integers, and
@@ -99,8 +99,8 @@ The CORDIC registers are 30 bits wide. The yaw rate of the result is ω.
 --------------
 
 A CAN value is fresh when its timestamp TS satisfies TS ≤ T and
-T − TS ≤ ``CAN_MAX_AGE`` (64-bit unsigned arithmetic). In the first form the
-result is good when both CAN values are fresh, and in range when
+T − TS ≤ ``CAN_MAX_AGE`` (64-bit unsigned arithmetic). GOOD is decided with
+the radar fit (section 9.5.6). The result is in range when
 
    98,304 ≤ SPEED ≤ 2,621,440  (1.5 m/s to 40 m/s)
 
@@ -114,10 +114,10 @@ Bit    Name          Meaning
 1      IN_RANGE      SPEED within 1.5 to 40 m/s
 2      SPEED_FRESH   CAN_SPEED fresh
 3      YAW_FRESH     CAN_YAW fresh
-4      SRC_CAN       The result uses the CAN velocity (1 in the first form)
-5      SRC_RADAR     The result uses the radar fit (0 in the first form)
+4      SRC_CAN       The result uses the CAN velocity (the radar fit is not valid)
+5      SRC_RADAR     The result uses the radar fit
 7:6    reserved      0
-15:8   FIT           Radar-fit status, section 9.5 (0 in the first form)
+15:8   FIT           Radar-fit status (section 9.5.6)
 =====  ============  ==============================================================
 
 The record's quality bits follow from the health word: EGO_NOT_GOOD is NOT
@@ -130,18 +130,156 @@ SPEED, HEADING, the health word, GOOD, IN_RANGE and the yaw rate ω.
 9.5 Radar fit
 -------------
 
-The radar fit estimates (v_x, v_y) from the frame's stationary detections
-with 64 RANSAC hypotheses drawn from pairs of detections and a least-squares
-refit on the inliers, fuses it with the CAN velocity, and gates the result
-for staleness, jumps between frames and disagreement with CAN beyond
-``EGO_GATE``. Its detections are unwrapped by section 9.7 with v_pred from
-fresh CAN data, or else from the previous frame's good result, and with the
-stored alias index alone when neither exists. Its status occupies bits 15:8
-of the health word and SRC_RADAR.
+The radar fit estimates the sensor velocity from the frame's detections with
+64 hypotheses, each solved from a pair of detections, and a least-squares
+refit on the inliers of the best one. It follows the CAN velocity of section
+9.3, and the two are fused and gated before the vectoring. The table lists the
+constants of the fit.
 
-The radar fit is not yet specified. The first form takes the CAN velocity
-alone as in sections 9.3 and 9.4, and the detections of each frame (at most
-1,024) are stored for it.
+============  =========  ============================================================
+Constant      Value      Meaning
+============  =========  ============================================================
+SINE_LIM      896        Largest |σ'| of a fit entry (about 61°)
+DET_MIN       4,194,304  Smallest |D| of a hypothesis pair, 2^22 (|sin Δθ| of 1/8)
+TOL           96         Inlier tolerance at standstill, Q.8 m/s (0.375 m/s)
+TOL_SHIFT     6          Growth of the tolerance, 2^−6 of |u_x| + |u_y|
+MIN_INLIERS   16         Smallest refit inlier count of a valid fit
+JUMP_GATE     131,072    Largest change from the previous good result, Q8.16 (2 m/s)
+============  =========  ============================================================
+
+9.5.1 Prediction
+~~~~~~~~~~~~~~~~
+
+The unit keeps the last result it delivered with GOOD = 1, its v_x^P and
+v_y^P and the time T^P of that frame. A hardware or soft reset clears it, and
+a flushed frame leaves it unchanged. The previous result is usable (P = 1)
+when one is kept, T^P ≤ T and T − T^P ≤ ``CAN_MAX_AGE``. CAN is fresh (C = 1)
+when SPEED_FRESH and YAW_FRESH are both 1.
+
+The predicted velocity is (v_x, v_y) of section 9.3 when C = 1, otherwise
+(v_x^P, v_y^P) when P = 1. Neither gives no prediction. With a prediction,
+vx10 and vy10 are rnd_6 of its two components.
+
+9.5.2 Fit list
+~~~~~~~~~~~~~~
+
+The stored detections are taken in arrival order, i = 0 to N − 1. Each is
+unwrapped by sections 9.7 and 9.8 with G read as "a prediction exists", with
+vx10 and vy10 of the prediction, and with N_d, N_tx and ``VEL_SPAN`` of the
+frame. This gives v_k, v_p0 and σ'. The detection enters the fit list when
+
+   DET = 1,  |σ'| ≤ SINE_LIM  and, with a prediction, 4·|v_k − v_p0| ≤ VEL_SPAN
+
+The last test leaves out detections far from the predicted stationary band,
+which are movers or lie near the edge of the unambiguous span. The M entries
+e_0 to e_{M−1} keep the detection order, and each holds
+
+   c = COS_T[|σ'|] (Q1.15),  s = σ' (Q1.10),  w = sat_16(rnd_8(v_k)) (Q8.8 m/s)
+
+9.5.3 Hypotheses
+~~~~~~~~~~~~~~~~
+
+A 32-bit Galois LFSR L draws the pairs. At the start of each frame
+L = 65,536·q + (65,535 − q), with q the frame's ``SEQ`` mod 2^16. One step is
+L ← (L >> 1) XOR 0x8020_0003 when L is odd and L ← L >> 1 otherwise. A draw
+makes 16 steps and returns R = L mod 2^16. Hypothesis j (0 to 63) makes draws
+2j and 2j + 1, R_1 and R_2, and takes the entries
+
+   a = (R_1·M) >> 16
+   b = a + 1 + ((R_2·(M − 1)) >> 16), less M when this is M or more
+
+so a and b differ. With M < 2 no hypothesis is made. The pair is solved for
+the velocity u that fits both entries:
+
+   D = c_a·s_b − s_a·c_b
+   N_x = 32·(w_b·s_a − w_a·s_b),  N_y = w_a·c_b − w_b·c_a
+   |u_x| = floor(1024·|N_x| / |D|),  |u_y| = floor(1024·|N_y| / |D|)   (Q8.8 m/s)
+
+u_x is negative when N_x and D have opposite signs, and u_y likewise. The
+hypothesis is rejected when |D| < DET_MIN or when |u_x| or |u_y| is 32,767
+or more.
+
+9.5.4 Consensus
+~~~~~~~~~~~~~~~
+
+An entry is an inlier of u when its residual (Q.23 m/s) satisfies
+
+   |32,768·w + u_x·c + 32·u_y·s| ≤ 32,768·τ,  τ = TOL + ((|u_x| + |u_y|) >> TOL_SHIFT)
+
+The tolerance grows with speed because the error of the coarse sine moves
+v_r in proportion to v_s. The count n_j is the number of inliers of
+hypothesis j among all M entries, and 0 when the hypothesis is rejected or
+was not made. The best hypothesis j* is the smallest j with the largest n_j.
+There is none when every n_j is 0.
+
+9.5.5 Refit
+~~~~~~~~~~~
+
+The inliers of u_{j*}, by the same test, give the exact sums
+
+   K = number of inliers,  S_cc = Σ c²,  S_ss = Σ s²,  S_cs = Σ c·s,
+   S_wc = Σ w·c,  S_ws = Σ w·s
+
+which are brought to a common scale of 2^14:
+
+   A = S_cc >> 16,  B = S_ss >> 6,  E = S_cs >>> 11,  U = S_wc >>> 9,  V = S_ws >>> 4
+
+The normal equations are solved by Cramer's rule:
+
+   Δ = A·B − E²,  X = U·B − V·E,  Y = V·A − U·E
+   |v_x^F| = floor(65,536·|X| / Δ),  |v_y^F| = floor(65,536·|Y| / Δ)   (Q8.16 m/s)
+
+v_x^F is negative when X is positive and v_y^F is negative when Y is
+positive. The fit is valid (F = 1) when a best hypothesis exists and
+
+   K ≥ MIN_INLIERS,  4·K ≥ M,  Δ > 0,  16·Δ ≥ A·B
+
+and both magnitudes are below 2^23 − 1. The test on Δ rejects inlier sets
+whose azimuths lie too close together to separate v_x from v_y. K is 0 when
+there is no best hypothesis. With N ≤ 1,024 the values stay within these
+bounds: |D| < 2^26, |N_x| and |N_y| < 2^31, A and B < 2^24, |E| < 2^24,
+|U| and |V| < 2^31, Δ < 2^48, |X| and |Y| < 2^56.
+
+9.5.6 Fusion and gates
+~~~~~~~~~~~~~~~~~~~~~~
+
+With (v_x^C, v_y^C) the CAN velocity of section 9.3, the result velocity and
+the gates are
+
+   (v_x, v_y) = (v_x^F, v_y^F) when F = 1, otherwise (v_x^C, v_y^C)
+   DISAGREE = F ∧ C ∧ (|v_x^F − v_x^C| + |v_y^F − v_y^C| > 256·EGO_GATE)
+   JUMP = P ∧ (|v_x − v_x^P| + |v_y − v_y^P| > JUMP_GATE)
+   GOOD = (F ∨ C) ∧ ¬DISAGREE ∧ ¬JUMP
+
+The sum of the component differences is never below the difference of the
+two speeds, so GOOD is 0 whenever both sources are valid and their speeds
+differ by more than ``EGO_GATE``. SPEED and HEADING follow from (v_x, v_y) by
+the vectoring of section 9.3, IN_RANGE is defined in section 9.4, and the
+yaw rate is ω. A result with GOOD = 1 becomes the kept previous result, with
+T^P = T.
+
+The table gives the FIT field, bits 15:8 of the health word.
+
+=====  ==========  ===============================================================
+Bit    Name        Meaning
+=====  ==========  ===============================================================
+8      FIT_VALID   F, the radar fit is valid
+9      DISAGREE    Fit and fresh CAN differ beyond ``EGO_GATE``
+10     JUMP        The result differs from the previous good result beyond JUMP_GATE
+11     PRED_CAN    The unwrap was predicted from CAN (C)
+12     PRED_PREV   The unwrap was predicted from the previous good result (¬C ∧ P)
+15:13  INLIERS     min(7, K >> 4)
+=====  ==========  ===============================================================
+
+9.5.7 Schedule
+~~~~~~~~~~~~~~
+
+The result is delivered at most 40,000 cycles after the ego start with 1,024
+detections. The fit list is built at one detection a cycle. Each hypothesis
+is solved by iterative division and then tested against two fit entries a
+cycle, so the consensus at M = 1,024 takes 64 × 512 = 32,768 cycles plus
+about 40 a hypothesis. The refit reads two entries a cycle, and the normal
+equations are solved by iterative multiplication and division.
 
 9.6 Pass-2 frame constants
 --------------------------
