@@ -126,9 +126,10 @@ inputs carry ``i_`` and outputs ``o_``.
 Every burst is INCR with 16-byte beats, at most 16 beats, and never crosses a
 256-byte boundary. The master accepts every R and B beat at once (``rready`` and
 ``bready`` are high outside reset). At most 16 reads and 16 writes are
-outstanding. Write data follows AW order and a burst's W beats are issued
-back to back once its AW is granted; the master never issues AW before the
-burst's data is buffered. Read data may return out of order across IDs and
+outstanding. Write data follows AW order, and a burst's W beats are issued
+back to back once the master has granted its AW internally; a W beat may
+reach the bus before its AW handshake, as AXI allows. The master never issues
+AW before the burst's data is buffered. Read data may return out of order across IDs and
 interleaved beat by beat; it must be in order within an ID.
 
 The table lists the IDs.

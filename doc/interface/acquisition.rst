@@ -90,4 +90,9 @@ The range bins of a chirp are written as cube beats (section 6.2) once both
 chirps of the TX's loop pair are known (received or missing). A pair whose
 two chirps are both missing is not written and is read as zeros. The cube is
 complete when every B response of its writes has returned; pass 1 reads it
-only then.
+only then. Pairs are written in the order they become known. An even-loop
+chirp whose partner is neither received nor reported missing by FRAME_END is
+written as a half-received pair. A FRAME_END with drop set is handled like any
+other: every pair known before it is written and cube_done follows the last
+B. A frame's cube buffer, kept or dropped, is not given to another frame
+before its cube_done.

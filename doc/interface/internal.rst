@@ -84,10 +84,16 @@ ctl acq_drop                  Drop the acquiring frame now (DESC_ERROR). A one-c
 rfft sat, dfft sat            Per-frame saturation counts, saturating at 65,535, at the
                               frame's last output (rfft: the cycle after its FRAME_END is
                               transferred; dfft: after the frame's last Doppler sample).
-cube cube_done                Every B of the frame's cube writes has returned. Reported for
-                              every frame that acquired, dropped or not.
+cube cube_done                Every B of the frame's cube writes has returned after its
+                              FRAME_END; ``err`` when any was not OKAY. Reported for every
+                              frame that acquired, dropped or not.
 ctl p1_start                  Read the cube of this tag (pass 1).
-cube rd_done                  Every cube read of the frame has returned; the buffer is free.
+cube rd_done                  Every cube read of the frame has returned, so the buffer is
+                              free; ``err`` when any R beat was not OKAY. Not reported for a
+                              flushed frame.
+cube rd_idle (level)          The reader holds no frame, outstanding read or buffered sample.
+                              ctl gives p1_start only while it is high, and a pass-1 flush
+                              ends when it is high.
 cfar stat                     Detection count and overflow count of the frame.
 dbf p1_done                   Every cell-map B has returned and every detection was sent;
                               ``err`` when a cell-map B carried SLVERR or DECERR. No p1_done
@@ -104,7 +110,11 @@ ctl flush (level)             Drop the stage's frame: consume and discard inputs
                               requests, finish owed W beats with strobes off, receive all
                               outstanding responses. Held until the stage's units are idle.
                               A raised valid or AW is held until taken, even during a flush.
-ctl soft_reset (level)        As flush for every unit, then clear all frame state.
+ctl soft_reset (level)        As flush for every unit, then clear all frame state. The cube
+                              writer discards its input and queued pairs, raises no new AW,
+                              sends the remaining W beats of granted bursts with strobes off,
+                              drops complete bursts whose AW was never raised, and reports no
+                              cube_done.
 tbl_wr, tbl_refresh           Table word write into a bank; copy the other bank into the
                               named bank, with ``refresh_busy`` high from at most the second
                               cycle after the command until the copy is done (one cycle for

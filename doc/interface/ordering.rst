@@ -42,6 +42,10 @@ table, buffer or resource in the same cycle or the same interval.
    * - Soft reset while frames are live
      - Live frames are abandoned without records, because the ring is reset
        and must be set up again.
+   * - Pass-1 flush with cube reads in flight
+     - An AR already presented completes, every outstanding beat is received
+       and discarded, and no reorder-buffer slot is reused before its burst
+       has fully returned.
    * - AXI4-Lite read and write in the same cycle
      - Both are served; a read of a register written in the same cycle
        returns the old value.
