@@ -50,6 +50,7 @@ REG = {
     "WATCHDOG": 0x09C,
     "VEL_SPAN": 0x0A0,
     "RANGE_BIN": 0x0A4,
+    "ITFM_CTRL": 0x0A8,
     "CAN_SPEED_TS_LO": 0x100,
     "CAN_SPEED_TS_HI": 0x104,
     "CAN_SPEED": 0x108,
@@ -107,6 +108,7 @@ RESET = {
     "WATCHDOG": 0x0040_0000,
     "VEL_SPAN": 0x0020_7230,
     "RANGE_BIN": 0x0000_199A,
+    "ITFM_CTRL": 0x0008_6021,
     "CAN_SPEED_TS_LO": 0,
     "CAN_SPEED_TS_HI": 0,
     "CAN_SPEED": 0,
@@ -142,6 +144,7 @@ STAGED_MASK = {
     "WATCHDOG": 0xFF_FFFF,
     "VEL_SPAN": 0xFF_FFFF,
     "RANGE_BIN": 0xFFFF,
+    "ITFM_CTRL": 0x000F_FF31,
 }
 STAGED = list(STAGED_MASK)
 
@@ -186,6 +189,7 @@ class Config:
     watchdog: int = 0x40_0000
     vel_span: int = 0x20_7230
     range_bin: int = 0x199A
+    itfm_ctrl: int = 0x0008_6021
     # tables of the frame's bank
     range_window: list = field(default_factory=lambda: [0] * 512)
     doppler_window: list = field(default_factory=lambda: [0] * 256)
@@ -260,6 +264,7 @@ class Config:
             "WATCHDOG": self.watchdog,
             "VEL_SPAN": self.vel_span,
             "RANGE_BIN": self.range_bin,
+            "ITFM_CTRL": self.itfm_ctrl,
         }
         return regs
 
@@ -298,6 +303,7 @@ class Config:
             watchdog=g("WATCHDOG") & 0xFF_FFFF,
             vel_span=g("VEL_SPAN") & 0xFF_FFFF,
             range_bin=g("RANGE_BIN") & 0xFFFF,
+            itfm_ctrl=g("ITFM_CTRL") & 0x000F_FF31,
         )
         if tables is not None:
             cfg.range_window = list(tables["RANGE_WINDOW"])

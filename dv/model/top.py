@@ -371,6 +371,8 @@ class TopModel:
         cfg = self.active.copy()
 
         frame = FrameModel(seq=seq, cfg=cfg, start_cycle=cycle, t_start=self.time_of(cycle))
+        # interference mitigation (section 7.5) is not modelled yet
+        frame.interference = bool(cfg.itfm_ctrl & 1)
         self.frames.append(frame)
         observed = self.oracle(seq)
 

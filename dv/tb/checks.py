@@ -103,7 +103,10 @@ def split_cube_writes(env, model, kept):
     bursts = frame_writes(env, WID_CUBE)
     out = {}
     pos = 0
-    for frame in kept:
+    # frames dropped for MISSING at their end wrote their received pairs as well
+    acquired = [f for f in model.started() if f.acquiring and f.drop in (0, ing.DROP_MISSING)]
+    order = sorted(set(acquired) | set(kept), key=lambda f: f.seq) if kept else []
+    for frame in order:
         n = len(frame.expect_cube(0))
         out[frame.seq] = bursts[pos:pos + n]
         pos += n

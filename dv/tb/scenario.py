@@ -47,6 +47,8 @@ def make_config(case):
                  cfar_os_alpha=case.get("cfar_os_alpha", 0x300), cfar_ca_alpha=case.get("cfar_ca_alpha", 0x300),
                  mount_x=case.get("mount_x", 950), mount_y=case.get("mount_y", 230),
                  mount_yaw=case.get("mount_yaw", 8192))
+    # mitigation off: the model does not follow section 7.5 yet
+    cfg.itfm_ctrl = case.get("itfm_ctrl", 0)
     cfg.range_window = hann(n_s, 512)
     n_d = cfg.n_d
     cfg.doppler_window = hann(n_l, 256) if case.get("doppler_hann", True) else [32767] * 256

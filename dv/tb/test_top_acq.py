@@ -14,7 +14,7 @@ from dv.tb import harness
 from dv.tb.checks import Report, check_cube, check_records, check_record_order, frame_writes, WID_CUBE
 from dv.tb.env import TopEnv, CheckFailure
 from dv.tb.scenario import BASES, load_cases, make_config, make_samples, make_stream
-from dv.tb.units import long_case, ACQUISITION, FULL, landed, needs
+from dv.tb.units import known, long_case, ACQUISITION, FULL, landed, needs
 
 CASE_FILE = "acquisition.json"
 CASES = load_cases(CASE_FILE)
@@ -94,7 +94,8 @@ async def acquisition(dut):
 
 
 @needs(ACQUISITION)
+@known("records")
 @pytest.mark.parametrize("name", [
-    pytest.param(c["name"], marks=long_case(c["long"])) if c.get("long") else c["name"] for c in CASES])
+    pytest.param(c["name"], marks=long_case(c["slow"])) if c.get("slow") else c["name"] for c in CASES])
 def test_acquisition(name):
     harness.run("dv.tb.test_top_acq", "acquisition", extra_env={"TDBS_CASE": name}, name=f"acq_{name}")

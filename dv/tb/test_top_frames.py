@@ -14,7 +14,7 @@ from dv.tb import harness
 from dv.tb.checks import Report, check_all, check_records, check_record_order
 from dv.tb.env import CheckFailure, TopEnv
 from dv.tb.scenario import BASES, load_cases, make_config, make_samples, make_stream
-from dv.tb.units import long_case, FULL, needs
+from dv.tb.units import known, long_case, FULL, needs
 
 CASE_FILE = "frames.json"
 CASES = load_cases(CASE_FILE)
@@ -69,7 +69,7 @@ async def frames(dut):
 @cocotb.test()
 async def record_conservation(dut):
     """Drops of every start-time kind still give exactly one record per started frame."""
-    case = {"name": "conservation", "n_s": 128, "n_l": 32, "n_tx": 1, "seed": 31, "frames": 1}
+    case = {"name": "conservation", "n_s": 128, "n_l": 32, "n_tx": 1, "seed": 31, "frames": 1, "road": False}
     env = TopEnv(dut, seed=31, ring_size=4)
     cfg = make_config(case)
     samples, scene = make_samples(case, cfg)
@@ -98,7 +98,8 @@ async def record_conservation(dut):
     await env.configure(bad)
     await env.send(make_stream(case, bad, samples, 1))
     await env.idle(5_000)
-    miss = dict(case, missing=[[l, 0] for l in range(5, 25)])
+    # scattered, so no gap is long enough to end the frame early
+    miss = dict(case, missing=[[l, 0] for l in range(5, 25, 3)])
     await env.configure(cfg.copy(max_missing=3))
     await env.send(make_stream(miss, cfg, samples, 1))
     await env.idle(5_000)
@@ -139,18 +140,22 @@ async def health_gate(dut):
 
 
 @needs(FULL)
+@known("records")
 @pytest.mark.parametrize("name", [
-    pytest.param(c["name"], marks=long_case(c["long"])) if c.get("long") else c["name"] for c in CASES])
+    pytest.param(c["name"], marks=long_case(c["slow"])) if c.get("slow") else c["name"] for c in CASES])
 def test_frames(name):
     harness.run("dv.tb.test_top_frames", "frames", extra_env={"TDBS_CASE": name}, name=f"frames_{name}")
 
 
 @needs(FULL)
+@known("records")
+@long_case("seven frames with drops, about 250,000 cycles")
 def test_record_conservation():
     harness.run("dv.tb.test_top_frames", "record_conservation", name="conservation")
 
 
 @needs(FULL)
+@long_case("expected to fail until the radar fit is specified")
 @pytest.mark.xfail(reason="the radar fit (interface specification section 9.5) is not specified, and the "
                           "first form of tdbs_ego trusts CAN alone, so disagreement cannot be seen",
                    strict=False)

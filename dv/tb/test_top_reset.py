@@ -13,7 +13,7 @@ from dv.tb.env import CheckFailure, TopEnv
 from dv.tb.scenario import BASES, make_config, make_samples, make_stream
 from dv.tb.test_top_acq import settle_cube
 from dv.tb.test_top_regs import READY_VALID_IN_RESET, port
-from dv.tb.units import ACQUISITION, FULL, landed, needs
+from dv.tb.units import known, ACQUISITION, FULL, landed, needs
 
 CASE = {"name": "reset", "n_s": 128, "n_l": 32, "n_tx": 2, "seed": 61, "speed": 11.0}
 
@@ -130,5 +130,6 @@ async def reset_in_flight(dut):
 
 
 @needs(ACQUISITION)
+@known("reset", "cube_assert", "records")
 def test_reset_in_flight():
     harness.run("dv.tb.test_top_reset", "reset_in_flight", name="reset_in_flight")

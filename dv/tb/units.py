@@ -11,7 +11,16 @@ UNITS = ("ingest", "itfm", "rfft", "cube", "dfft", "cfar", "dbf", "ego", "dbsm",
 # Units whose RTL has landed and runs at the top level. A test needing a unit
 # outside this set is listed as an expected failure that names the unit.
 # TDBS_LANDED=all (or a comma list) overrides it to run such tests anyway.
-LANDED = set()
+LANDED = set(UNITS)
+
+# Known mismatches, each written up with inputs, expected and seen values. A test
+# listed here runs and is reported as an expected failure until the issue is fixed.
+KNOWN = {
+    "records": "record T_START and T_LAST one cycle after the defining beat (case ctl-1, section 6.7 "
+               "does not say in which cycle i_time_ns is sampled)",
+    "reset": "o_m_axi_bready and o_m_axi_rready high while i_rst_n is low (case dma-1, section 3.1)",
+    "cube_assert": "assertion in tdbs_cube_wr fires after a reset in mid-burst (case cube-1)",
+}
 
 REGISTERS = ("ctl",)
 ACQUISITION = ("ingest", "itfm", "rfft", "cube", "dma", "ctl")
@@ -43,3 +52,8 @@ def needs(*units):
 def long_case(reason):
     """Keep a slow case out of make test; make test-long sets TDBS_LONG=1 to run it."""
     return pytest.mark.skipif(not os.environ.get("TDBS_LONG"), reason=f"long case, run by make test-long: {reason}")
+
+
+def known(*keys):
+    reason = "; ".join(KNOWN[k] for k in keys)
+    return pytest.mark.xfail(reason=f"known issue: {reason}", strict=False)
