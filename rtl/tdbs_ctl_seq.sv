@@ -170,6 +170,8 @@ module tdbs_ctl_seq
   ctx_t         [   NUM_CTX-1:0] ctx_nxt;
   record_t      [   NUM_CTX-1:0] rec_r;
   record_t      [   NUM_CTX-1:0] rec_nxt;
+  // Frame start arrives a cycle after its chirp-start beat
+  logic         [    TIME_W-1:0] time_prev_r;
   logic         [   NUM_CTX-1:0] acq_open_r;
   logic         [   NUM_CTX-1:0] acq_open_nxt;
   logic         [   NUM_CTX-1:0] cube_done_r;
@@ -549,11 +551,11 @@ module tdbs_ctl_seq
       ctx_nxt[dec_tag_r].cal_bank         = i_tbl_active[TBL_CAL] ^
           (dec_commit_r && i_tbl_written[TBL_CAL]);
       ctx_nxt[dec_tag_r].seq = frame_count_r;
-      ctx_nxt[dec_tag_r].t_start = i_time_ns;
+      ctx_nxt[dec_tag_r].t_start = time_prev_r;
       rec_nxt[dec_tag_r] = '0;
       rec_nxt[dec_tag_r].seq = frame_count_r;
       rec_nxt[dec_tag_r].start_kept = 1'b1;
-      rec_nxt[dec_tag_r].t_start = i_time_ns;
+      rec_nxt[dec_tag_r].t_start = time_prev_r;
       acq_open_nxt[dec_tag_r] = 1'b1;
       cube_done_nxt[dec_tag_r] = 1'b0;
       claim_done_nxt[dec_tag_r] = 1'b0;
@@ -808,7 +810,11 @@ module tdbs_ctl_seq
   assign o_start_run       = start_drop && dec_run_r;
   assign o_start_seq       = frame_count_r;
   assign o_start_reason    = dec_reason_r;
-  assign o_start_time      = i_time_ns;
+  assign o_start_time      = time_prev_r;
+
+  always_ff @(posedge i_clk) begin
+    time_prev_r <= i_time_ns;
+  end
   assign o_ctx             = ctx_r;
   assign o_ctx_rec         = rec_r;
   assign o_acq_drop        = acq_drop_r;

@@ -688,9 +688,13 @@ module tdbs_ingest
     end
   end
 
+  // The end is decided a cycle after the beat or time-out that causes it
+  logic [TIME_W-1:0] time_prev_r;
+
   always_ff @(posedge i_clk) begin
+    time_prev_r       <= i_time_ns;
     end_stat_r        <= end_stat;
-    end_stat_r.t_last <= i_time_ns;
+    end_stat_r.t_last <= time_prev_r;
     overflow_tag_r    <= tag_r;
   end
 

@@ -116,8 +116,11 @@ Bytes   Size   Field
 68-71   32     STATUS: 3:0 drop reason, 5:4 stage of a WATCHDOG drop (0 acquisition,
                1 pass 1, 2 ego, 3 pass 2), 6 DROPPED, 7 START_KEPT,
                31:16 quality word
-72-79   64     T_START, ``i_time_ns`` at the frame start
-80-87   64     T_LAST, ``i_time_ns`` at the frame end
+72-79   64     T_START, ``i_time_ns`` in the cycle of the chirp-start beat that began
+               the frame
+80-87   64     T_LAST, ``i_time_ns`` in the cycle in which the frame ended: its last
+               position's N_s-th beat, the (0, 0) chirp-start beat of the next frame,
+               the cycle in which CHIRP_GAP expired, or the cycle of the drop
 88-91   32     15:0 LIST_COUNT, 26:16 DET_COUNT
 92-95   32     EGO_SPEED, unsigned Q8.16 m/s in bits 23:0
 96-99   32     15:0 EGO_HEADING (binary angle), 31:16 EGO_HEALTH

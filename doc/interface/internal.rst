@@ -73,7 +73,8 @@ ctx[tag]                      Valid from the frame start until the frame's recor
                               to the host. Units look sizes, addresses and banks up by tag.
 ingest frame_start            A chirp start began a frame; ctl's ``start_ok`` and
                               ``start_tag`` of that cycle say whether it acquires and under
-                              which tag.
+                              which tag. The pulse follows the chirp-start beat by one
+                              cycle, so ctl takes T_START from the cycle before it.
 ingest frame_end              The acquiring frame ended; carries its counters and the
                               MISSING decision. Not reported for a frame dropped at its
                               start.

@@ -137,15 +137,16 @@ Register
 ~~~~~~~~
 
 ``ITFM_CTRL`` is a staged register at offset 0x0A8 with reset value
-0x0008_6021. Mitigation resets on at a factor of 6.0, because the threshold
-follows each RX's own median and so suits any front-end gain, while a
-Gaussian noise sample exceeds it with a probability below 10^−9. The table
-lists its fields. Every value is legal.
+0x0008_6020. Mitigation resets off. A factor of 6.0 suits noise, which
+exceeds it with a probability below 10^−9, but the beat signal of several
+strong targets has a higher crest factor and can exceed it, so the host
+enables mitigation for its scene. The table lists its fields. Every value is
+legal.
 
 ==================  ======  =====  =====================================================
 Field               Bits    Reset  Meaning
 ==================  ======  =====  =====================================================
-ITFM_CTRL.ENABLE    0       1      Flag, zero and count bursts; 0 passes samples unchanged
+ITFM_CTRL.ENABLE    0       0      Flag, zero and count bursts; 0 passes samples unchanged
 ITFM_CTRL.DILATE    5:4     2      Samples zeroed on each side of a flagged sample, D
 ITFM_CTRL.FACTOR    15:8    0x60   Threshold over the median, unsigned Q4.4
 ITFM_CTRL.WHOLE     19:16   8      Flagged fraction of a chirp, in sixteenths of N_s,

@@ -282,7 +282,8 @@ class CtlBench:
         record["ok"] = self.out["o_start_ok"]
         record["tag"] = self.out["o_start_tag"]
         record["cfg"] = self.out["o_next_cfg"]
-        record["time"] = 1000 + 3 * record["cycle"]
+        # T_START is the time of the chirp-start beat, a cycle before the pulse
+        record["time"] = 1000 + 3 * (record["cycle"] - 1)
         record["seq"] = len([s for s in self.starts if "seq" in s])
         if record["ok"]:
             self.acquiring = True

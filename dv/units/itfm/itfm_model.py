@@ -35,7 +35,9 @@ class ItfmCtrl:
         return self.enable | self.dilate << 4 | self.factor << 8 | self.whole << 16
 
 
-RESET_CTRL = ItfmCtrl.from_word(0x0008_6021)
+RESET_CTRL = ItfmCtrl.from_word(0x0008_6020)
+# The reset fields with mitigation enabled
+ON_CTRL = ItfmCtrl.from_word(0x0008_6021)
 
 
 # =============================================================================

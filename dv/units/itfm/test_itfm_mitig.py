@@ -9,7 +9,7 @@ import cocotb
 import numpy as np
 from cocotb.triggers import FallingEdge
 
-from dv.units.itfm.itfm_model import (NUM_RX, RESET_CTRL, TOK_CHIRP_END, TOK_DATA,
+from dv.units.itfm.itfm_model import (NUM_RX, ON_CTRL, TOK_CHIRP_END, TOK_DATA,
                                       TOK_FRAME_END, TOK_MISSING, ItfmCtrl, ItfmModel)
 from dv.units.itfm.itfm_scene import pack_beats, quantize, scene_frame
 from dv.units.itfm.test_itfm import NUM_CTX, ItfmBench
@@ -146,7 +146,7 @@ async def test_whole_chirp(dut):
     await bench.start()
     ns = 256
     bench.set_ctx(0, ns, 1, 0x8000)
-    bench.set_mitig(0, RESET_CTRL)
+    bench.set_mitig(0, ON_CTRL)
 
     def plan(chirp):
         if chirp == 2:
@@ -210,7 +210,7 @@ async def test_scene(dut):
     await bench.start()
     ns = 512
     bench.set_ctx(2, ns, 3, 0x8000)
-    bench.set_mitig(2, RESET_CTRL)
+    bench.set_mitig(2, ON_CTRL)
     _, interfered, _ = scene_frame(bench.np_rng, 6, ns)
     re, im = quantize(interfered)
     items = []
@@ -235,7 +235,7 @@ async def test_read_rate_mitig(dut):
     await bench.start()
     ns = 512
     bench.set_ctx(0, ns, 3, 0x8000)
-    bench.set_mitig(0, RESET_CTRL)
+    bench.set_mitig(0, ON_CTRL)
     plan = random_plan(bench.rng, ns, 12 * NOISE)
     items = bench.frame_items(0, 6, plan, p_missing=0.0, p_zero=0.0)
     expected = bench.model().run(items)
@@ -250,7 +250,7 @@ async def test_soft_reset(dut):
     await bench.start()
     ns = 128
     bench.set_ctx(3, ns, 1, 0x8000)
-    bench.set_mitig(3, RESET_CTRL)
+    bench.set_mitig(3, ON_CTRL)
     plan = random_plan(bench.rng, ns, 12 * NOISE)
     first = bench.frame_items(3, 4, plan, p_missing=0.0, p_zero=0.0)
     dut.i_smp_ready.value = 1

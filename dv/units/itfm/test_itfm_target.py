@@ -13,7 +13,7 @@ import pytest
 
 from dv.model.fft import fft_fixed
 from dv.model.fixed import SatCounter
-from dv.units.itfm.itfm_model import (RESET_CTRL, ItfmCtrl, Tracker, magnitude,
+from dv.units.itfm.itfm_model import (ON_CTRL, RESET_CTRL, ItfmCtrl, Tracker, magnitude,
                                       mitigate_frame, sample_weights)
 from dv.units.itfm.itfm_scene import quantize, scene_frame, target_bins
 
@@ -50,7 +50,7 @@ def measure(seed, lengths):
     hit_re, hit_im = quantize(interfered)
     floor_clean = noise_floor_db(clean_re, clean_im)
     floor_hit = noise_floor_db(hit_re, hit_im, check_sat=False)
-    out_re, out_im, count = mitigate_frame(hit_re, hit_im, RESET_CTRL)
+    out_re, out_im, count = mitigate_frame(hit_re, hit_im, ON_CTRL)
     floor_out = noise_floor_db(out_re, out_im)
     return floor_clean, floor_hit, floor_out, count
 
@@ -76,8 +76,9 @@ def test_noise_floor_rise(seed, lengths):
 # Model self-checks against the specification text
 # =============================================================================
 def test_reset_word():
-    assert RESET_CTRL == ItfmCtrl(enable=1, dilate=2, factor=0x60, whole=8)
-    assert RESET_CTRL.word() == 0x0008_6021
+    assert RESET_CTRL == ItfmCtrl(enable=0, dilate=2, factor=0x60, whole=8)
+    assert RESET_CTRL.word() == 0x0008_6020
+    assert ON_CTRL.word() == 0x0008_6021
 
 
 def test_taper_table():
@@ -108,11 +109,11 @@ def test_tracker_converges_and_ignores_burst():
     a = magnitude(re, im)
     history = []
     for value in a:
-        tracker.sample(int(value), RESET_CTRL)
+        tracker.sample(int(value), ON_CTRL)
         history.append(tracker.median / 16)
     # the estimate jitters by about 2 dB around the median
     assert abs(np.mean(history[200:]) / np.median(a) - 1) < 0.1
     settled = tracker.median
-    flags = [tracker.sample(30000, RESET_CTRL) for _ in range(200)]
+    flags = [tracker.sample(30000, ON_CTRL) for _ in range(200)]
     assert all(flags)
     assert tracker.median == settled
