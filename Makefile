@@ -39,7 +39,7 @@ PIP_PACKAGES := cocotb==2.1.0 cocotbext-axi==0.1.28 numpy scipy pytest
 ORFS_MAKE  = $(MAKE) -C $(BUILD)/syn -f $(FLOW_HOME)/Makefile \
              DESIGN_CONFIG=$(ROOT)/syn/config.mk WORK_HOME=$(BUILD)/syn
 
-.PHONY: all lint elab test venv format format-check synth pnr clean
+.PHONY: all lint elab test latency test-long venv format format-check synth pnr clean
 
 all: lint elab test
 
@@ -77,6 +77,14 @@ elab:
 # =============================================================================
 test: $(VENV)/.done
 	$(PYTHON) -m pytest -q dv
+
+# End-of-frame latency at 128 x 64 x 12, 200-cycle memory latency, 30 % stalls
+latency: $(VENV)/.done
+	TDBS_LATENCY=1 $(PYTHON) -m pytest -q -s dv/tb/test_top_latency.py
+
+# Top-level cases too long for CI (full size, long sequences)
+test-long: $(VENV)/.done
+	TDBS_LONG=1 $(PYTHON) -m pytest -q dv/tb
 
 venv: $(VENV)/.done
 
