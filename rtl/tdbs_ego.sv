@@ -4,6 +4,7 @@
 
 module tdbs_ego
   import tdbs_pkg::*;
+  import tdbs_ego_pkg::*;
 (
     input  logic               i_clk,
     input  logic               i_rst_n,
@@ -25,7 +26,6 @@ module tdbs_ego
     output logic               o_idle
 );
 
-  localparam int VEL_W = 24;
   localparam int CORDIC_W = 30;
   localparam int Z_W = 24;
   localparam int ITERS = 20;
@@ -49,8 +49,16 @@ module tdbs_ego
   localparam int H_SPEED_FRESH = 2;
   localparam int H_YAW_FRESH = 3;
   localparam int H_SRC_CAN = 4;
+  localparam int H_SRC_RADAR = 5;
+  localparam int H_FIT_VALID = 8;
+  localparam int H_DISAGREE = 9;
+  localparam int H_JUMP = 10;
+  localparam int H_PRED_CAN = 11;
+  localparam int H_PRED_PREV = 12;
+  localparam int H_INLIERS = 13;
+  localparam int DIFF_W = VEL_W + 2;
 
-  typedef enum logic [3:0] {
+  typedef enum logic [4:0] {
     ST_IDLE,
     ST_AGE,
     ST_FRESH,
@@ -59,6 +67,12 @@ module tdbs_ego
     ST_ROTATE,
     ST_COMP_X,
     ST_COMP_Y,
+    ST_PREDICT,
+    ST_FIT_START,
+    ST_FIT,
+    ST_SELECT,
+    ST_GATE,
+    ST_JUDGE,
     ST_VECTOR,
     ST_COMP_S,
     ST_DONE
@@ -86,6 +100,17 @@ module tdbs_ego
     return VEL_W'(value);
   endfunction
 
+  function automatic logic signed [V10_W-1:0] round6(input logic signed [VEL_W-1:0] value);
+    return V10_W'((V10_W + 6)'(value) + (V10_W + 6)'(32) >>> 6);
+  endfunction
+
+  function automatic logic [DIFF_W-1:0] abs_diff(input logic signed [VEL_W-1:0] a,
+                                                 input logic signed [VEL_W-1:0] b);
+    logic signed [DIFF_W-1:0] diff;
+    diff = DIFF_W'(a) - DIFF_W'(b);
+    return diff[DIFF_W-1] ? -diff : diff;
+  endfunction
+
   logic flush;
 
   assign flush = i_flush || i_soft_reset;
@@ -94,12 +119,15 @@ module tdbs_ego
   // Detection list
   // ===========================================================================
   // Detections are kept for the radar fit. Writes beyond the cap are dropped
-  // without back-pressure, because pass 1 never sends more than the cap.
-  logic                det_ready_r;
-  logic [DET_ADDR_W:0] det_count_r;
-  logic [DET_ADDR_W:0] det_count_nxt;
-  logic                det_write;
-  logic [   DET_W-1:0] det_rdata;
+  // without back-pressure, because pass 1 never sends more than the cap. The
+  // list is read only while the stage runs, when no detection is accepted.
+  logic                  det_ready_r;
+  logic [  DET_ADDR_W:0] det_count_r;
+  logic [  DET_ADDR_W:0] det_count_nxt;
+  logic                  det_write;
+  logic [     DET_W-1:0] det_rdata;
+  logic                  prep_rd_en;
+  logic [DET_ADDR_W-1:0] prep_rd_addr;
 
   always_comb begin
     det_write = i_det_valid && det_ready_r && !det_count_r[DET_ADDR_W];
@@ -110,9 +138,9 @@ module tdbs_ego
       .WIDTH(DET_W)
   ) u_dets (
       .i_clk  (i_clk),
-      .i_en   (det_write),
+      .i_en   (det_write || prep_rd_en),
       .i_we   (det_write),
-      .i_addr (det_count_r[DET_ADDR_W-1:0]),
+      .i_addr (det_write ? det_count_r[DET_ADDR_W-1:0] : prep_rd_addr),
       .i_wdata({i_det.range_bin, i_det.dop, i_det.word}),
       .o_rdata(det_rdata)
   );
@@ -137,9 +165,48 @@ module tdbs_ego
   logic                       speed_fresh_r;
   logic                       yaw_fresh_r;
   logic signed [  PROD_W-1:0] lever_y_r;
+  logic signed [   VEL_W-1:0] can_vx_r;
+  logic signed [   VEL_W-1:0] can_vy_r;
   logic signed [   VEL_W-1:0] vx_r;
   logic signed [   VEL_W-1:0] vy_r;
   logic        [   VEL_W-1:0] speed_r;
+  logic        [ LOG2N_W-1:0] log2_nd_r;
+  logic        [   NTX_W-1:0] n_tx_r;
+  logic        [   VEL_W-1:0] span_r;
+  logic        [        15:0] gate_r;
+  logic        [        15:0] seq_r;
+  logic        [   AGE_W-1:0] prev_age_r;
+  logic                       prev_ok_r;
+  logic                       pred_r;
+  logic signed [   V10_W-1:0] vx10_r;
+  logic signed [   V10_W-1:0] vy10_r;
+  logic        [  DIFF_W-1:0] can_diff_x_r;
+  logic        [  DIFF_W-1:0] can_diff_y_r;
+  logic        [  DIFF_W-1:0] prev_diff_x_r;
+  logic        [  DIFF_W-1:0] prev_diff_y_r;
+  logic                       disagree_r;
+  logic                       jump_r;
+
+  // radar fit
+  logic                       can_fresh;
+  logic                       fit_start;
+  logic                       entry_valid;
+  fit_entry_t                 entry;
+  logic                       prep_done;
+  logic                       prep_idle;
+  logic                       fit_done;
+  logic                       fit_valid;
+  logic signed [   VEL_W-1:0] fit_vx;
+  logic signed [   VEL_W-1:0] fit_vy;
+  logic        [   CNT_W-1:0] fit_inliers;
+  logic        [   CNT_W-1:0] fit_usable;
+  logic                       fit_idle;
+
+  // last good result
+  logic                       prev_valid_r;
+  logic signed [   VEL_W-1:0] prev_vx_r;
+  logic signed [   VEL_W-1:0] prev_vy_r;
+  logic        [  TIME_W-1:0] prev_time_r;
 
   // multiplier
   logic                       mul_start;
@@ -352,12 +419,38 @@ module tdbs_ego
 
       ST_COMP_Y: begin
         if (mul_done) begin
-          cordic_start  = 1'b1;
-          cordic_vector = 1'b1;
-          cordic_x_in   = CORDIC_W'(vx_r) <<< GUARD;
-          cordic_y_in   = CORDIC_W'(sat_vel(rounded22)) <<< GUARD;
-          state_nxt     = ST_VECTOR;
+          state_nxt = ST_PREDICT;
         end
+      end
+
+      ST_PREDICT: begin
+        state_nxt = ST_FIT_START;
+      end
+
+      ST_FIT_START: begin
+        state_nxt = ST_FIT;
+      end
+
+      ST_FIT: begin
+        if (fit_done) begin
+          state_nxt = ST_SELECT;
+        end
+      end
+
+      ST_SELECT: begin
+        state_nxt = ST_GATE;
+      end
+
+      ST_GATE: begin
+        state_nxt = ST_JUDGE;
+      end
+
+      ST_JUDGE: begin
+        cordic_start  = 1'b1;
+        cordic_vector = 1'b1;
+        cordic_x_in   = CORDIC_W'(vx_r) <<< GUARD;
+        cordic_y_in   = CORDIC_W'(vy_r) <<< GUARD;
+        state_nxt     = ST_VECTOR;
       end
 
       ST_VECTOR: begin
@@ -399,7 +492,7 @@ module tdbs_ego
       det_count_r <= '0;
     end else begin
       state_r     <= state_nxt;
-      det_ready_r <= 1'b1;
+      det_ready_r <= state_nxt == ST_IDLE;
       det_count_r <= det_count_nxt;
     end
   end
@@ -423,17 +516,55 @@ module tdbs_ego
       mount_x_r   <= start_ctx.cfg.mount_x;
       mount_y_r   <= start_ctx.cfg.mount_y;
       mount_yaw_r <= start_ctx.cfg.mount_yaw;
+      log2_nd_r   <= start_ctx.log2_nd;
+      n_tx_r      <= start_ctx.cfg.n_tx;
+      span_r      <= start_ctx.cfg.vel_span;
+      gate_r      <= start_ctx.cfg.ego_gate;
+      seq_r       <= start_ctx.seq[15:0];
     end
 
     if (state_r == ST_AGE) begin
       speed_age_r <= AGE_W'(time_r) - AGE_W'(speed_ts_r);
       yaw_age_r   <= AGE_W'(time_r) - AGE_W'(yaw_ts_r);
+      prev_age_r  <= AGE_W'(time_r) - AGE_W'(prev_time_r);
     end
 
     // a borrow out of the age means a timestamp in the future
     if (state_r == ST_FRESH) begin
       speed_fresh_r <= !speed_age_r[AGE_W-1] && speed_age_r[TIME_W-1:0] <= TIME_W'(max_age_r);
-      yaw_fresh_r   <= !yaw_age_r[AGE_W-1] && yaw_age_r[TIME_W-1:0] <= TIME_W'(max_age_r);
+      yaw_fresh_r <= !yaw_age_r[AGE_W-1] && yaw_age_r[TIME_W-1:0] <= TIME_W'(max_age_r);
+      prev_ok_r     <= prev_valid_r && !prev_age_r[AGE_W-1] &&
+          prev_age_r[TIME_W-1:0] <= TIME_W'(max_age_r);
+    end
+
+    // prediction from CAN, else from the last good result
+    if (state_r == ST_PREDICT) begin
+      pred_r <= can_fresh || prev_ok_r;
+      if (can_fresh) begin
+        vx10_r <= round6(can_vx_r);
+        vy10_r <= round6(can_vy_r);
+      end else begin
+        vx10_r <= round6(prev_vx_r);
+        vy10_r <= round6(prev_vy_r);
+      end
+    end
+
+    // result velocity and the distance of the fit from CAN
+    if (state_r == ST_SELECT) begin
+      vx_r         <= fit_valid ? fit_vx : can_vx_r;
+      vy_r         <= fit_valid ? fit_vy : can_vy_r;
+      can_diff_x_r <= abs_diff(fit_vx, can_vx_r);
+      can_diff_y_r <= abs_diff(fit_vy, can_vy_r);
+    end
+
+    if (state_r == ST_GATE) begin
+      disagree_r <= fit_valid && can_fresh && can_diff_x_r + can_diff_y_r > DIFF_W'({gate_r, 8'b0});
+      prev_diff_x_r <= abs_diff(vx_r, prev_vx_r);
+      prev_diff_y_r <= abs_diff(vy_r, prev_vy_r);
+    end
+
+    if (state_r == ST_JUDGE) begin
+      jump_r <= prev_ok_r && prev_diff_x_r + prev_diff_y_r > DIFF_W'(JUMP_GATE);
     end
 
     if (state_r == ST_LEVER_Y && mul_done) begin
@@ -441,16 +572,63 @@ module tdbs_ego
     end
 
     if (state_r == ST_COMP_Y && mul_done) begin
-      vy_r <= sat_vel(rounded22);
+      can_vy_r <= sat_vel(rounded22);
     end
     if (state_r == ST_COMP_X && mul_done) begin
-      vx_r <= sat_vel(rounded22);
+      can_vx_r <= sat_vel(rounded22);
     end
 
     if (state_r == ST_COMP_S && mul_done) begin
       speed_r <= speed_raw >= PROD_W'(2 ** VEL_W - 1) ? '1 : VEL_W'(speed_raw);
     end
   end
+
+  // ===========================================================================
+  // Radar fit
+  // ===========================================================================
+
+  assign can_fresh = speed_fresh_r && yaw_fresh_r;
+  assign fit_start = state_r == ST_FIT_START && !flush;
+
+  tdbs_ego_prep u_prep (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_flush  (flush),
+      .i_start  (fit_start),
+      .i_count  (CNT_W'(det_count_r)),
+      .i_log2_nd(log2_nd_r),
+      .i_n_tx   (n_tx_r),
+      .i_span   (span_r),
+      .i_pred   (pred_r),
+      .i_vx10   (vx10_r),
+      .i_vy10   (vy10_r),
+      .o_rd_en  (prep_rd_en),
+      .o_rd_addr(prep_rd_addr),
+      .i_rd_word(det_rdata[31:0]),
+      .i_rd_dop (det_rdata[DOP_W+31:32]),
+      .o_valid  (entry_valid),
+      .o_entry  (entry),
+      .o_done   (prep_done),
+      .o_idle   (prep_idle)
+  );
+
+  tdbs_ego_fit u_fit (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_flush      (flush),
+      .i_start      (fit_start),
+      .i_seq        (seq_r),
+      .i_entry_valid(entry_valid),
+      .i_entry      (entry),
+      .i_fill_done  (prep_done),
+      .o_done       (fit_done),
+      .o_valid      (fit_valid),
+      .o_vx         (fit_vx),
+      .o_vy         (fit_vy),
+      .o_inliers    (fit_inliers),
+      .o_usable     (fit_usable),
+      .o_idle       (fit_idle)
+  );
 
   // ===========================================================================
   // Result
@@ -461,10 +639,13 @@ module tdbs_ego
   logic                  in_range;
   logic signed [Z_W-1:0] heading_rounded;
 
+  logic        [    2:0] inlier_bucket;
+
   always_comb begin
-    good            = speed_fresh_r && yaw_fresh_r;
+    good            = (fit_valid || can_fresh) && !disagree_r && !jump_r;
     in_range        = speed_r >= VEL_W'(SPEED_MIN) && speed_r <= VEL_W'(SPEED_MAX);
     heading_rounded = (z_r + Z_W'(128)) >>> 8;
+    inlier_bucket   = (fit_inliers >= CNT_W'(112)) ? 3'd7 : fit_inliers[6:4];
   end
 
   always_ff @(posedge i_clk) begin
@@ -485,21 +666,48 @@ module tdbs_ego
         ego_r.health[H_IN_RANGE]    <= in_range;
         ego_r.health[H_SPEED_FRESH] <= speed_fresh_r;
         ego_r.health[H_YAW_FRESH]   <= yaw_fresh_r;
-        ego_r.health[H_SRC_CAN]     <= 1'b1;
+        ego_r.health[H_SRC_CAN]     <= !fit_valid;
+        ego_r.health[H_SRC_RADAR]   <= fit_valid;
+        ego_r.health[H_FIT_VALID]   <= fit_valid;
+        ego_r.health[H_DISAGREE]    <= disagree_r;
+        ego_r.health[H_JUMP]        <= jump_r;
+        ego_r.health[H_PRED_CAN]    <= can_fresh;
+        ego_r.health[H_PRED_PREV]   <= !can_fresh && prev_ok_r;
+        ego_r.health[H_INLIERS+:3]  <= inlier_bucket;
         ego_r.good                  <= good;
         ego_r.in_range              <= in_range;
       end
     end
   end
 
+  // the last good result predicts and gates the next frames
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      prev_valid_r <= 1'b0;
+    end else if (i_soft_reset) begin
+      prev_valid_r <= 1'b0;
+    end else if (state_r == ST_DONE && !flush && good) begin
+      prev_valid_r <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (state_r == ST_DONE && !flush && good) begin
+      prev_vx_r   <= vx_r;
+      prev_vy_r   <= vy_r;
+      prev_time_r <= time_r;
+    end
+  end
+
   assign o_ego_valid = ego_valid_r;
   assign o_ego       = ego_r;
   assign o_det_ready = det_ready_r;
-  assign o_idle      = state_r == ST_IDLE && !mul_busy_r && !cordic_busy_r;
+  assign o_idle      = state_r == ST_IDLE && !mul_busy_r && !cordic_busy_r && prep_idle && fit_idle;
 
   logic unused;
-  assign unused = ^{det_rdata, i_det.tag, i_det.last, start_ctx, heading_rounded[Z_W-1:16],
-                    speed_raw[PROD_W-1:VEL_W], i_can_speed[31:VEL_W], i_can_yaw[31:VEL_W]};
+  assign unused = ^{det_rdata[DET_W-1:DOP_W+32], i_det.tag, i_det.last, start_ctx,
+                    heading_rounded[Z_W-1:16], speed_raw[PROD_W-1:VEL_W], i_can_speed[31:VEL_W],
+                    i_can_yaw[31:VEL_W], fit_usable};
 
   // ===========================================================================
   // Assertions
@@ -518,6 +726,28 @@ module tdbs_ego
   ) || $past(
       state_r == ST_DONE
   ));
+
+  a_list_port_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) prep_rd_en |-> !det_write);
+
+  // health is never good while fresh CAN and a valid fit differ beyond the gate
+  a_good_agrees :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   state_r == ST_DONE && good && fit_valid && can_fresh |->
+                   abs_diff(
+      fit_vx, can_vx_r
+  ) + abs_diff(
+      fit_vy, can_vy_r
+  ) <= DIFF_W'({gate_r, 8'b0}));
+
+  a_good_no_jump :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   state_r == ST_DONE && good && prev_ok_r |->
+                   abs_diff(
+      vx_r, prev_vx_r
+  ) + abs_diff(
+      vy_r, prev_vy_r
+  ) <= DIFF_W'(JUMP_GATE));
 
   a_no_lost_detection :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

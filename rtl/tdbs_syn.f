@@ -16,6 +16,7 @@ rtl/macros/bb/fakeregfile_64x64.sv
 rtl/macros/bb/fakeregfile_32x46.sv
 rtl/tdbs_dbf_pkg.sv
 rtl/tdbs_dbsm_pkg.sv
+rtl/tdbs_ego_pkg.sv
 rtl/tdbs_cfar.sv
 rtl/tdbs_cfar_log_lut.sv
 rtl/tdbs_ctl.sv
@@ -54,6 +55,12 @@ rtl/tdbs_dma_rd.sv
 rtl/tdbs_dma_ring.sv
 rtl/tdbs_dma_wbuf.sv
 rtl/tdbs_dma_wr.sv
+rtl/tdbs_ego_cos_rom.sv
+rtl/tdbs_ego_mul.sv
+rtl/tdbs_ego_lane.sv
+rtl/tdbs_ego_solve.sv
+rtl/tdbs_ego_prep.sv
+rtl/tdbs_ego_fit.sv
 rtl/tdbs_ego.sv
 rtl/tdbs_grid.sv
 rtl/tdbs_grid_mul_iter.sv

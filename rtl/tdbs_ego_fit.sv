@@ -1,0 +1,610 @@
+// =============================================================================
+// tdbs_ego_fit.sv : fit list, RANSAC hypotheses and least-squares refit
+// =============================================================================
+
+module tdbs_ego_fit
+  import tdbs_ego_pkg::*;
+(
+    input  logic                    i_clk,
+    input  logic                    i_rst_n,
+    input  logic                    i_flush,
+    input  logic                    i_start,
+    input  logic        [     15:0] i_seq,
+    input  logic                    i_entry_valid,
+    input  fit_entry_t              i_entry,
+    input  logic                    i_fill_done,
+    output logic                    o_done,
+    output logic                    o_valid,
+    output logic signed [VEL_W-1:0] o_vx,
+    output logic signed [VEL_W-1:0] o_vy,
+    output logic        [CNT_W-1:0] o_inliers,
+    output logic        [CNT_W-1:0] o_usable,
+    output logic                    o_idle
+);
+
+  localparam int ENTRY_W = $bits(fit_entry_t);
+  localparam int WORDS = 512;
+  localparam int ADDR_W = $clog2(WORDS);
+  localparam int DRAW_W = 16;
+  localparam int PICK_W = DRAW_W + CNT_W;
+  localparam int PAIR_W = COS_W + SIG_W + 1;
+  localparam int WS_W = W_W + SIG_W;
+  localparam int WC_W = W_W + COS_W + 1;
+  localparam int D_W = PAIR_W + 1;
+  localparam int N_W = 33;
+  localparam int NUM_W = 31;
+  localparam int DEN_W = 26;
+  localparam int QUO_W = 15;
+  localparam int DRAIN = 7;
+  localparam int DRAIN_W = 4;
+
+  typedef enum logic [4:0] {
+    ST_IDLE,
+    ST_FILL,
+    ST_TAIL,
+    ST_DRAW1,
+    ST_DRAW2,
+    ST_PICK,
+    ST_PAIR,
+    ST_READ_A,
+    ST_READ_B,
+    ST_CAPTURE,
+    ST_PRODUCT,
+    ST_SOLVE_PAIR,
+    ST_DIVIDE,
+    ST_DIVIDE_WAIT,
+    ST_HYPOTHESIS,
+    ST_TOLERANCE,
+    ST_EVAL,
+    ST_DRAIN,
+    ST_NEXT,
+    ST_REFIT,
+    ST_SOLVE,
+    ST_SOLVE_WAIT,
+    ST_FINISH
+  } state_e;
+
+  function automatic logic [31:0] lfsr_draw(input logic [31:0] value);
+    logic [31:0] state;
+    state = value;
+    for (int i = 0; i < DRAW_W; i++) begin
+      state = (state >> 1) ^ (state[0] ? LFSR_TAPS : '0);
+    end
+    return state;
+  endfunction
+
+  state_e                     state_r;
+  state_e                     state_nxt;
+
+  // ===========================================================================
+  // Fit list
+  // ===========================================================================
+  // Two entries a word, written as pairs because the macro has no write mask.
+  logic       [    CNT_W-1:0] usable_r;
+  fit_entry_t                 pending_r;
+  logic                       ram_en;
+  logic                       ram_we;
+  logic       [   ADDR_W-1:0] ram_addr;
+  logic       [2*ENTRY_W-1:0] ram_wdata;
+  logic       [2*ENTRY_W-1:0] ram_rdata;
+  logic       [   ADDR_W-1:0] eval_addr_r;
+  logic       [   ADDR_W-1:0] last_word;
+  logic       [    CNT_W-1:0] pick_a_r;
+  logic       [    CNT_W-1:0] pick_b_r;
+
+  assign last_word = ADDR_W'((usable_r - 1'b1) >> 1);
+
+  always_comb begin
+    ram_en    = 1'b0;
+    ram_we    = 1'b0;
+    ram_addr  = eval_addr_r;
+    ram_wdata = {i_entry, pending_r};
+    case (state_r)
+      ST_FILL: begin
+        ram_en   = i_entry_valid && usable_r[0];
+        ram_we   = 1'b1;
+        ram_addr = ADDR_W'(usable_r >> 1);
+      end
+      ST_TAIL: begin
+        ram_en    = usable_r[0];
+        ram_we    = 1'b1;
+        ram_addr  = ADDR_W'(usable_r >> 1);
+        ram_wdata = {ENTRY_W'(0), pending_r};
+      end
+      ST_READ_A: begin
+        ram_en   = 1'b1;
+        ram_addr = ADDR_W'(pick_a_r >> 1);
+      end
+      ST_READ_B: begin
+        ram_en   = 1'b1;
+        ram_addr = ADDR_W'(pick_b_r >> 1);
+      end
+      ST_EVAL: begin
+        ram_en = 1'b1;
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  tdbs_ram_sp #(
+      .DEPTH(WORDS),
+      .WIDTH(2 * ENTRY_W)
+  ) u_list (
+      .i_clk  (i_clk),
+      .i_en   (ram_en),
+      .i_we   (ram_we),
+      .i_addr (ram_addr),
+      .i_wdata(ram_wdata),
+      .o_rdata(ram_rdata)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      usable_r <= '0;
+    end else if (state_r == ST_IDLE && i_start) begin
+      usable_r <= '0;
+    end else if (state_r == ST_FILL && i_entry_valid) begin
+      usable_r <= usable_r + 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (state_r == ST_FILL && i_entry_valid && !usable_r[0]) begin
+      pending_r <= i_entry;
+    end
+  end
+
+  // ===========================================================================
+  // Pair draw
+  // ===========================================================================
+  logic [         31:0] lfsr_r;
+  logic [   DRAW_W-1:0] draw1_r;
+  logic [   DRAW_W-1:0] draw2_r;
+  logic [   PICK_W-1:0] pick1_r;
+  logic [   PICK_W-1:0] pick2_r;
+  logic [      CNT_W:0] pick_b;
+  logic [HYP_IDX_W-1:0] hyp_r;
+
+  assign pick_b = (CNT_W + 1)'(pick1_r[PICK_W-1:DRAW_W]) + 1'b1 +
+      (CNT_W + 1)'(pick2_r[PICK_W-1:DRAW_W]);
+
+  always_ff @(posedge i_clk) begin
+    logic [31:0] next;
+    next = lfsr_draw(lfsr_r);
+    if (state_r == ST_TAIL) begin
+      lfsr_r <= {i_seq, ~i_seq};
+    end else if (state_r == ST_DRAW1 || state_r == ST_DRAW2) begin
+      lfsr_r <= next;
+    end
+    if (state_r == ST_DRAW1) begin
+      draw1_r <= next[DRAW_W-1:0];
+    end
+    if (state_r == ST_DRAW2) begin
+      draw2_r <= next[DRAW_W-1:0];
+    end
+    if (state_r == ST_PICK) begin
+      pick1_r <= draw1_r * PICK_W'(usable_r);
+      pick2_r <= draw2_r * PICK_W'(usable_r - 1'b1);
+    end
+    if (state_r == ST_PAIR) begin
+      pick_a_r <= pick1_r[PICK_W-1:DRAW_W];
+      pick_b_r <= (pick_b >= (CNT_W + 1)'(usable_r)) ? CNT_W'(pick_b - (CNT_W + 1)'(usable_r)) :
+          CNT_W'(pick_b);
+    end
+  end
+
+  // ===========================================================================
+  // Two-point solve
+  // ===========================================================================
+  fit_entry_t               entry_a_r;
+  fit_entry_t               entry_b_r;
+  logic signed [PAIR_W-1:0] cs_ab_r;
+  logic signed [PAIR_W-1:0] cs_ba_r;
+  logic signed [  WS_W-1:0] ws_ba_r;
+  logic signed [  WS_W-1:0] ws_ab_r;
+  logic signed [  WC_W-1:0] wc_ab_r;
+  logic signed [  WC_W-1:0] wc_ba_r;
+  logic signed [   D_W-1:0] det_r;
+  logic signed [   N_W-1:0] num_x_r;
+  logic signed [   N_W-1:0] num_y_r;
+  fit_entry_t               half_a;
+  fit_entry_t               half_b;
+
+  assign half_a = pick_a_r[0] ? ram_rdata[2*ENTRY_W-1:ENTRY_W] : ram_rdata[ENTRY_W-1:0];
+  assign half_b = pick_b_r[0] ? ram_rdata[2*ENTRY_W-1:ENTRY_W] : ram_rdata[ENTRY_W-1:0];
+
+  always_ff @(posedge i_clk) begin
+    if (state_r == ST_READ_B) begin
+      entry_a_r <= half_a;
+    end
+    if (state_r == ST_CAPTURE) begin
+      entry_b_r <= half_b;
+    end
+
+    // c_a s_b, s_a c_b, w_b s_a, w_a s_b, w_a c_b, w_b c_a
+    if (state_r == ST_PRODUCT) begin
+      cs_ab_r <= $signed({1'b0, entry_a_r.c}) * entry_b_r.s;
+      cs_ba_r <= entry_a_r.s * $signed({1'b0, entry_b_r.c});
+      ws_ba_r <= entry_b_r.w * entry_a_r.s;
+      ws_ab_r <= entry_a_r.w * entry_b_r.s;
+      wc_ab_r <= entry_a_r.w * $signed({1'b0, entry_b_r.c});
+      wc_ba_r <= entry_b_r.w * $signed({1'b0, entry_a_r.c});
+    end
+
+    if (state_r == ST_SOLVE_PAIR) begin
+      det_r   <= D_W'(cs_ab_r) - D_W'(cs_ba_r);
+      num_x_r <= (N_W'(ws_ba_r) - N_W'(ws_ab_r)) <<< 5;
+      num_y_r <= N_W'(wc_ab_r) - N_W'(wc_ba_r);
+    end
+  end
+
+  logic             det_ok;
+  logic [DEN_W-1:0] det_mag;
+  logic [NUM_W-1:0] num_mag    [2];
+  logic             div_start;
+  logic [      1:0] div_ready;
+  logic [      1:0] div_valid;
+  logic [      1:0] div_zero;
+  logic [QUO_W-1:0] quotient   [2];
+  logic [QUO_W-1:0] quo_r      [2];
+  logic [      1:0] div_seen_r;
+
+  assign det_mag    = det_r[D_W-1] ? DEN_W'(-det_r) : DEN_W'(det_r);
+  assign det_ok     = det_mag >= DEN_W'(DET_MIN);
+  assign num_mag[0] = num_x_r[N_W-1] ? NUM_W'(-num_x_r) : NUM_W'(num_x_r);
+  assign num_mag[1] = num_y_r[N_W-1] ? NUM_W'(-num_y_r) : NUM_W'(num_y_r);
+  assign div_start  = state_r == ST_DIVIDE && det_ok;
+
+  for (genvar d = 0; d < 2; d++) begin : g_div
+    tdbs_div_iter #(
+        .NUM_W(NUM_W),
+        .DEN_W(DEN_W),
+        .QUO_W(QUO_W),
+        .FRAC (10)
+    ) u_div (
+        .i_clk     (i_clk),
+        .i_rst_n   (i_rst_n),
+        .i_valid   (div_start),
+        .o_ready   (div_ready[d]),
+        .i_num     (num_mag[d]),
+        .i_den     (det_mag),
+        .o_valid   (div_valid[d]),
+        .i_ready   (1'b1),
+        .o_quo     (quotient[d]),
+        .o_div_zero(div_zero[d])
+    );
+
+    always_ff @(posedge i_clk) begin
+      if (div_valid[d]) begin
+        quo_r[d] <= quotient[d];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      div_seen_r <= '0;
+    end else if (div_start || i_flush) begin
+      div_seen_r <= '0;
+    end else begin
+      div_seen_r <= div_seen_r | div_valid;
+    end
+  end
+
+  // ===========================================================================
+  // Current and best hypothesis
+  // ===========================================================================
+  logic signed [  U_W-1:0] ux_r;
+  logic signed [  U_W-1:0] uy_r;
+  logic        [TAU_W-1:0] tau_r;
+  logic signed [  U_W-1:0] best_ux_r;
+  logic signed [  U_W-1:0] best_uy_r;
+  logic        [CNT_W-1:0] best_count_r;
+  logic        [CNT_W-1:0] count_r;
+  logic                    hyp_ok;
+  logic                    refit_r;
+  logic        [  U_W-1:0] ux_mag;
+  logic        [  U_W-1:0] uy_mag;
+
+  // a quotient of all ones is the divider's overflow and the first rejected value
+  assign hyp_ok = !(&quo_r[0]) && !(&quo_r[1]);
+  assign ux_mag = ux_r[U_W-1] ? U_W'(-ux_r) : U_W'(ux_r);
+  assign uy_mag = uy_r[U_W-1] ? U_W'(-uy_r) : U_W'(uy_r);
+
+  always_ff @(posedge i_clk) begin
+    if (state_r == ST_HYPOTHESIS) begin
+      ux_r <= (num_x_r[N_W-1] != det_r[D_W-1]) ? -U_W'(quo_r[0]) : U_W'(quo_r[0]);
+      uy_r <= (num_y_r[N_W-1] != det_r[D_W-1]) ? -U_W'(quo_r[1]) : U_W'(quo_r[1]);
+    end
+    if (state_r == ST_TOLERANCE) begin
+      tau_r <= TAU_W'(TOL) + TAU_W'((U_W + 1)'(ux_mag) + (U_W + 1)'(uy_mag) >> TOL_SHIFT);
+    end
+    if (state_r == ST_NEXT && count_r > best_count_r) begin
+      best_ux_r <= ux_r;
+      best_uy_r <= uy_r;
+    end
+    if (state_r == ST_REFIT) begin
+      ux_r <= best_ux_r;
+      uy_r <= best_uy_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hyp_r        <= '0;
+      best_count_r <= '0;
+      refit_r      <= 1'b0;
+    end else begin
+      if (state_r == ST_TAIL) begin
+        hyp_r        <= '0;
+        best_count_r <= '0;
+        refit_r      <= 1'b0;
+      end
+      if (state_r == ST_NEXT) begin
+        hyp_r <= hyp_r + 1'b1;
+        if (count_r > best_count_r) begin
+          best_count_r <= count_r;
+        end
+      end
+      if (state_r == ST_REFIT) begin
+        refit_r <= 1'b1;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Residual lanes
+  // ===========================================================================
+  logic                        lane_in_r  [2];
+  logic                        lane_valid [2];
+  logic                        lane_inlier[2];
+  logic        [  2*COS_W-1:0] lane_cc    [2];
+  logic        [  2*SIG_W-1:0] lane_ss    [2];
+  logic signed [COS_W+SIG_W:0] lane_cs    [2];
+  logic signed [  W_W+COS_W:0] lane_wc    [2];
+  logic signed [W_W+SIG_W-1:0] lane_ws    [2];
+  fit_entry_t                  lane_entry [2];
+
+  assign lane_entry[0] = ram_rdata[ENTRY_W-1:0];
+  assign lane_entry[1] = ram_rdata[2*ENTRY_W-1:ENTRY_W];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      lane_in_r[0] <= 1'b0;
+      lane_in_r[1] <= 1'b0;
+    end else begin
+      lane_in_r[0] <= state_r == ST_EVAL;
+      lane_in_r[1] <= state_r == ST_EVAL && !(eval_addr_r == last_word && usable_r[0]);
+    end
+  end
+
+  for (genvar l = 0; l < 2; l++) begin : g_lane
+    tdbs_ego_lane u_lane (
+        .i_clk   (i_clk),
+        .i_rst_n (i_rst_n),
+        .i_flush (i_flush),
+        .i_valid (lane_in_r[l]),
+        .i_entry (lane_entry[l]),
+        .i_ux    (ux_r),
+        .i_uy    (uy_r),
+        .i_tau   (tau_r),
+        .o_valid (lane_valid[l]),
+        .o_inlier(lane_inlier[l]),
+        .o_cc    (lane_cc[l]),
+        .o_ss    (lane_ss[l]),
+        .o_cs    (lane_cs[l]),
+        .o_wc    (lane_wc[l]),
+        .o_ws    (lane_ws[l])
+    );
+  end
+
+  // ===========================================================================
+  // Counts and sums
+  // ===========================================================================
+  logic        [            1:0] pair_count_r;
+  logic        [      2*COS_W:0] pair_cc_r;
+  logic        [      2*SIG_W:0] pair_ss_r;
+  logic signed [COS_W+SIG_W+1:0] pair_cs_r;
+  logic signed [  W_W+COS_W+1:0] pair_wc_r;
+  logic signed [    W_W+SIG_W:0] pair_ws_r;
+  fit_sums_t                     sums_r;
+  logic                          clear_sums;
+
+  assign clear_sums = state_r == ST_DRAW1 || state_r == ST_REFIT;
+
+  always_ff @(posedge i_clk) begin
+    pair_count_r <= 2'(lane_inlier[0]) + 2'(lane_inlier[1]);
+    pair_cc_r    <= (2 * COS_W + 1)'(lane_cc[0]) + (2 * COS_W + 1)'(lane_cc[1]);
+    pair_ss_r    <= (2 * SIG_W + 1)'(lane_ss[0]) + (2 * SIG_W + 1)'(lane_ss[1]);
+    pair_cs_r    <= (COS_W + SIG_W + 2)'(lane_cs[0]) + (COS_W + SIG_W + 2)'(lane_cs[1]);
+    pair_wc_r    <= (W_W + COS_W + 2)'(lane_wc[0]) + (W_W + COS_W + 2)'(lane_wc[1]);
+    pair_ws_r    <= (W_W + SIG_W + 1)'(lane_ws[0]) + (W_W + SIG_W + 1)'(lane_ws[1]);
+
+    if (clear_sums) begin
+      sums_r <= '0;
+    end else begin
+      sums_r.count <= sums_r.count + CNT_W'(pair_count_r);
+      sums_r.cc    <= sums_r.cc + SCC_W'(pair_cc_r);
+      sums_r.ss    <= sums_r.ss + SSS_W'(pair_ss_r);
+      sums_r.cs    <= sums_r.cs + SCS_W'(pair_cs_r);
+      sums_r.wc    <= sums_r.wc + SWC_W'(pair_wc_r);
+      sums_r.ws    <= sums_r.ws + SWS_W'(pair_ws_r);
+    end
+  end
+
+  assign count_r = sums_r.count;
+
+  // ===========================================================================
+  // Evaluation address and drain
+  // ===========================================================================
+  logic [DRAIN_W-1:0] drain_r;
+
+  always_ff @(posedge i_clk) begin
+    if (clear_sums) begin
+      eval_addr_r <= '0;
+    end else if (state_r == ST_EVAL) begin
+      eval_addr_r <= eval_addr_r + 1'b1;
+    end
+    if (state_r == ST_EVAL) begin
+      drain_r <= DRAIN_W'(DRAIN);
+    end else if (state_r == ST_DRAIN) begin
+      drain_r <= drain_r - 1'b1;
+    end
+  end
+
+  // ===========================================================================
+  // Refit solve
+  // ===========================================================================
+  logic                    solve_done;
+  logic                    solve_valid;
+  logic signed [VEL_W-1:0] solve_vx;
+  logic signed [VEL_W-1:0] solve_vy;
+  logic                    solve_idle;
+
+  tdbs_ego_solve u_solve (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_flush (i_flush),
+      .i_start (state_r == ST_SOLVE),
+      .i_sums  (sums_r),
+      .i_usable(usable_r),
+      .o_done  (solve_done),
+      .o_valid (solve_valid),
+      .o_vx    (solve_vx),
+      .o_vy    (solve_vy),
+      .o_idle  (solve_idle)
+  );
+
+  // ===========================================================================
+  // Sequencer
+  // ===========================================================================
+  always_comb begin
+    state_nxt = state_r;
+    case (state_r)
+      ST_IDLE: begin
+        if (i_start) state_nxt = ST_FILL;
+      end
+      ST_FILL: begin
+        if (i_fill_done) state_nxt = ST_TAIL;
+      end
+      ST_TAIL: begin
+        state_nxt = (usable_r < CNT_W'(2)) ? ST_FINISH : ST_DRAW1;
+      end
+      ST_DRAW1:      state_nxt = ST_DRAW2;
+      ST_DRAW2:      state_nxt = ST_PICK;
+      ST_PICK:       state_nxt = ST_PAIR;
+      ST_PAIR:       state_nxt = ST_READ_A;
+      ST_READ_A:     state_nxt = ST_READ_B;
+      ST_READ_B:     state_nxt = ST_CAPTURE;
+      ST_CAPTURE:    state_nxt = ST_PRODUCT;
+      ST_PRODUCT:    state_nxt = ST_SOLVE_PAIR;
+      ST_SOLVE_PAIR: state_nxt = ST_DIVIDE;
+      ST_DIVIDE: begin
+        state_nxt = det_ok ? ST_DIVIDE_WAIT : ST_NEXT;
+      end
+      ST_DIVIDE_WAIT: begin
+        if (&div_seen_r) state_nxt = ST_HYPOTHESIS;
+      end
+      ST_HYPOTHESIS: begin
+        state_nxt = hyp_ok ? ST_TOLERANCE : ST_NEXT;
+      end
+      ST_TOLERANCE:  state_nxt = ST_EVAL;
+      ST_EVAL: begin
+        if (eval_addr_r == last_word) state_nxt = ST_DRAIN;
+      end
+      ST_DRAIN: begin
+        if (drain_r == '0) state_nxt = refit_r ? ST_SOLVE : ST_NEXT;
+      end
+      ST_NEXT: begin
+        if (hyp_r == HYP_IDX_W'(HYPOTHESES - 1)) begin
+          state_nxt = (best_count_r != '0 || count_r != '0) ? ST_REFIT : ST_FINISH;
+        end else begin
+          state_nxt = ST_DRAW1;
+        end
+      end
+      ST_REFIT:      state_nxt = ST_TOLERANCE;
+      ST_SOLVE:      state_nxt = ST_SOLVE_WAIT;
+      ST_SOLVE_WAIT: begin
+        if (solve_done) state_nxt = ST_FINISH;
+      end
+      default:       state_nxt = ST_IDLE;
+    endcase
+    if (i_flush) begin
+      state_nxt = ST_IDLE;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r <= ST_IDLE;
+    end else begin
+      state_r <= state_nxt;
+    end
+  end
+
+  // ===========================================================================
+  // Result
+  // ===========================================================================
+  logic                    fit_valid_r;
+  logic signed [VEL_W-1:0] fit_vx_r;
+  logic signed [VEL_W-1:0] fit_vy_r;
+  logic        [CNT_W-1:0] inliers_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fit_valid_r <= 1'b0;
+      inliers_r   <= '0;
+    end else if (state_r == ST_TAIL) begin
+      fit_valid_r <= 1'b0;
+      inliers_r   <= '0;
+    end else if (state_r == ST_SOLVE_WAIT && solve_done) begin
+      fit_valid_r <= solve_valid;
+      inliers_r   <= sums_r.count;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (state_r == ST_SOLVE_WAIT && solve_done) begin
+      fit_vx_r <= solve_vx;
+      fit_vy_r <= solve_vy;
+    end
+  end
+
+  assign o_done    = state_r == ST_FINISH;
+  assign o_valid   = fit_valid_r;
+  assign o_vx      = fit_vx_r;
+  assign o_vy      = fit_vy_r;
+  assign o_inliers = inliers_r;
+  assign o_usable  = usable_r;
+  assign o_idle    = state_r == ST_IDLE && (&div_ready) && solve_idle;
+
+  logic unused;
+  assign unused = ^{div_zero, lane_valid[0], lane_valid[1], pick2_r[DRAW_W-1:0],
+                    pick1_r[DRAW_W-1:0]};
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+`ifndef SYNTHESIS
+  a_start_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> state_r == ST_IDLE);
+
+  a_entries_while_filling :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_entry_valid && !i_flush |-> state_r == ST_FILL);
+
+  a_pair_distinct :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   state_r == ST_READ_A |-> pick_a_r != pick_b_r && pick_a_r < usable_r
+                   && pick_b_r < usable_r);
+
+  a_list_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) usable_r <= CNT_W'(2 * WORDS));
+
+  a_count_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   state_r == ST_NEXT || state_r == ST_SOLVE |-> sums_r.count <= usable_r);
+`endif
+
+endmodule
