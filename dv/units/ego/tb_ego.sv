@@ -11,6 +11,12 @@ module tb_ego
     input  logic [      15:0] i_mount_y,
     input  logic [      15:0] i_mount_yaw,
     input  logic [      31:0] i_can_max_age,
+    input  logic [      31:0] i_seq,
+    input  logic [       1:0] i_n_tx,
+    input  logic [       3:0] i_log2_nd,
+    input  logic [      23:0] i_vel_span,
+    input  logic [      15:0] i_ego_gate,
+    input  logic              i_soft_reset,
     input  logic              i_flush,
     input  logic              i_det_valid,
     output logic              o_det_ready,
@@ -49,6 +55,11 @@ module tb_ego
       ctx[tag].cfg.mount_y     = i_mount_y;
       ctx[tag].cfg.mount_yaw   = i_mount_yaw;
       ctx[tag].cfg.can_max_age = i_can_max_age;
+      ctx[tag].cfg.n_tx        = i_n_tx;
+      ctx[tag].cfg.vel_span    = i_vel_span;
+      ctx[tag].cfg.ego_gate    = i_ego_gate;
+      ctx[tag].log2_nd         = i_log2_nd;
+      ctx[tag].seq             = i_seq;
     end
     det           = '0;
     det.range_bin = i_det_range;
@@ -60,7 +71,7 @@ module tb_ego
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
       .i_ctx            (ctx),
-      .i_soft_reset     (1'b0),
+      .i_soft_reset     (i_soft_reset),
       .i_flush          (i_flush),
       .i_det_valid      (i_det_valid),
       .o_det_ready      (o_det_ready),

@@ -1,24 +1,32 @@
 # =============================================================================
-# test_ego.py : tdbs_ego first form against the reference model
+# test_ego.py : tdbs_ego against the radar-fit model and the scene truth
 # =============================================================================
 
 import math
+import os
 import random
 from types import SimpleNamespace
 
 import cocotb
-from cocotb.triggers import FallingEdge, ReadOnly
+import numpy as np
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, with_timeout
+from cocotb.utils import get_sim_time
 
 from dv.common.runner import ROOT, common_files, run
-from dv.common.tb import reset, start_clock
-from dv.model import pass2
+from dv.common.tb import CLOCK_NS, reset, start_clock
+from dv.units.ego import ego_fit_model as fitmodel
+from dv.units.ego import ego_scene as scene
 
 T_LAST = 5_000_000_000
-MAX_AGE = 100_000_000
+MAX_AGE = scene.MAX_AGE
+BUDGET = 40_000
+FLUSH_CYCLES = 32
+RMS_FRAMES = int(os.environ.get("EGO_RMS_FRAMES", "200"))
 
-
-def q16(value):
-    return int(round(value * 65536)) & 0xFFFFFFFF
+INPUTS = ("i_flush", "i_soft_reset", "i_det_valid", "i_start", "i_start_tag", "i_time",
+          "i_can_speed", "i_can_speed_ts", "i_can_yaw", "i_can_yaw_ts", "i_det_range",
+          "i_det_dop", "i_det_word", "i_mount_x", "i_mount_y", "i_mount_yaw", "i_can_max_age",
+          "i_seq", "i_n_tx", "i_log2_nd", "i_vel_span", "i_ego_gate")
 
 
 def s24(value):
@@ -26,130 +34,376 @@ def s24(value):
     return value - (1 << 24) if value >> 23 else value
 
 
-async def ego_frame(dut, case, tag, dets=0):
-    """Send detections, start the ego stage and return the result fields."""
-    rng = case["rng"]
+async def setup(dut):
+    start_clock(dut)
+    for name in INPUTS:
+        getattr(dut, name).value = 0
+    await reset(dut)
+
+
+async def ego_frame(dut, cfg, seq, can, t_last, dets, tag=0):
+    """Send the detections, start the stage and return the result fields."""
     await FallingEdge(dut.i_clk)
-    dut.i_mount_x.value = case["mount_x"] & 0xFFFF
-    dut.i_mount_y.value = case["mount_y"] & 0xFFFF
-    dut.i_mount_yaw.value = case["mount_yaw"]
-    dut.i_can_max_age.value = MAX_AGE
-    for _ in range(dets):
+    dut.i_mount_x.value = cfg.mount_x & 0xFFFF
+    dut.i_mount_y.value = cfg.mount_y & 0xFFFF
+    dut.i_mount_yaw.value = cfg.mount_yaw
+    dut.i_can_max_age.value = cfg.can_max_age
+    dut.i_seq.value = seq
+    dut.i_n_tx.value = cfg.n_tx
+    dut.i_log2_nd.value = cfg.log2_nd
+    dut.i_vel_span.value = cfg.vel_span
+    dut.i_ego_gate.value = cfg.ego_gate
+    for det in dets:
         dut.i_det_valid.value = 1
-        dut.i_det_range.value = rng.randrange(512)
-        dut.i_det_dop.value = rng.randrange(256)
-        dut.i_det_word.value = rng.getrandbits(32) | 1 << 31
+        dut.i_det_range.value = det[0]
+        dut.i_det_dop.value = det[1]
+        dut.i_det_word.value = det[2]
         await FallingEdge(dut.i_clk)
         assert int(dut.o_det_ready.value), "detection refused"
     dut.i_det_valid.value = 0
     dut.i_start.value = 1
     dut.i_start_tag.value = tag
-    dut.i_time.value = T_LAST
-    dut.i_can_speed.value = case["speed"]
-    dut.i_can_speed_ts.value = case["speed_ts"]
-    dut.i_can_yaw.value = case["yaw"]
-    dut.i_can_yaw_ts.value = case["yaw_ts"]
+    dut.i_time.value = t_last
+    dut.i_can_speed.value = can["speed"]
+    dut.i_can_speed_ts.value = can["speed_ts"]
+    dut.i_can_yaw.value = can["yaw"]
+    dut.i_can_yaw_ts.value = can["yaw_ts"]
+    start = get_sim_time(unit="ns")
     await FallingEdge(dut.i_clk)
     dut.i_start.value = 0
-    for cycle in range(400):
-        await ReadOnly()
-        if int(dut.o_ego_valid.value):
-            result = dict(tag=int(dut.o_ego_tag.value), vx=s24(int(dut.o_ego_vx.value)),
-                          vy=s24(int(dut.o_ego_vy.value)), speed=int(dut.o_ego_speed.value),
-                          heading=int(dut.o_ego_heading.value),
-                          health=int(dut.o_ego_health.value), yaw=s24(int(dut.o_ego_yaw.value)),
-                          good=int(dut.o_ego_good.value),
-                          in_range=int(dut.o_ego_in_range.value), cycles=cycle)
-            await FallingEdge(dut.i_clk)
-            return result
-        await FallingEdge(dut.i_clk)
-    raise AssertionError("no ego result")
+    await with_timeout(RisingEdge(dut.o_ego_valid), 2 * BUDGET * CLOCK_NS, "ns")
+    await ReadOnly()
+    cycles = int(round((get_sim_time(unit="ns") - start) / CLOCK_NS))
+    result = dict(tag=int(dut.o_ego_tag.value), vx=s24(int(dut.o_ego_vx.value)),
+                  vy=s24(int(dut.o_ego_vy.value)), speed=int(dut.o_ego_speed.value),
+                  heading=int(dut.o_ego_heading.value), health=int(dut.o_ego_health.value),
+                  yaw=s24(int(dut.o_ego_yaw.value)), good=int(dut.o_ego_good.value),
+                  in_range=int(dut.o_ego_in_range.value), cycles=cycles)
+    await FallingEdge(dut.i_clk)
+    return result
 
 
+def compare(got, want, label):
+    for name in ("vx", "vy", "speed", "heading", "health", "yaw"):
+        assert got[name] == getattr(want, name), (label, name, got, want)
+    assert got["good"] == int(want.good) and got["in_range"] == int(want.in_range), (label, got)
+
+
+class Bench:
+    """Drives frames into the unit and the model side by side."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.model = fitmodel.EgoModel()
+        self.worst = 0
+
+    async def frame(self, cfg, seq, can, t_last, dets, label, tag=0):
+        got = await ego_frame(self.dut, cfg, seq, can, t_last, dets, tag)
+        want, info = self.model.frame(cfg, seq, can, t_last, dets)
+        compare(got, want, label)
+        self.worst = max(self.worst, got["cycles"])
+        return got, info
+
+
+# =============================================================================
+# First-form behaviour with random CAN values
+# =============================================================================
 def random_case(rng):
     age = rng.choice([0, 1000, MAX_AGE, MAX_AGE + 1, -5, 3 * MAX_AGE])
     yaw_age = rng.choice([0, 50_000_000, MAX_AGE + 1])
-    return dict(rng=rng, mount_x=rng.randint(-1200, 1200), mount_y=rng.randint(-600, 600),
+    return dict(mount_x=rng.randint(-1200, 1200), mount_y=rng.randint(-600, 600),
                 mount_yaw=rng.randrange(65536),
-                speed=q16(rng.choice([0.0, 1.2, 1.5, 10.0, 16.2, 39.99, 45.0,
-                                      rng.uniform(-5, 60), -130.0, 200.0])),
-                yaw=q16(rng.choice([0.0, 0.3, -0.6, rng.uniform(-1.5, 1.5), 150.0])),
+                speed=scene.q16(rng.choice([0.0, 1.2, 1.5, 10.0, 16.2, 39.99, 45.0,
+                                            rng.uniform(-5, 60), -130.0, 200.0])),
+                yaw=scene.q16(rng.choice([0.0, 0.3, -0.6, rng.uniform(-1.5, 1.5), 150.0])),
                 speed_ts=(T_LAST - age) & (2 ** 64 - 1), yaw_ts=T_LAST - yaw_age)
-
-
-def expected(case):
-    cfg = SimpleNamespace(mount_x=case["mount_x"], mount_y=case["mount_y"],
-                          mount_yaw=case["mount_yaw"], can_max_age=MAX_AGE)
-    can = dict(speed=case["speed"], speed_ts=case["speed_ts"], yaw=case["yaw"],
-               yaw_ts=case["yaw_ts"])
-    return pass2.ego(cfg, can, T_LAST)
 
 
 @cocotb.test()
 async def test_ego_against_model(dut):
-    """Random mounts, speeds, yaw rates and ages match the model bit for bit."""
-    start_clock(dut)
-    for name in ("i_flush", "i_det_valid", "i_start", "i_start_tag", "i_time", "i_can_speed",
-                 "i_can_speed_ts", "i_can_yaw", "i_can_yaw_ts", "i_det_range", "i_det_dop",
-                 "i_det_word", "i_mount_x", "i_mount_y", "i_mount_yaw", "i_can_max_age"):
-        getattr(dut, name).value = 0
-    await reset(dut)
+    """Random mounts, speeds, yaw rates, ages and random detections match the model."""
+    await setup(dut)
+    bench = Bench(dut)
     rng = random.Random(31)
-    worst = 0
     for index in range(120):
         case = random_case(rng)
-        got = await ego_frame(dut, case, index % 4, dets=rng.choice([0, 3, 40]))
-        want = expected(case)
-        for field in ("vx", "vy", "speed", "heading", "health", "yaw"):
-            assert got[field] == getattr(want, field), (index, field, got, want)
-        assert got["good"] == int(want.good) and got["in_range"] == int(want.in_range)
+        cfg = scene.config(mount_x=case["mount_x"], mount_y=case["mount_y"],
+                           mount_yaw=case["mount_yaw"])
+        dets = [(rng.randrange(512), rng.randrange(256), rng.getrandbits(32) | 1 << 31)
+                for _ in range(rng.choice([0, 3, 40]))]
+        t_last = T_LAST + index * scene.FRAME_NS
+        can = dict(speed=case["speed"], speed_ts=(case["speed_ts"] + index * scene.FRAME_NS)
+                   & (2 ** 64 - 1), yaw=case["yaw"], yaw_ts=case["yaw_ts"] + index * scene.FRAME_NS)
+        got, info = await bench.frame(cfg, index, can, t_last, dets, index, tag=index % 4)
         assert got["tag"] == index % 4
-        worst = max(worst, got["cycles"])
 
         # independent check of the geometry in double precision
-        if want.good and 0 < want.speed < (100 << 16) and abs(case["yaw"]) < (10 << 16):
+        if got["health"] & fitmodel.H_SRC_CAN and 0 < got["speed"] < (100 << 16) \
+                and abs(case["yaw"]) < (10 << 16):
             v = (case["speed"] - (1 << 32 if case["speed"] >> 31 else 0)) / 65536
             w = (case["yaw"] - (1 << 32 if case["yaw"] >> 31 else 0)) / 65536
-            ux = v - w * case["mount_y"] / 256
-            uy = w * case["mount_x"] / 256
-            g = case["mount_yaw"] * 2 * math.pi / 65536
-            sx = ux * math.cos(g) + uy * math.sin(g)
-            sy = -ux * math.sin(g) + uy * math.cos(g)
+            sx, sy = scene.sensor_velocity(cfg, v, w)
             assert abs(got["speed"] / 65536 - math.hypot(sx, sy)) < 0.001
             if math.hypot(sx, sy) > 0.5:
                 head = math.degrees(math.atan2(sy, sx))
                 err = (got["heading"] * 360 / 65536 - head + 180) % 360 - 180
                 assert abs(err) < 0.01, (index, err)
-    dut._log.info("120 ego results match, at most %d cycles from start to result", worst)
+    dut._log.info("120 ego results match, at most %d cycles from start to result", bench.worst)
 
 
 @cocotb.test()
 async def test_ego_flush(dut):
     """A flush in mid-computation leaves the unit idle and the next result exact."""
-    start_clock(dut)
-    await reset(dut)
-    rng = random.Random(32)
-    case = random_case(rng)
-    await FallingEdge(dut.i_clk)
-    dut.i_start.value = 1
-    dut.i_time.value = T_LAST
-    await FallingEdge(dut.i_clk)
-    dut.i_start.value = 0
-    for _ in range(30):
+    await setup(dut)
+    bench = Bench(dut)
+    rng = np.random.default_rng(32)
+    cfg = scene.config()
+    dets, _ = scene.frame(rng, cfg, 12.0, 0.05, 80)
+    for delay in (30, 140, 300, 560, 3000):
         await FallingEdge(dut.i_clk)
-    dut.i_flush.value = 1
-    await FallingEdge(dut.i_clk)
-    await FallingEdge(dut.i_clk)
-    await ReadOnly()
-    assert int(dut.o_idle.value), "not idle under flush"
-    await FallingEdge(dut.i_clk)
-    dut.i_flush.value = 0
-    got = await ego_frame(dut, case, 2)
-    want = expected(case)
-    assert (got["speed"], got["heading"], got["health"]) == (want.speed, want.heading,
-                                                              want.health)
+        for det in dets:
+            dut.i_det_valid.value = 1
+            dut.i_det_range.value, dut.i_det_dop.value, dut.i_det_word.value = det
+            await FallingEdge(dut.i_clk)
+        dut.i_det_valid.value = 0
+        dut.i_start.value = 1
+        dut.i_time.value = T_LAST
+        await FallingEdge(dut.i_clk)
+        dut.i_start.value = 0
+        for _ in range(delay):
+            await FallingEdge(dut.i_clk)
+        # an iterative divide in flight finishes before the unit reports idle
+        dut.i_flush.value = 1
+        for cycle in range(FLUSH_CYCLES + 1):
+            await FallingEdge(dut.i_clk)
+            if int(dut.o_idle.value):
+                break
+        assert cycle < FLUSH_CYCLES, "not idle under flush"
+        await FallingEdge(dut.i_clk)
+        dut.i_flush.value = 0
+        for _ in range(40):
+            await FallingEdge(dut.i_clk)
+        await bench.frame(cfg, delay, scene.can_values(12.0, 0.05, T_LAST), T_LAST, dets,
+                          ("flush", delay))
+
+
+# =============================================================================
+# Radar fit, bit for bit
+# =============================================================================
+@cocotb.test()
+async def test_fit_bit_exact(dut):
+    """Synthetic sequences over TX counts, Doppler sizes, spans and CAN ages."""
+    await setup(dut)
+    bench = Bench(dut)
+    rng = np.random.default_rng(41)
+    t_last = T_LAST
+    setups = [dict(n_tx=3, log2_nd=8), dict(n_tx=2, log2_nd=7), dict(n_tx=1, log2_nd=8),
+              dict(n_tx=3, log2_nd=5, vel_span=0x1A0000), dict(n_tx=2, log2_nd=6),
+              dict(n_tx=3, log2_nd=8, mount_yaw=65536 - 12000, ego_gate=0x20)]
+    fits = 0
+    for index, changes in enumerate(setups):
+        cfg = scene.config(**changes)
+        speed = float(rng.uniform(2, 30))
+        stale = index % 2 == 1
+        for step in range(6):
+            speed = max(0.0, speed + float(rng.normal(0, 0.3)))
+            yaw = float(rng.uniform(-0.2, 0.2))
+            dets, _ = scene.frame(rng, cfg, speed, yaw, int(rng.integers(2, 120)),
+                                  mover_share=float(rng.uniform(0.1, 0.5)))
+            age = 3 * MAX_AGE if (stale and step > 0) else int(rng.integers(0, MAX_AGE))
+            can = scene.can_values(speed + float(rng.normal(0, 0.2)), yaw, t_last, age=age)
+            seq = int(rng.integers(0, 2 ** 32))
+            _, info = await bench.frame(cfg, seq, can, t_last, dets, (index, step))
+            fits += info.fit.valid
+            t_last += scene.FRAME_NS
+    assert fits > 20, fits
+    dut._log.info("36 frames match, %d with a valid fit, at most %d cycles", fits, bench.worst)
+
+
+@cocotb.test()
+async def test_cycle_budget(dut):
+    """1,024 detections, every one in the fit list, finish within the budget."""
+    await setup(dut)
+    bench = Bench(dut)
+    rng = np.random.default_rng(43)
+    cfg = scene.config()
+    dets, truth = scene.frame(rng, cfg, 25.0, 0.1, 1024, mover_share=0.0, outlier_share=0.0,
+                              fov=58.0)
+    got, info = await bench.frame(cfg, 7, scene.can_values(25.0, 0.1, T_LAST), T_LAST,
+                                  dets[:1024], "budget")
+    dut._log.info("1,024 detections, %d in the fit list: %d cycles", info.fit.usable,
+                  got["cycles"])
+    assert info.fit.usable >= 1000, info.fit.usable
+    assert got["cycles"] <= BUDGET, got["cycles"]
+    speed_err, head_err = scene.errors(as_result(got), truth)
+    assert abs(speed_err) < 0.05 and abs(head_err) < 0.2, (speed_err, head_err)
+
+
+def as_result(got):
+    return SimpleNamespace(**got)
+
+
+# =============================================================================
+# Corner cases
+# =============================================================================
+@cocotb.test()
+async def test_alias_crossing(dut):
+    """Ego speed crossing 16.2 m/s mid-sequence, with fresh and with stale CAN."""
+    await setup(dut)
+    rng = np.random.default_rng(44)
+    cfg = scene.config()
+    for stale in (False, True):
+        bench = Bench(dut)
+        await FallingEdge(dut.i_clk)
+        dut.i_soft_reset.value = 1
+        await FallingEdge(dut.i_clk)
+        dut.i_soft_reset.value = 0
+        t_last = T_LAST
+        for step in range(24):
+            speed = 13.0 + 0.3 * step
+            dets, truth = scene.frame(rng, cfg, speed, 0.05, int(rng.integers(40, 100)))
+            age = 3 * MAX_AGE if stale else 0
+            got, info = await bench.frame(cfg, step, scene.can_values(speed, 0.05, t_last, age),
+                                          t_last, dets, ("crossing", stale, step))
+            speed_err, head_err = scene.errors(as_result(got), truth)
+            assert got["good"] and info.fit.valid, (stale, step, hex(got["health"]))
+            assert abs(speed_err) < 0.3 and abs(head_err) < 1.0, (stale, step, speed_err,
+                                                                  head_err)
+            t_last += scene.FRAME_NS
+
+
+@cocotb.test()
+async def test_stale_can_radar_good(dut):
+    """Stale CAN with a good radar fit gives a good radar result."""
+    await setup(dut)
+    bench = Bench(dut)
+    rng = np.random.default_rng(45)
+    cfg = scene.config()
+    t_last = T_LAST
+    for step in range(10):
+        speed = 22.0 - 0.2 * step
+        dets, truth = scene.frame(rng, cfg, speed, -0.1, 60)
+        can = scene.can_values(3.0, 0.4, t_last, age=2 * MAX_AGE, yaw_age=MAX_AGE + 1)
+        got, _ = await bench.frame(cfg, step, can, t_last, dets, ("stale", step))
+        assert got["good"] and got["health"] & fitmodel.H_SRC_RADAR
+        assert not got["health"] & (fitmodel.H_SPEED_FRESH | fitmodel.H_YAW_FRESH)
+        assert bool(got["health"] & fitmodel.H_PRED_PREV) == (step > 0)
+        speed_err, head_err = scene.errors(as_result(got), truth)
+        assert abs(speed_err) < 0.3 and abs(head_err) < 1.0, (step, speed_err, head_err)
+        t_last += scene.FRAME_NS
+
+
+@cocotb.test()
+async def test_traffic_jam(dut):
+    """60% movers beside a jam: a good result always agrees with fresh CAN, and with
+    stale CAN the jump gate holds while the last good result is fresh."""
+    await setup(dut)
+    rng = np.random.default_rng(46)
+    cfg = scene.config()
+    for stale in (False, True):
+        bench = Bench(dut)
+        await FallingEdge(dut.i_clk)
+        dut.i_soft_reset.value = 1
+        await FallingEdge(dut.i_clk)
+        dut.i_soft_reset.value = 0
+        t_last = T_LAST
+        not_good = 0
+        for step in range(10):
+            jam = 5.0 if step >= 3 else None
+            share = 0.6 if step >= 3 else 0.3
+            dets, truth = scene.frame(rng, cfg, 20.0, 0.0, int(rng.integers(40, 80)),
+                                      mover_share=share, jam=jam)
+            age = 3 * MAX_AGE if stale else 0
+            got, info = await bench.frame(cfg, step, scene.can_values(20.0, 0.0, t_last, age),
+                                          t_last, dets, ("jam", stale, step))
+            speed_err, _ = scene.errors(as_result(got), truth)
+            if got["good"] and not stale:
+                assert abs(speed_err) < 0.5, (step, speed_err)
+            if stale and step in (3, 4):
+                assert not got["good"] and got["health"] & fitmodel.H_JUMP, (step, got)
+            not_good += not got["good"]
+            t_last += scene.FRAME_NS
+        dut._log.info("jam, stale CAN %s: %d of 10 frames not good", stale, not_good)
+
+
+@cocotb.test()
+async def test_disagreement_invariant(dut):
+    """Health is never good while the fit and fresh CAN differ beyond the gate."""
+    await setup(dut)
+    bench = Bench(dut)
+    rng = np.random.default_rng(47)
+    t_last = T_LAST
+    seen = dict(good=0, disagree=0)
+    for step in range(40):
+        gate = int(rng.choice([0x20, 0x80, 0x100]))
+        cfg = scene.config(ego_gate=gate)
+        speed = float(rng.uniform(3, 35))
+        yaw = float(rng.uniform(-0.2, 0.2))
+        dets, truth = scene.frame(rng, cfg, speed, yaw, int(rng.integers(40, 120)))
+        bias = float(rng.uniform(-3, 3)) * gate / 256
+        can = scene.can_values(speed + bias, yaw, t_last)
+        got, info = await bench.frame(cfg, step, can, t_last, dets, ("gate", step))
+        can_vx, can_vy = scene.sensor_velocity(cfg, speed + bias, yaw)
+        if got["good"] and info.fit.valid:
+            fit = (got["vx"] / 65536, got["vy"] / 65536)
+            assert abs(fit[0] - can_vx) + abs(fit[1] - can_vy) <= gate / 256 + 0.001, step
+            assert abs(math.hypot(*fit) - math.hypot(can_vx, can_vy)) <= gate / 256 + 0.001
+        seen["good"] += got["good"]
+        seen["disagree"] += bool(got["health"] & fitmodel.H_DISAGREE)
+        assert not (got["good"] and got["health"] & fitmodel.H_DISAGREE)
+        t_last += 3 * MAX_AGE
+    assert seen["good"] > 5 and seen["disagree"] > 5, seen
+    dut._log.info("gate sweep: %s", seen)
+
+
+# =============================================================================
+# Target
+# =============================================================================
+@cocotb.test()
+async def test_target_rms(dut):
+    """Speed and heading RMS over synthetic frames against the scene truth."""
+    await setup(dut)
+    rng = np.random.default_rng(48)
+    cfg = scene.config()
+    length = 20
+    results = {}
+    for stale in (False, True):
+        bench = Bench(dut)
+        await FallingEdge(dut.i_clk)
+        dut.i_soft_reset.value = 1
+        await FallingEdge(dut.i_clk)
+        dut.i_soft_reset.value = 0
+        t_last = T_LAST
+        speed_errs, head_errs = [], []
+        for index in range(RMS_FRAMES):
+            if index % length == 0:
+                speed = float(rng.uniform(2.0, 38.0))
+                accel = float(rng.uniform(-3, 3))
+                yaw = float(rng.uniform(-0.3, 0.3))
+                t_last += 1_000_000_000
+            speed = min(39.0, max(1.6, speed + 0.05 * accel))
+            yaw = max(-0.4, min(0.4, yaw + float(rng.normal(0, 0.01))))
+            dets, truth = scene.frame(rng, cfg, speed, yaw, int(rng.integers(40, 200)))
+            age = 3 * MAX_AGE if stale else 0
+            got, _ = await bench.frame(cfg, index, scene.can_values(speed, yaw, t_last, age),
+                                       t_last, dets, ("rms", stale, index))
+            speed_err, head_err = scene.errors(as_result(got), truth)
+            speed_errs.append(speed_err)
+            head_errs.append(head_err)
+            t_last += scene.FRAME_NS
+        speed_rms = float(np.sqrt(np.mean(np.square(speed_errs))))
+        head_rms = float(np.sqrt(np.mean(np.square(head_errs))))
+        results[stale] = (speed_rms, head_rms)
+        dut._log.info("%d frames, CAN %s: speed RMS %.4f m/s, heading RMS %.4f deg, "
+                      "worst %.3f m/s %.3f deg, at most %d cycles", RMS_FRAMES,
+                      "stale" if stale else "fresh", speed_rms, head_rms,
+                      max(map(abs, speed_errs)), max(map(abs, head_errs)), bench.worst)
+        assert speed_rms <= 0.1 and head_rms <= 0.5, (stale, speed_rms, head_rms)
 
 
 def test_ego():
-    sources = common_files() + [ROOT / "rtl/tdbs_ego.sv", ROOT / "dv/units/ego/tb_ego.sv"]
-    run("tb_ego", name="ego_unit", sources=sources, test_module="dv.units.ego.test_ego")
+    sources = common_files() + [ROOT / f"rtl/{name}.sv" for name in (
+        "tdbs_ego_pkg", "tdbs_ego_cos_rom", "tdbs_ego_mul", "tdbs_ego_lane", "tdbs_ego_solve",
+        "tdbs_ego_prep", "tdbs_ego_fit", "tdbs_ego")] + [ROOT / "dv/units/ego/tb_ego.sv"]
+    run("tb_ego", name="ego_unit", sources=sources, test_module="dv.units.ego.test_ego",
+        extra_env=dict(EGO_RMS_FRAMES=os.environ.get("EGO_RMS_FRAMES", "200")))

@@ -1,0 +1,290 @@
+# =============================================================================
+# ego_fit_model.py : radar fit and fusion of section 9.5
+# =============================================================================
+
+from dataclasses import dataclass
+from types import SimpleNamespace
+
+import numpy as np
+
+from dv.model import pass2
+from dv.model.fixed import rnd, sat
+
+HYPOTHESES = 64
+SINE_LIMIT = 896
+DET_MIN = 1 << 22
+HYP_MAX = 32767
+FIT_MAX = (1 << 23) - 1
+TOL = 96
+TOL_SHIFT = 6
+MIN_INLIERS = 16
+JUMP_GATE = 131_072
+LFSR_TAPS = 0x80200003
+
+H_GOOD = 1 << 0
+H_IN_RANGE = 1 << 1
+H_SPEED_FRESH = 1 << 2
+H_YAW_FRESH = 1 << 3
+H_SRC_CAN = 1 << 4
+H_SRC_RADAR = 1 << 5
+H_FIT_VALID = 1 << 8
+H_DISAGREE = 1 << 9
+H_JUMP = 1 << 10
+H_PRED_CAN = 1 << 11
+H_PRED_PREV = 1 << 12
+
+
+def s12(value):
+    value = np.asarray(value, dtype=np.int64) & 0xFFF
+    return np.where(value >= 2048, value - 4096, value)
+
+
+# =============================================================================
+# Hypothesis generator
+# =============================================================================
+class Lfsr:
+    def __init__(self, seq):
+        low = seq & 0xFFFF
+        self.state = (low << 16) | (0xFFFF - low)
+
+    def draw(self):
+        for _ in range(16):
+            self.state = (self.state >> 1) ^ (LFSR_TAPS if self.state & 1 else 0)
+        return self.state & 0xFFFF
+
+
+def pair(lfsr, m):
+    r1 = lfsr.draw()
+    r2 = lfsr.draw()
+    a = (r1 * m) >> 16
+    b = a + 1 + ((r2 * (m - 1)) >> 16)
+    if b >= m:
+        b -= m
+    return a, b
+
+
+def quotient(num, den, frac, limit):
+    """sign(num·den)·floor(2^frac·|num| / |den|), None at or above limit."""
+    mag = (abs(num) << frac) // abs(den)
+    if mag >= limit:
+        return None
+    return -mag if (num < 0) != (den < 0) else mag
+
+
+# =============================================================================
+# Preparation: unwrap, shifted sine, usable list
+# =============================================================================
+def prepare(cfg, dets, pred):
+    """dets: sequence of (range, dop, word). pred: (vx10, vy10) or None."""
+    if len(dets) == 0:
+        empty = np.zeros(0, dtype=np.int64)
+        return SimpleNamespace(c=empty, s=empty, w=empty, usable=empty.astype(bool), k=empty,
+                               sigma=empty, v=empty)
+    dop = np.array([d[1] for d in dets], dtype=np.int64)
+    word = np.array([d[2] for d in dets], dtype=np.int64)
+    n_bits = cfg.log2_nd
+    n_d = 1 << n_bits
+    span = cfg.vel_span
+    sine = s12(word >> 16)
+    code = (word >> 28) & 3
+    k_s = np.where(code == 1, 1, np.where(code == 3, -1, 0))
+    conf = (word >> 30) & 1
+    d_s = np.where(dop < n_d // 2, dop, dop - n_d)
+    v0 = rnd(d_s * span, n_bits)
+
+    if pred is None:
+        k = k_s.copy()
+        vp0 = None
+    else:
+        vp0 = pass2.v_pred(pred[0], pred[1], pass2.wrap11(sine))
+        full = np.ones(word.shape, dtype=bool)
+        restrict = conf == 1
+        if cfg.n_tx == 3:
+            allowed = {c: np.where(restrict, k_s == c, full) for c in (0, 1, -1)}
+        elif cfg.n_tx == 2:
+            allowed = {0: np.where(restrict, k_s == 0, full),
+                       1: np.where(restrict, k_s != 0, full),
+                       -1: np.where(restrict, k_s != 0, full)}
+        else:
+            allowed = {0: full, 1: full, -1: full}
+        best = np.full(word.shape, np.iinfo(np.int64).max, dtype=np.int64)
+        k = np.zeros(word.shape, dtype=np.int64)
+        for cand in (0, 1, -1):
+            dist = np.abs(v0 + cand * span - vp0)
+            take = allowed[cand] & (dist < best)
+            k = np.where(take, cand, k)
+            best = np.where(take, dist, best)
+    v = v0 + k * span
+
+    if cfg.n_tx == 3:
+        h = ((k - k_s + 4) % 3) - 1
+    elif cfg.n_tx == 2:
+        h = (k - k_s) % 2
+    else:
+        h = np.zeros_like(k)
+    sigma = pass2.wrap11(sine - h * pass2.OFF[cfg.n_tx])
+    usable = (np.abs(sigma) <= SINE_LIMIT) & (((word >> 31) & 1) == 1)
+    if vp0 is not None:
+        usable &= 4 * np.abs(v - vp0) <= span
+    c = pass2.COS_T[np.abs(sigma)]
+    w = sat(rnd(v, 8), 16)
+    return SimpleNamespace(c=c, s=sigma, w=w, usable=usable, k=k, sigma=sigma, v=v)
+
+
+# =============================================================================
+# RANSAC and refit
+# =============================================================================
+def solve_pair(ea, eb):
+    (ca, sa, wa), (cb, sb, wb) = ea, eb
+    det = ca * sb - sa * cb
+    if abs(det) < DET_MIN:
+        return None
+    num_x = 32 * (wb * sa - wa * sb)
+    num_y = wa * cb - wb * ca
+    ux = quotient(num_x, det, 10, HYP_MAX)
+    uy = quotient(num_y, det, 10, HYP_MAX)
+    if ux is None or uy is None:
+        return None
+    return ux, uy
+
+
+def inliers(c, s, w, ux, uy):
+    tau = TOL + ((abs(ux) + abs(uy)) >> TOL_SHIFT)
+    r = (w << 15) + ux * c + 32 * uy * s
+    return np.abs(r) <= (tau << 15)
+
+
+@dataclass
+class EgoResult:
+    vx: int
+    vy: int
+    speed: int
+    heading: int
+    health: int
+    good: bool
+    in_range: bool
+    yaw: int
+
+
+@dataclass
+class Fit:
+    valid: bool
+    vx: int
+    vy: int
+    usable: int
+    count: int
+    best: int
+    hyp: list
+
+
+def radar_fit(c, s, w, seq):
+    m = len(c)
+    lfsr = Lfsr(seq)
+    counts = []
+    hyps = []
+    for _ in range(HYPOTHESES):
+        if m < 2:
+            counts.append(0)
+            hyps.append(None)
+            continue
+        a, b = pair(lfsr, m)
+        sol = solve_pair((int(c[a]), int(s[a]), int(w[a])), (int(c[b]), int(s[b]), int(w[b])))
+        hyps.append(sol)
+        counts.append(0 if sol is None else int(np.count_nonzero(inliers(c, s, w, *sol))))
+    top = max(counts) if counts else 0
+    if top == 0:
+        return Fit(False, 0, 0, m, 0, -1, hyps)
+    best = counts.index(top)
+    mask = inliers(c, s, w, *hyps[best])
+    cc, ss, ww = c[mask], s[mask], w[mask]
+    k = int(mask.sum())
+    s_cc = int(np.sum(cc * cc))
+    s_ss = int(np.sum(ss * ss))
+    s_cs = int(np.sum(cc * ss))
+    s_wc = int(np.sum(ww * cc))
+    s_ws = int(np.sum(ww * ss))
+    a_ = s_cc >> 16
+    b_ = s_ss >> 6
+    e_ = s_cs >> 11
+    p_ = s_wc >> 9
+    q_ = s_ws >> 4
+    delta = a_ * b_ - e_ * e_
+    x_ = p_ * b_ - q_ * e_
+    y_ = q_ * a_ - p_ * e_
+    valid = k >= MIN_INLIERS and 4 * k >= m and delta > 0 and 16 * delta >= a_ * b_
+    vx = vy = 0
+    if valid:
+        qx = quotient(x_, delta, 16, FIT_MAX)
+        qy = quotient(y_, delta, 16, FIT_MAX)
+        if qx is None or qy is None:
+            valid = False
+        else:
+            vx, vy = -qx, -qy
+    return Fit(valid, vx, vy, m, k, best, hyps)
+
+
+# =============================================================================
+# Ego with the radar fit (sections 9.3 to 9.5)
+# =============================================================================
+def can_velocity(cfg, can):
+    """CAN speed and yaw rate moved to the mount point, sensor frame (section 9.3)."""
+    omega = int(sat(pass2.signed(can["yaw"], 32), 24))
+    v_c = int(sat(pass2.signed(can["speed"], 32), 24))
+    u_x = int(sat(v_c - int(rnd(omega * cfg.mount_y, 8)), 24))
+    u_y = int(sat(int(rnd(omega * cfg.mount_x, 8)), 24))
+    x_r, y_r, _ = pass2.cordic_rot(16 * u_x, 16 * u_y, -256 * cfg.mount_yaw, 20)
+    return SimpleNamespace(vx=int(sat(pass2.comp(x_r, 22), 24)),
+                           vy=int(sat(pass2.comp(y_r, 22), 24)), yaw=omega)
+
+
+class EgoModel:
+    """The ego stage across frames; it keeps the last good result."""
+
+    def __init__(self):
+        self.prev = None
+
+    def reset(self):
+        self.prev = None
+
+    def frame(self, cfg, seq, can, t_last, dets):
+        can_res = can_velocity(cfg, can)
+        speed_fresh = pass2.fresh(can["speed_ts"], t_last, cfg.can_max_age)
+        yaw_fresh = pass2.fresh(can["yaw_ts"], t_last, cfg.can_max_age)
+        can_ok = speed_fresh and yaw_fresh
+        prev_ok = False
+        if self.prev is not None:
+            prev_ok = pass2.fresh(self.prev["t"], t_last, cfg.can_max_age)
+
+        if can_ok:
+            pred = (int(rnd(can_res.vx, 6)), int(rnd(can_res.vy, 6)))
+        elif prev_ok:
+            pred = (int(rnd(self.prev["vx"], 6)), int(rnd(self.prev["vy"], 6)))
+        else:
+            pred = None
+        prep = prepare(cfg, dets, pred)
+        use = prep.usable
+        fit = radar_fit(prep.c[use], prep.s[use], prep.w[use], seq)
+
+        if fit.valid:
+            vx, vy = fit.vx, fit.vy
+        else:
+            vx, vy = can_res.vx, can_res.vy
+        disagree = fit.valid and can_ok and \
+            abs(fit.vx - can_res.vx) + abs(fit.vy - can_res.vy) > 256 * cfg.ego_gate
+        jump = prev_ok and abs(vx - self.prev["vx"]) + abs(vy - self.prev["vy"]) > JUMP_GATE
+        good = (fit.valid or can_ok) and not disagree and not jump
+
+        x_v, z_v = pass2.cordic_vec(16 * vx, 16 * vy, 20)
+        speed = min((1 << 24) - 1, int(pass2.comp(x_v, 22)))
+        heading = int(rnd(int(z_v), 8)) % 65536
+        in_range = pass2.SPEED_MIN <= speed <= pass2.SPEED_MAX
+        health = (H_GOOD * good) | (H_IN_RANGE * in_range) \
+            | (H_SPEED_FRESH * speed_fresh) | (H_YAW_FRESH * yaw_fresh) \
+            | (H_SRC_RADAR if fit.valid else H_SRC_CAN) | (H_FIT_VALID * fit.valid) \
+            | (H_DISAGREE * disagree) | (H_JUMP * jump) \
+            | (H_PRED_CAN * can_ok) | (H_PRED_PREV * (prev_ok and not can_ok)) \
+            | (min(7, fit.count >> 4) << 13)
+        result = EgoResult(vx, vy, speed, heading, health, good, in_range, can_res.yaw)
+        if good:
+            self.prev = dict(vx=vx, vy=vy, t=t_last)
+        return result, SimpleNamespace(fit=fit, prep=prep, can=can_res, pred=pred)
