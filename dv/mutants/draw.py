@@ -721,6 +721,7 @@ def draw(rev, existing, issued):
     cands = candidates(rev)
     by_key = {f"{c['file']}:{c['line']}": c for c in cands}
     taken = {(r["file"], int(r["line"])) for r in existing}
+    taken |= {(r["file"], r["old"]) for r in existing}
     per_class = {cls: sum(r["class"] == cls for r in existing) for cls in CLASS_ROWS}
     per_unit = {}
     for r in existing:
@@ -728,7 +729,7 @@ def draw(rev, existing, issued):
     rows = []
     for key in shuffled(sorted(by_key)):
         c = by_key[key]
-        if (c["file"], c["line"]) in taken:
+        if (c["file"], c["line"]) in taken or (c["file"], c["old"]) in taken:
             continue
         if per_class[c["class"]] >= CLASS_ROWS[c["class"]] or per_unit.get(c["unit"], 0) >= UNIT_CAP:
             continue
