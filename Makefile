@@ -39,7 +39,7 @@ PIP_PACKAGES := cocotb==2.1.0 cocotbext-axi==0.1.28 numpy scipy pytest
 ORFS_MAKE  = $(MAKE) -C $(BUILD)/syn -f $(FLOW_HOME)/Makefile \
              DESIGN_CONFIG=$(ROOT)/syn/config.mk WORK_HOME=$(BUILD)/syn
 
-.PHONY: all lint elab test latency test-long venv format format-check synth pnr clean
+.PHONY: all lint elab test latency test-long mutants venv format format-check synth pnr clean
 
 all: lint elab test
 
@@ -94,6 +94,16 @@ $(VENV)/.done:
 	touch $@
 
 # =============================================================================
+# Mutants (deliberate test bugs, applied to copies under build/mutants)
+# =============================================================================
+# Units whose rows run; a unit joins in the landing where its own tests pass
+MUTANT_UNITS ?= ingest itfm rfft cube dfft cfar dbf ego dbsm grid dma ctl
+MUTANT_JOBS  ?= 2
+
+mutants: $(VENV)/.done
+	$(PYTHON) dv/mutants/run.py --jobs $(MUTANT_JOBS) --unit $(MUTANT_UNITS)
+
+# =============================================================================
 # Format
 # =============================================================================
 format:
@@ -114,4 +124,4 @@ pnr:
 	$(ORFS_MAKE) route
 
 clean:
-	rm -rf $(BUILD)/sim $(BUILD)/lint $(BUILD)/elab $(BUILD)/syn
+	rm -rf $(BUILD)/sim $(BUILD)/lint $(BUILD)/elab $(BUILD)/syn $(BUILD)/mutants

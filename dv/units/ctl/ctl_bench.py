@@ -292,6 +292,10 @@ class CtlBench:
             self.acquiring = False
 
 
+# Cycles an AXI4-Lite access may take from its request to its response
+AXIL_LIMIT = 2000
+
+
 class AxilHost:
     """AXI4-Lite master with one write and one read in flight."""
 
@@ -355,6 +359,8 @@ class AxilHost:
                 self.log.append(w)
                 self.wr_cur = None
         r = self.rd_cur
+        assert not int(dut.o_s_axil_rvalid.value) or (r is not None and r["ar_done"]), \
+            f"R response without a read at cycle {cycle}"
         if r is not None:
             if not r["ar_done"] and int(dut.o_s_axil_arready.value):
                 r["ar_done"] = cycle
@@ -378,16 +384,20 @@ class AxilHost:
 
     async def write(self, addr, data, strb=0xF):
         item = self.post_write(addr, data, strb)
-        while item["resp"] is None:
+        for _ in range(AXIL_LIMIT):
+            if item["resp"] is not None:
+                return item["resp"]
             await self.bench.step()
-        return item["resp"]
+        raise AssertionError(f"write of {addr:#x} not answered in {AXIL_LIMIT} cycles")
 
     async def read(self, addr):
         item = self.post_read(addr)
-        while item["resp"] is None:
+        for _ in range(AXIL_LIMIT):
+            if item["resp"] is not None:
+                assert item["resp"] == 0, f"read of {addr:#x} answered {item['resp']}"
+                return item["data"]
             await self.bench.step()
-        assert item["resp"] == 0, f"read of {addr:#x} answered {item['resp']}"
-        return item["data"]
+        raise AssertionError(f"read of {addr:#x} not answered in {AXIL_LIMIT} cycles")
 
 
 class DmaStandIn:

@@ -791,3 +791,26 @@ def test_ctl():
         ROOT / "rtl" / f"tdbs_ctl{suffix}.sv" for suffix in
         ["_regs", "_tbl", "_seq", "_recq", ""]]
     run("tdbs_ctl", sources=sources)
+
+
+@cocotb.test()
+async def test_doorbell_room(dut):
+    """A doorbell past the free ring entries is refused and changes nothing."""
+    bench = await make_bench(dut)
+    await bench.setup_ring(8, doorbell=6)
+    assert await bench.write(reg("RING_DOORBELL"), 3) == SLVERR, "COUNT 6 + 3 over RING_SIZE 8"
+    assert (await bench.read(reg("RING_STATUS")) >> 16) & 0x1FF == 6
+    assert await bench.write(reg("RING_DOORBELL"), 2) == OKAY
+    assert await bench.write(reg("RING_DOORBELL"), 1) == SLVERR, "COUNT 8 + 1 over RING_SIZE 8"
+
+    # Returned records free their entries again
+    await bench.enable()
+    for _ in range(3):
+        bench.frame_start()
+        await bench.run(100)
+    await drain(bench)
+    check_records(bench)
+    assert len(bench.dma.records) == 3
+    assert await bench.write(reg("RING_DOORBELL"), 4) == SLVERR, "COUNT 5 + 4 over RING_SIZE 8"
+    assert await bench.write(reg("RING_DOORBELL"), 3) == OKAY
+    assert (await bench.read(reg("RING_STATUS")) >> 16) & 0x1FF == 8

@@ -459,3 +459,19 @@ def test_p1():
     tests, failed = get_results(results)
     assert tests > 0, "no cocotb test ran"
     assert failed == 0, f"{failed} of {tests} pass-1 tests failed"
+
+
+@cocotb.test()
+async def test_window_saturation(dut):
+    """Only -1 times -1 overflows the window product, and it saturates to the largest value."""
+    rng = random.Random(15)
+    bench = P1Bench(dut, rng)
+    await bench.start()
+    await bench.load_window(0, np.full(256, -32768, dtype=np.int64))
+    await bench.load_window(1, hann_window())
+    frame = make_frame(rng, 0, 32, 1, 0xFF, 1, 18, 0x300, 0x300)
+    frame.re[::5, ::3] = -32768
+    frame.im[::7, 1::4] = -32768
+    bench.set_frame_ctx(frame)
+    await run_frames(bench, [frame], p_valid=0.9, p_dop=0.9, p_dec=0.9)
+    assert bench.sats[-1][1] > 0, "no window saturation counted"
