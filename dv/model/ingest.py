@@ -7,6 +7,7 @@ from dataclasses import dataclass, field
 import numpy as np
 
 from .fixed import rnd, sat
+from .itfm import Mitigation
 
 TUSER_START = 1 << 0
 TUSER_CRC = 1 << 11
@@ -71,6 +72,7 @@ class AcqFrame:
     duplicate: int = 0
     sat_rx: int = 0
     quality: int = 0
+    itfm_bursts: int = 0
     # chirp store output, [loop, tx, rx, sample] for received positions
     received: np.ndarray = None
     samples_re: np.ndarray = None
@@ -78,6 +80,7 @@ class AcqFrame:
     accepted: list = field(default_factory=list)
     # DC accumulators [rx, part]
     dc_acc: np.ndarray = None
+    mitigation: Mitigation = None
 
     def setup(self):
         cfg = self.cfg
@@ -86,6 +89,8 @@ class AcqFrame:
         self.samples_re = np.zeros(shape + (4, cfg.n_s), dtype=np.int64)
         self.samples_im = np.zeros(shape + (4, cfg.n_s), dtype=np.int64)
         self.dc_acc = np.zeros((4, 2), dtype=np.int64)
+        # the trackers restart after every FRAME_END, so each frame starts afresh
+        self.mitigation = Mitigation(cfg.itfm_ctrl)
 
     def count(self, name, bit, n=1):
         setattr(self, name, min(COUNT_MAX, getattr(self, name) + n))
@@ -114,6 +119,8 @@ class Ingest:
     The frame-start decision belongs to the controller: `ctl.frame_start(cycle,
     loop, tx)` returns an AcqFrame (acquiring or dropped at start) or None when
     no frame may start, and `ctl.frame_end(frame)` is told of each frame end.
+    `ctl.may_start()` and `ctl.upcoming_config()` say whether a frame could start
+    and with which sizes, for chirps that are counted before a frame starts.
     """
 
     def __init__(self, ctl, time_of):
@@ -124,6 +131,7 @@ class Ingest:
         self.last_start = None
         self.discard = None
         self.repeat_index = None
+        self.repeat_gap = 0
         self.carry_duplicate = 0
 
     # gap time-outs
@@ -132,14 +140,18 @@ class Ingest:
         if self.last_start is None:
             return
         if self.frame is not None:
-            limit = self.last_start + self.frame.cfg.chirp_gap
+            limit = self.last_start + max(16, self.frame.cfg.chirp_gap)
             if cycle > limit:
                 self._close_chirp()
                 self._end_frame(limit, "gap")
         if self.discard is not None:
-            limit = self.last_start + self.discard
+            limit = self.last_start + max(16, self.discard)
             if cycle > limit:
                 self.discard = None
+        if self.repeat_index is not None:
+            limit = self.last_start + max(16, self.repeat_gap)
+            if cycle > limit:
+                self.repeat_index = None
 
     def beat(self, cycle, tuser, data):
         """One transferred beat; data is int array [rx, part] of raw samples."""
@@ -172,12 +184,13 @@ class Ingest:
     # chirp starts
     def _chirp_start(self, cycle, loop, tx):
         self._close_chirp()
-        previous_start = self.last_start
         self.last_start = cycle
-        del previous_start
 
+        # a repeat of the last index of a frame that ended at its last position
         repeat = self.repeat_index
-        self.repeat_index = None
+        if repeat is not None and (loop, tx) != repeat:
+            self.repeat_index = None
+            repeat = None
 
         if self.discard is not None:
             if (loop, tx) == (0, 0):
@@ -207,26 +220,35 @@ class Ingest:
                 self._accept(frame, loop, tx)
                 return
 
-        if repeat is not None and (loop, tx) == repeat:
-            self.carry_duplicate += 1
+        if repeat is not None:
+            if self.ctl.may_start():
+                self.carry_duplicate += 1
+            return
+
+        # an out-of-range index begins no frame unless the next set is itself out of range
+        upcoming = self.ctl.upcoming_config()
+        if upcoming.valid() and (loop >= upcoming.n_l or tx >= upcoming.n_tx):
+            if self.ctl.may_start():
+                self.carry_duplicate += 1
             return
 
         frame = self.ctl.frame_start(cycle, loop, tx)
         if frame is None:
             return
-        if self.carry_duplicate:
-            frame.count("duplicate", Q_DUPLICATE, self.carry_duplicate)
-            self.carry_duplicate = 0
         cfg = frame.cfg
         if not frame.acquiring:
+            # duplicates belong to the next frame that acquires; a refused
+            # descriptor's frame did acquire until its drop
+            if frame.drop == DROP_DESC_ERROR:
+                self.carry_duplicate = 0
             self.discard = cfg.chirp_gap
             self.discard_last = (cfg.n_l - 1, cfg.n_tx - 1)
             return
+        if self.carry_duplicate:
+            frame.count("duplicate", Q_DUPLICATE, self.carry_duplicate)
+            self.carry_duplicate = 0
         frame.setup()
         self.frame = frame
-        if loop >= cfg.n_l or tx >= cfg.n_tx:
-            frame.count("duplicate", Q_DUPLICATE)
-            return
         self._accept(frame, loop, tx)
 
     def _accept(self, frame, loop, tx):
@@ -258,6 +280,10 @@ class Ingest:
         self.chirp = None
         frame = chirp.frame
         cfg = frame.cfg
+        mitigation = frame.mitigation
+        flags = whole = None
+        if mitigation.enable:
+            flags, whole = mitigation.chirp(chirp.out, cfg.n_s)
         zero = False
         if chirp.crc:
             frame.count("crc", Q_CRC)
@@ -265,19 +291,29 @@ class Ingest:
         if chirp.beats < cfg.n_s or chirp.long:
             frame.count("short_long", Q_SHORT_LONG)
             zero = True
-        if zero:
-            return
         raw = np.stack(chirp.raw)            # [n, rx, part]
         out = np.stack(chirp.out)
         clipped = np.any((raw == CLIP_LO) | (raw == CLIP_HI), axis=2)
-        counts = clipped.sum(axis=0)
+        over = clipped.sum(axis=0) > cfg.sat_thresh
+        for rx in range(4):
+            if over[rx]:
+                frame.count("sat_rx", Q_SATURATION)
+        if zero:
+            return
+        bursts = 0
         for rx in range(4):
             y = out[:, rx, :]
-            if counts[rx] > cfg.sat_thresh:
-                frame.count("sat_rx", Q_SATURATION)
+            if flags is not None:
+                y, runs = mitigation.apply(y, flags[:, rx], whole[rx])
+                bursts += runs
+            if over[rx]:
                 y = sat(rnd(y * cfg.sat_weight, 15), 16)
             frame.samples_re[chirp.loop, chirp.tx, rx] = y[:, 0]
             frame.samples_im[chirp.loop, chirp.tx, rx] = y[:, 1]
+        if bursts:
+            mitigation.add(bursts)
+            frame.itfm_bursts = mitigation.bursts
+            frame.quality |= 1 << Q_INTERFERENCE
 
     # frame ends
     def _end_frame(self, cycle, kind):
@@ -297,6 +333,7 @@ class Ingest:
             frame.drop = DROP_MISSING
         if kind == "last":
             self.repeat_index = (cfg.n_l - 1, cfg.n_tx - 1)
+            self.repeat_gap = cfg.chirp_gap
         self.ctl.frame_end(frame)
 
     def _drop_acquiring(self, cycle, reason):

@@ -1,5 +1,5 @@
 # =============================================================================
-# pass2.py : ego first form, mapper, image, target list and grid
+# pass2.py : ego, mapper, image, target list and grid
 # =============================================================================
 
 import math
@@ -118,8 +118,26 @@ def arcsine(x_c):
 
 
 # =============================================================================
-# Ego first form (sections 9.3, 9.4)
+# Ego (sections 9.3 to 9.5)
 # =============================================================================
+SINE_LIM = 896
+DET_MIN = 1 << 22
+TOL = 96
+TOL_SHIFT = 6
+MIN_INLIERS = 16
+JUMP_GATE = 131_072
+HYPOTHESES = 64
+LFSR_TAPS = 0x8020_0003
+
+H_SRC_RADAR = 1 << 5
+H_FIT_VALID = 1 << 8
+H_DISAGREE = 1 << 9
+H_JUMP = 1 << 10
+H_PRED_CAN = 1 << 11
+H_PRED_PREV = 1 << 12
+H_INLIERS_LSB = 13
+
+
 @dataclass
 class EgoResult:
     vx: int
@@ -130,6 +148,7 @@ class EgoResult:
     good: bool
     in_range: bool
     yaw: int
+    fit: object = None
 
     def quality(self):
         from .ingest import Q_CAN_STALE, Q_EGO_NOT_GOOD, Q_SPEED_RANGE
@@ -143,14 +162,33 @@ class EgoResult:
         return q
 
 
+@dataclass
+class Previous:
+    """Last result delivered with GOOD = 1 (section 9.5.1)."""
+    vx: int
+    vy: int
+    time: int
+
+
+@dataclass
+class FitResult:
+    valid: bool = False
+    vx: int = 0
+    vy: int = 0
+    entries: int = 0
+    inliers: int = 0
+    best: int = None
+    counts: list = field(default_factory=list)
+
+
 def fresh(ts, t, max_age):
     ts &= (1 << 64) - 1
     t &= (1 << 64) - 1
     return ts <= t and (t - ts) <= max_age
 
 
-def ego(cfg, can, t_last):
-    """can: dict speed, speed_ts, yaw, yaw_ts (register values); t_last: frame T_LAST."""
+def can_velocity(cfg, can):
+    """Section 9.3: sensor velocity (v_x, v_y) from CAN, and the yaw rate."""
     v_c = int(sat(signed(can["speed"], 32), 24))
     omega = int(sat(signed(can["yaw"], 32), 24))
     u_x = int(sat(v_c - int(rnd(omega * cfg.mount_y, 8)), 24))
@@ -158,17 +196,151 @@ def ego(cfg, can, t_last):
     x_r, y_r, _ = cordic_rot(16 * u_x, 16 * u_y, -256 * cfg.mount_yaw, 20)
     v_x = int(sat(comp(x_r, 22), 24))
     v_y = int(sat(comp(y_r, 22), 24))
+    return v_x, v_y, omega
+
+
+def speed_heading(v_x, v_y):
     x_v, z_v = cordic_vec(16 * v_x, 16 * v_y, 20)
     speed = min((1 << 24) - 1, int(comp(x_v, 22)))
     heading = int(rnd(int(z_v), 8)) % 65536
+    return speed, heading
 
+
+class Lfsr:
+    def __init__(self, seq):
+        q = seq % 65536
+        self.state = 65536 * q + (65535 - q)
+
+    def draw(self):
+        for _ in range(16):
+            self.state = (self.state >> 1) ^ LFSR_TAPS if self.state & 1 else self.state >> 1
+        return self.state & 0xFFFF
+
+
+def fit_list(cfg, detections, prediction):
+    """Section 9.5.2: entries (c, s, w) from (r, d, word) detections in arrival order."""
+    if not detections:
+        return np.zeros((0, 3), dtype=np.int64)
+    words = np.array([w for _, _, w in detections], dtype=np.int64)
+    d = np.array([dd for _, dd, _ in detections], dtype=np.int64)
+    g = prediction is not None
+    vx10, vy10 = (int(rnd(prediction[0], 6)), int(rnd(prediction[1], 6))) if g else (0, 0)
+    cells = unwrap(cfg, words, d, g, vx10, vy10)
+    keep = (cells["det"] == 1) & (np.abs(cells["sigma"]) <= SINE_LIM)
+    if g:
+        keep &= 4 * np.abs(cells["v_r"] - cells["v_p0"]) <= cfg.vel_span
+    sigma = cells["sigma"][keep]
+    c = COS_T[np.abs(sigma)]
+    w = sat(rnd(cells["v_r"][keep], 8), 16)
+    return np.stack([c, sigma, w], axis=1).astype(np.int64)
+
+
+def inliers(entries, u_x, u_y):
+    c, s, w = entries[:, 0], entries[:, 1], entries[:, 2]
+    tau = TOL + ((abs(u_x) + abs(u_y)) >> TOL_SHIFT)
+    return np.abs(32768 * w + u_x * c + 32 * u_y * s) <= 32768 * tau
+
+
+def radar_fit(entries, seq):
+    """Sections 9.5.3 to 9.5.5: hypotheses, consensus and refit."""
+    m = len(entries)
+    result = FitResult(entries=m, counts=[0] * HYPOTHESES)
+    if m < 2:
+        return result
+    lfsr = Lfsr(seq)
+    c = [int(v) for v in entries[:, 0]]
+    s = [int(v) for v in entries[:, 1]]
+    w = [int(v) for v in entries[:, 2]]
+    hyps = [None] * HYPOTHESES
+    for j in range(HYPOTHESES):
+        r1 = lfsr.draw()
+        r2 = lfsr.draw()
+        a = (r1 * m) >> 16
+        b = a + 1 + ((r2 * (m - 1)) >> 16)
+        if b >= m:
+            b -= m
+        det = c[a] * s[b] - s[a] * c[b]
+        n_x = 32 * (w[b] * s[a] - w[a] * s[b])
+        n_y = w[a] * c[b] - w[b] * c[a]
+        if abs(det) < DET_MIN:
+            continue
+        mag_x = (1024 * abs(n_x)) // abs(det)
+        mag_y = (1024 * abs(n_y)) // abs(det)
+        if mag_x >= 32767 or mag_y >= 32767:
+            continue
+        u_x = -mag_x if (n_x < 0) != (det < 0) else mag_x
+        u_y = -mag_y if (n_y < 0) != (det < 0) else mag_y
+        hyps[j] = (u_x, u_y)
+        result.counts[j] = int(inliers(entries, u_x, u_y).sum())
+    top = max(result.counts)
+    if top == 0:
+        return result
+    best = result.counts.index(top)
+    result.best = best
+    sel = inliers(entries, *hyps[best])
+    cc = [int(v) for v in entries[sel, 0]]
+    ss = [int(v) for v in entries[sel, 1]]
+    ww = [int(v) for v in entries[sel, 2]]
+    k = len(cc)
+    s_cc = sum(x * x for x in cc)
+    s_ss = sum(x * x for x in ss)
+    s_cs = sum(x * y for x, y in zip(cc, ss))
+    s_wc = sum(x * y for x, y in zip(ww, cc))
+    s_ws = sum(x * y for x, y in zip(ww, ss))
+    a_ = s_cc >> 16
+    b_ = s_ss >> 6
+    e_ = s_cs >> 11
+    u_ = s_wc >> 9
+    v_ = s_ws >> 4
+    delta = a_ * b_ - e_ * e_
+    x_ = u_ * b_ - v_ * e_
+    y_ = v_ * a_ - u_ * e_
+    result.inliers = k
+    if delta <= 0:
+        return result
+    mag_x = (65536 * abs(x_)) // delta
+    mag_y = (65536 * abs(y_)) // delta
+    result.vx = -mag_x if x_ > 0 else mag_x
+    result.vy = -mag_y if y_ > 0 else mag_y
+    result.valid = (k >= MIN_INLIERS and 4 * k >= m and 16 * delta >= a_ * b_
+                    and mag_x < (1 << 23) - 1 and mag_y < (1 << 23) - 1)
+    return result
+
+
+def ego(cfg, can, t_last, detections=(), seq=0, previous=None):
+    """can: dict speed, speed_ts, yaw, yaw_ts (register values); t_last: frame T_LAST;
+    detections: (r, d, word) in arrival order; previous: Previous or None."""
+    vx_can, vy_can, omega = can_velocity(cfg, can)
     speed_fresh = fresh(can["speed_ts"], t_last, cfg.can_max_age)
     yaw_fresh = fresh(can["yaw_ts"], t_last, cfg.can_max_age)
-    good = speed_fresh and yaw_fresh
+    can_ok = speed_fresh and yaw_fresh
+    prev_ok = previous is not None and fresh(previous.time, t_last, cfg.can_max_age)
+
+    if can_ok:
+        prediction = (vx_can, vy_can)
+    elif prev_ok:
+        prediction = (previous.vx, previous.vy)
+    else:
+        prediction = None
+    fit = radar_fit(fit_list(cfg, list(detections), prediction), seq)
+
+    v_x, v_y = (fit.vx, fit.vy) if fit.valid else (vx_can, vy_can)
+    disagree = fit.valid and can_ok and abs(fit.vx - vx_can) + abs(fit.vy - vy_can) > 256 * cfg.ego_gate
+    jump = prev_ok and abs(v_x - previous.vx) + abs(v_y - previous.vy) > JUMP_GATE
+    good = (fit.valid or can_ok) and not disagree and not jump
+    speed, heading = speed_heading(v_x, v_y)
     in_range = SPEED_MIN <= speed <= SPEED_MAX
-    health = (H_GOOD * good) | (H_IN_RANGE * in_range) | (H_SPEED_FRESH * speed_fresh) \
-        | (H_YAW_FRESH * yaw_fresh) | H_SRC_CAN
-    return EgoResult(v_x, v_y, speed, heading, health, good, in_range, omega)
+    health = ((H_GOOD * good) | (H_IN_RANGE * in_range) | (H_SPEED_FRESH * speed_fresh)
+              | (H_YAW_FRESH * yaw_fresh) | (H_SRC_CAN * (not fit.valid)) | (H_SRC_RADAR * fit.valid)
+              | (H_FIT_VALID * fit.valid) | (H_DISAGREE * disagree) | (H_JUMP * jump)
+              | (H_PRED_CAN * can_ok) | (H_PRED_PREV * (not can_ok and prev_ok))
+              | (min(7, fit.inliers >> 4) << H_INLIERS_LSB))
+    return EgoResult(v_x, v_y, speed, heading, health, good, in_range, omega, fit)
+
+
+def next_previous(result, t_last, previous):
+    """The kept previous result after a frame's ego stage."""
+    return Previous(result.vx, result.vy, t_last) if result.good else previous
 
 
 # =============================================================================
@@ -194,45 +366,33 @@ class MapResult:
     dbs_cells: int = 0
 
 
-def map_cells(cfg, words, ego_result, seq):
-    """Pass 2 over the cell map words [r, d]."""
+def unwrap(cfg, words, d, g, vx10, vy10):
+    """Sections 9.7 and 9.8 for cell words with natural Doppler bins d (any shape)."""
     words = np.asarray(words, dtype=np.int64)
-    n_r, n_d = words.shape
+    d = np.asarray(d, dtype=np.int64)
+    n_d = cfg.n_d
     n_bits = n_d.bit_length() - 1
-    g = bool(ego_result.good)
-    in_range = bool(ego_result.in_range)
-    power = words & 0xFFFF
     sine = (words >> 16) & 0xFFF
     sine = np.where(sine >= 2048, sine - 4096, sine)
     code = (words >> 28) & 3
     k_s = np.where(code == 1, 1, np.where(code == 3, -1, 0))
     conf = (words >> 30) & 1
-    det = (words >> 31) & 1
-
-    d = np.broadcast_to(np.arange(n_d), (n_r, n_d))
     d_s = np.where(d < n_d // 2, d, d - n_d)
     span = cfg.vel_span
     v0 = rnd(d_s * span, n_bits)
-    vx10 = int(rnd(ego_result.vx, 6))
-    vy10 = int(rnd(ego_result.vy, 6))
     vp0 = v_pred(vx10, vy10, wrap11(sine))
 
-    # unwrap
     if not g:
         k = k_s.copy()
     else:
-        allowed = {}
         full = np.ones(words.shape, dtype=bool)
+        restrict = conf == 1
         if cfg.n_tx == 3:
-            restrict = conf == 1
-            allowed[0] = np.where(restrict, k_s == 0, full)
-            allowed[1] = np.where(restrict, k_s == 1, full)
-            allowed[-1] = np.where(restrict, k_s == -1, full)
+            allowed = {0: np.where(restrict, k_s == 0, full), 1: np.where(restrict, k_s == 1, full),
+                       -1: np.where(restrict, k_s == -1, full)}
         elif cfg.n_tx == 2:
-            restrict = conf == 1
-            allowed[0] = np.where(restrict, k_s == 0, full)
-            allowed[1] = np.where(restrict, k_s != 0, full)
-            allowed[-1] = np.where(restrict, k_s != 0, full)
+            allowed = {0: np.where(restrict, k_s == 0, full), 1: np.where(restrict, k_s != 0, full),
+                       -1: np.where(restrict, k_s != 0, full)}
         else:
             allowed = {0: full, 1: full, -1: full}
         best = np.full(words.shape, np.iinfo(np.int64).max, dtype=np.int64)
@@ -251,6 +411,22 @@ def map_cells(cfg, words, ego_result, seq):
     else:
         h = np.zeros_like(k)
     sigma = wrap11(sine - h * OFF[cfg.n_tx])
+    return {"v_r": v_r, "k": k, "k_s": k_s, "sigma": sigma, "v_p0": vp0, "conf": conf,
+            "det": (words >> 31) & 1, "power": words & 0xFFFF}
+
+
+def map_cells(cfg, words, ego_result, seq):
+    """Pass 2 over the cell map words [r, d]."""
+    words = np.asarray(words, dtype=np.int64)
+    n_r, n_d = words.shape
+    g = bool(ego_result.good)
+    in_range = bool(ego_result.in_range)
+    d = np.broadcast_to(np.arange(n_d), (n_r, n_d))
+    vx10 = int(rnd(ego_result.vx, 6))
+    vy10 = int(rnd(ego_result.vy, 6))
+    cells = unwrap(cfg, words, d, g, vx10, vy10)
+    v_r, k, sigma = cells["v_r"], cells["k"], cells["sigma"]
+    conf, det, power = cells["conf"], cells["det"], cells["power"]
     theta_c = np.sign(sigma) * ASIN_T[np.abs(sigma)]
     vpred = v_pred(vx10, vy10, sigma)
 

@@ -33,6 +33,7 @@ RECORD_FIELDS = {
     "sat_rx": (104, 10, 10),
     "rfft_sat": (108, 0, 16),
     "dfft_sat": (108, 16, 16),
+    "itfm_bursts": (112, 0, 16),
 }
 
 
@@ -81,6 +82,7 @@ class Record:
     sat_rx: int = 0
     rfft_sat: int = 0
     dfft_sat: int = 0
+    itfm_bursts: int = 0
     # fields the model cannot predict (timing or a section not yet specified)
     unknown: set = field(default_factory=set)
     # quality bits the model cannot predict
@@ -129,6 +131,6 @@ def compare_record(expected, seen_bytes):
             bad.append((name, want, got))
     if seen["word0"] != expected.word0():
         bad.append(("word0", expected.word0(), seen["word0"]))
-    if bytes(seen_bytes[112:128]) != bytes(16):
-        bad.append(("bytes 112-127", 0, bytes(seen_bytes[112:128]).hex()))
+    if bytes(seen_bytes[114:128]) != bytes(14):
+        bad.append(("bytes 114-127", 0, bytes(seen_bytes[114:128]).hex()))
     return bad

@@ -32,6 +32,8 @@ IRQ_MASK = 0x3F
 # The first frame after a reset takes sequence number SEQ_BASE.
 SEQ_BASE = 0
 QUEUE_KEPT = 16
+# cycles after the host sees DONE by which word 0's B response has surely returned
+RETURN_SLACK = 5000
 
 # quality bits that depend on section 9 (ego, mapper, grid)
 PASS2_QUALITY = ((1 << ing.Q_LIST_CAPPED) | (1 << ing.Q_EGO_NOT_GOOD) | (1 << ing.Q_SPEED_RANGE)
@@ -65,7 +67,7 @@ class FrameModel(ing.AcqFrame):
     queued_at_start: bool = False
     queue_position: int = 0
     start_cycle_record: int = None
-    interference: bool = False
+    counted: bool = False
     record_unknown: set = field(default_factory=set)
     _expect: dict = field(default_factory=dict)
 
@@ -106,23 +108,29 @@ class FrameModel(ing.AcqFrame):
         rec.sat_rx = self.sat_rx
         rec.quality = self.quality
         rec.t_last = self.t_last
+        rec.itfm_bursts = self.itfm_bursts
         if self.drop != ing.DROP_NONE:
             rec.dropped = 1
             rec.reason = self.drop
             rec.stage = 0
             if not self.acquiring:
-                # dropped at its start: nothing ran
+                # dropped at its start: nothing ran, zero counts and T_LAST
                 rec.t_last = 0
                 rec.unknown |= {"t_last"} if self.drop == ing.DROP_DESC_ERROR else set()
-                if self.queue_position >= QUEUE_KEPT:
-                    rec.unknown |= {"start_kept", "t_start"}
+                if self.counted:
+                    rec.start_kept = 0
+                    rec.t_start = 0
             else:
                 rec.unknown |= {"rfft_sat"}
                 rec.quality_unknown |= 1 << ing.Q_RFFT_SAT
+                # the burst count reaches ctl on the frame's FRAME_END through itfm
+                if self.cfg.itfm_ctrl & 1:
+                    rec.unknown |= {"itfm_bursts"}
+                    rec.quality_unknown |= 1 << ing.Q_INTERFERENCE
             if self.drop in (ing.DROP_INPUT_OVERFLOW, ing.DROP_DESC_ERROR, ing.DROP_AXI_ERROR,
                              ing.DROP_WATCHDOG, ing.DROP_BUSY):
                 rec.unknown |= {"missing", "crc", "short_long", "duplicate", "sat_rx", "t_last",
-                                "rfft_sat", "stage"}
+                                "rfft_sat", "stage", "itfm_bursts"}
                 rec.quality_unknown |= 0xFFFF
             rec.unknown |= self.record_unknown
             return rec
@@ -156,8 +164,6 @@ class FrameModel(ing.AcqFrame):
         else:
             rec.unknown |= PASS2_FIELDS
             rec.quality_unknown |= PASS2_QUALITY | (1 << ing.Q_GRID_RESTART)
-        if self.interference:
-            rec.quality_unknown |= 1 << ing.Q_INTERFERENCE
         rec.unknown |= self.record_unknown
         return rec
 
@@ -210,9 +216,13 @@ class TopModel:
         self.can_log = []
         self.descriptors = {}
         self.frames = []
+        self.ring_epoch = 0
         self.queue = []
         self.ingest = ing.Ingest(self, self.time_of)
         self.quiet = True
+        self.ego_previous = None
+        self.grid = p2.Grid()
+        self.grid_done = -1
 
     # register writes
     def reg_write(self, cycle, addr, data):
@@ -247,6 +257,7 @@ class TopModel:
                 self.ring_size = self.regs["RING_SIZE"]
                 self.count = 0
                 self.claims = 0
+                self.ring_epoch = len(self.frames)
                 self.ring_ready = True
             self.enable = bool(data & CTRL_ENABLE)
             if data & CTRL_COMMIT:
@@ -262,10 +273,17 @@ class TopModel:
             return OKAY
         if name == "RING_DOORBELL":
             n = data & 0x1FF
-            if self.count + n > self.ring_size:
+            # a descriptor stays owned until the B response of its word 0, which
+            # comes a DRAM latency after the host can see DONE
+            claimed = self.claims
+            seen = [f for f in self.frames[self.ring_epoch:]
+                    if f.ring_pos is not None and self.record_cycle(f.seq) is not None]
+            surely_back = sum(1 for f in seen if self.record_cycle(f.seq) < cycle - RETURN_SLACK)
+            if self.count + n + claimed - len(seen) > self.ring_size:
                 return SLVERR
-            self.count += n
-            self._drain_queue(cycle)
+            if self.count + n + claimed - surely_back > self.ring_size:
+                return None
+            self.doorbell(cycle, n)
             return OKAY
         if name in ("RING_BASE_LO", "RING_BASE_HI", "RING_SIZE"):
             self.regs[name] = data
@@ -325,6 +343,11 @@ class TopModel:
             return 0
         return None
 
+    def doorbell(self, cycle, n):
+        """Apply an accepted doorbell write."""
+        self.count += n
+        self._drain_queue(cycle)
+
     # host side
     def set_descriptor(self, index, descriptor):
         self.descriptors[index] = descriptor
@@ -337,9 +360,13 @@ class TopModel:
         self.ingest = ing.Ingest(self, self.time_of)
         self.count = 0
         self.claims = 0
+        self.ring_epoch = len(self.frames)
         self.ring_ready = False
         self.frame_count = 0
+        self.drop_count = 0
         self.queue = []
+        self.ego_previous = None
+        self.grid = p2.Grid()
 
     # stream
     def beat(self, cycle, tuser, data):
@@ -352,8 +379,18 @@ class TopModel:
         self.ingest.finish(cycle)
 
     # frame start (called by ingest)
+    def may_start(self):
+        return self.enable
+
+    def upcoming_config(self):
+        """The set the next frame start would take."""
+        if self.commit or self.active is None:
+            return Config.from_regs(self.staged)
+        return self.active
+
     def frame_start(self, cycle, loop, tx):
-        if not self.enable or not self.ring_ready:
+        # without a ring set up COUNT is 0, so the frame is dropped with NO_DESCRIPTOR
+        if not self.may_start():
             return None
         seq = SEQ_BASE + self.frame_count
         self.frame_count += 1
@@ -371,8 +408,6 @@ class TopModel:
         cfg = self.active.copy()
 
         frame = FrameModel(seq=seq, cfg=cfg, start_cycle=cycle, t_start=self.time_of(cycle))
-        # interference mitigation (section 7.5) is not modelled yet
-        frame.interference = bool(cfg.itfm_ctrl & 1)
         self.frames.append(frame)
         observed = self.oracle(seq)
 
@@ -413,6 +448,10 @@ class TopModel:
         frame.acquiring = False
         frame.drop = reason
         frame.queue_position = len(self.queue)
+        # past 16 waiting records, and while counted ones wait, only a count is kept
+        if frame.queue_position >= QUEUE_KEPT or any(f.counted for f in self.queue):
+            frame.counted = True
+            frame.drop = ing.DROP_NO_DESCRIPTOR
         self.drop_count += 1
         self.queue.append(frame)
         self._drain_queue(cycle)
@@ -442,16 +481,15 @@ class TopModel:
 
     def expect_pass2(self, upto_seq=None):
         """Ego, mapper and grid expectations for every kept frame up to `upto_seq`."""
-        if not hasattr(self, "grid"):
-            self.grid = p2.Grid()
-            self.grid_done = -1
         for frame in self.frames:
             if upto_seq is not None and frame.seq > upto_seq:
                 break
             if frame.seq <= self.grid_done or not frame.kept:
                 continue
             p1 = frame.expect_pass1()
-            ego = p2.ego(frame.cfg, self.can_at(frame.end_cycle), frame.t_last)
+            ego = p2.ego(frame.cfg, self.can_at(frame.end_cycle), frame.t_last, p1.detections(),
+                         frame.seq, self.ego_previous)
+            self.ego_previous = p2.next_previous(ego, frame.t_last, self.ego_previous)
             mapped = p2.map_cells(frame.cfg, p1.words, ego, frame.seq)
             n_r, n_d = p1.words.shape
             cells = (np.repeat(np.arange(n_r), n_d), mapped.theta_out.reshape(-1), p1.power.reshape(-1))

@@ -124,3 +124,23 @@ def road_scene(seed=1, speed=10.0, yaw_rate=0.0, movers=True):
         scene.add(vehicle(25.0, 12.0, vx=-8.0, vy=0.0, rng=rng))
         scene.add(vehicle(15.0, 20.0, vx=0.0, vy=-5.0, rng=rng))
     return scene
+
+
+def field_scene(seed=1, speed=10.0, yaw_rate=0.0, points=48, movers=2, half_angle=55.0, ranges=(8.0, 150.0)):
+    """Stationary points spread over the field of view, for ego fits, and a few movers."""
+    from .objects import point
+    rng = np.random.default_rng(seed)
+    scene = Scene(ego=Ego(speed, yaw_rate), seed=seed)
+    c, s = np.cos(scene.mount.yaw), np.sin(scene.mount.yaw)
+
+    def to_vehicle(rho, theta):
+        px, py = rho * np.cos(theta), rho * np.sin(theta)
+        return scene.mount.x + c * px - s * py, scene.mount.y + s * px + c * py
+
+    for _ in range(points):
+        x, y = to_vehicle(rng.uniform(*ranges), np.radians(rng.uniform(-half_angle, half_angle)))
+        scene.add(point(float(x), float(y), rcs=float(rng.uniform(0.5, 1.5))))
+    for _ in range(movers):
+        x, y = to_vehicle(rng.uniform(*ranges), np.radians(rng.uniform(-half_angle, half_angle)))
+        scene.add(point(float(x), float(y), rcs=1.0, vx=float(rng.uniform(-12, 12)), vy=float(rng.uniform(-3, 3))))
+    return scene

@@ -98,16 +98,27 @@ def check_record_order(env, report):
 # =============================================================================
 # Cube
 # =============================================================================
+# Drops during acquisition after which the number of pairs written is not known
+PARTIAL_CUBE = (ing.DROP_INPUT_OVERFLOW, ing.DROP_DESC_ERROR)
+
+
 def split_cube_writes(env, model, kept):
-    """Assign the cube writer's bursts to kept frames in order."""
+    """Assign the cube writer's bursts to frames in order. Every frame that acquired
+    writes the pairs known before its end or drop (section 7.4); a frame dropped
+    during acquisition takes what the others leave."""
     bursts = frame_writes(env, WID_CUBE)
     out = {}
+    acquired = [f for f in model.started() if f.acquiring or f.drop == ing.DROP_DESC_ERROR]
+    by_seq = {f.seq: f for f in acquired + list(kept)} if kept else {}
+    order = [by_seq[seq] for seq in sorted(by_seq)]
+    partial = {f.seq for f in order if f.drop in PARTIAL_CUBE}
+    known = sum(len(f.expect_cube(0)) for f in order if f.seq not in partial)
+    spare = len(bursts) - known
+    if len(partial) > 1:
+        env.fail(f"{len(partial)} frames dropped during acquisition: their cube bursts cannot be told apart")
     pos = 0
-    # frames dropped for MISSING at their end wrote their received pairs as well
-    acquired = [f for f in model.started() if f.acquiring and f.drop in (0, ing.DROP_MISSING)]
-    order = sorted(set(acquired) | set(kept), key=lambda f: f.seq) if kept else []
     for frame in order:
-        n = len(frame.expect_cube(0))
+        n = max(0, spare) if frame.seq in partial else len(frame.expect_cube(0))
         out[frame.seq] = bursts[pos:pos + n]
         pos += n
     return out, bursts[pos:]

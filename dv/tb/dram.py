@@ -7,7 +7,7 @@ from collections import deque
 from dataclasses import dataclass, field
 
 import cocotb
-from cocotb.triggers import Event, RisingEdge
+from cocotb.triggers import ClockCycles, Event, RisingEdge
 from cocotbext.axi import AxiBus
 from cocotbext.axi.axi_channels import AxiARSink, AxiAWSink, AxiBSource, AxiRSource, AxiWSink
 
@@ -43,6 +43,7 @@ class ReadBurst:
     ready: int
     sent: int = 0
     resp: int = OKAY
+    done_cycle: int = 0
 
 
 @dataclass
@@ -207,7 +208,12 @@ class Dram:
                 await self.b_event.wait()
             now = self.cycle()
             ready = [q for q in self.pending_b.values() if q and q[0][0] <= now]
-            if ready and not self.b.full():
+            if not ready:
+                # later bursts are due later still, so sleep to the earliest
+                due = min(q[0][0] for q in self.pending_b.values() if q)
+                await ClockCycles(self.clock, max(1, due - now))
+                continue
+            if not self.b.full():
                 queue = self.rng.choice(ready)
                 _, burst = queue.popleft()
                 txn = self.b._transaction_obj()
@@ -245,7 +251,11 @@ class Dram:
                 await self.r_event.wait()
             now = self.cycle()
             ready = [q for q in self.pending_r.values() if q and q[0].ready <= now]
-            if ready and not self.r.full():
+            if not ready:
+                due = min(q[0].ready for q in self.pending_r.values() if q)
+                await ClockCycles(self.clock, max(1, due - now))
+                continue
+            if not self.r.full():
                 queue = self.rng.choice(ready)
                 burst = queue[0]
                 txn = self.r._transaction_obj()
@@ -257,6 +267,7 @@ class Dram:
                 if burst.sent == burst.length:
                     queue.popleft()
                     self.outstanding_reads -= 1
+                    burst.done_cycle = now
                 await self.r.send(txn)
             await edge
 

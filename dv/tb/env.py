@@ -71,6 +71,10 @@ class TopEnv:
     def time_of(cycle):
         return TIME_BASE + TIME_STEP * cycle
 
+    def note(self, text):
+        """A progress line that stays visible at the test's log level."""
+        self.dut._log.warning(f"cycle {self.cycle()}: {text}")
+
     def fail(self, text):
         self.errors.append(text)
         self.dut._log.error(text)
@@ -178,6 +182,10 @@ class TopEnv:
             per_byte = [int(u) for u in tusers[a:b] for _ in range(16)]
             await self.source.send(AxiStreamFrame(bytes(payload), tuser=per_byte))
         await self.source.wait()
+        # the stream's closing idle keeps the chirp rate across back-to-back sends
+        end = int(stream.cycle) + offset
+        if end > self.cycle():
+            await ClockCycles(self.dut.clk, end - self.cycle())
 
     async def idle(self, cycles):
         await ClockCycles(self.dut.clk, cycles)
@@ -230,6 +238,8 @@ class TopEnv:
             if event[0] == "reg":
                 _, addr, data, resp = event
                 want = model.reg_write(cycle, addr, data)
+                if want is None and addr == REG["RING_DOORBELL"] and resp == 0:
+                    model.doorbell(cycle, data & 0x1FF)
                 if want is not None and want != resp:
                     model.reg_mismatch.append((cycle, addr, data, want, resp))
                     # keep the model's ring count with the block's after a reported refusal

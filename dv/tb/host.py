@@ -74,14 +74,18 @@ class Host:
             await self.give(count)
 
     async def give(self, count, retries=50):
-        """Doorbell; a refused write is reported and tried again later, as a driver would."""
+        """Doorbell. A descriptor whose DONE the host has seen still counts as owned
+        until the block has the B response of its word 0, so a refused doorbell is
+        written again, as a driver would."""
         self.given += count
-        resp = await self.env.write(REG["RING_DOORBELL"], count)
+        resp = await self.env.write(REG["RING_DOORBELL"], count, expect=None)
         for _ in range(retries):
             if resp == 0:
                 break
-            await ClockCycles(self.env.dut.clk, 200)
+            await ClockCycles(self.env.dut.clk, 50)
             resp = await self.env.write(REG["RING_DOORBELL"], count, expect=None)
+        if resp != 0:
+            self.env.fail(f"doorbell of {count} refused {retries + 1} times")
         return resp
 
     # record collection

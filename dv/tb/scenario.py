@@ -10,7 +10,7 @@ import numpy as np
 from dv.model.config import Config
 from dv.scene.impair import clip_chirp, interference_burst
 from dv.scene.objects import point
-from dv.scene.scene import Ego, Scene, quantize, road_scene
+from dv.scene.scene import Ego, Scene, field_scene, quantize, road_scene
 from dv.scene.stream import Defects, Stream, chirp_period
 
 CASES = Path(__file__).resolve().parents[1] / "tests" / "cases"
@@ -47,8 +47,7 @@ def make_config(case):
                  cfar_os_alpha=case.get("cfar_os_alpha", 0x300), cfar_ca_alpha=case.get("cfar_ca_alpha", 0x300),
                  mount_x=case.get("mount_x", 950), mount_y=case.get("mount_y", 230),
                  mount_yaw=case.get("mount_yaw", 8192))
-    # mitigation off: the model does not follow section 7.5 yet
-    cfg.itfm_ctrl = case.get("itfm_ctrl", 0)
+    cfg.itfm_ctrl = case.get("itfm_ctrl", 0x0008_6020)
     cfg.range_window = hann(n_s, 512)
     n_d = cfg.n_d
     cfg.doppler_window = hann(n_l, 256) if case.get("doppler_hann", True) else [32767] * 256
@@ -64,7 +63,9 @@ def make_config(case):
 
 
 def make_scene(case):
-    if case.get("road", True):
+    if case.get("field"):
+        scene = field_scene(seed=case["seed"], speed=case.get("speed", 10.0), yaw_rate=case.get("yaw_rate", 0.0))
+    elif case.get("road", True):
         scene = road_scene(seed=case["seed"], speed=case.get("speed", 10.0), yaw_rate=case.get("yaw_rate", 0.0))
     else:
         scene = Scene(ego=Ego(case.get("speed", 10.0), 0.0), seed=case["seed"])

@@ -11,10 +11,10 @@ from cocotb.triggers import ClockCycles
 from dv.model import ingest as ing
 from dv.model.config import REG
 from dv.tb import harness
-from dv.tb.checks import Report, check_cube, check_records, check_record_order, frame_writes, WID_CUBE
+from dv.tb.checks import Report, check_cube, check_records, check_record_order, drop_name, frame_writes, WID_CUBE
 from dv.tb.env import TopEnv, CheckFailure
 from dv.tb.scenario import BASES, load_cases, make_config, make_samples, make_stream
-from dv.tb.units import known, long_case, ACQUISITION, FULL, landed, needs
+from dv.tb.units import long_case, ACQUISITION, FULL, landed, needs
 
 CASE_FILE = "acquisition.json"
 CASES = load_cases(CASE_FILE)
@@ -48,7 +48,9 @@ async def acquisition(dut):
     samples, scene = make_samples(case, cfg)
     stream = make_stream(case, cfg, samples)
     span = int(stream.arrays()[0][-1])
-    env.watchdog(span + 600_000, case["name"])
+    # processing at about a cycle a cube sample, with room for the DRAM model
+    processing = 2 * cfg.cube_samples + 600_000
+    env.watchdog(span + processing + 200_000, case["name"])
     full = set(FULL) <= landed()
 
     await env.reset()
@@ -63,7 +65,7 @@ async def acquisition(dut):
     model = env.build_model()
     started = model.started()
     if full or "expect_drop" in case:
-        await env.wait_records(len(started), 800_000)
+        await env.wait_records(len(started), processing)
     model = env.build_model()
     report = Report(env)
 
@@ -76,6 +78,11 @@ async def acquisition(dut):
                         f"{cap.record if cap else 'no record'}")
         if first.drop != want:
             report.fail(f"model did not take the {case['expect_drop']} drop from the record")
+    else:
+        dropped = [(c.record["seq"], drop_name(c.record["reason"])) for c in env.host.captures
+                   if c.record["dropped"]]
+        if dropped:
+            report.fail(f"frames dropped in a case that expects none: {dropped}")
     kept = model.kept()
     if not kept:
         report.fail("no frame was kept")
@@ -94,7 +101,6 @@ async def acquisition(dut):
 
 
 @needs(ACQUISITION)
-@known("records")
 @pytest.mark.parametrize("name", [
     pytest.param(c["name"], marks=long_case(c["slow"])) if c.get("slow") else c["name"] for c in CASES])
 def test_acquisition(name):

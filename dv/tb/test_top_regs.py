@@ -9,7 +9,7 @@ from dv.model.config import REG, RESET, STAGED_MASK
 from dv.model.top import CTRL_COMMIT, CTRL_ENABLE, CTRL_RING_SETUP, CTRL_SOFT_RESET, OKAY, SLVERR, TopModel
 from dv.tb import harness
 from dv.tb.env import CheckFailure, TopEnv
-from dv.tb.units import known, REGISTERS, needs
+from dv.tb.units import REGISTERS, needs
 
 READY_VALID_IN_RESET = ("s_axis_tready", "s_axil_awready", "s_axil_wready", "s_axil_arready", "m_axi_bready",
                         "m_axi_rready", "s_axil_bvalid", "s_axil_rvalid", "m_axi_awvalid", "m_axi_wvalid",
@@ -22,7 +22,7 @@ def port(dut, name):
     return int(getattr(dut, name).value)
 
 
-UNMAPPED = (0x03C, 0x07C, 0x0A8, 0x0FC, 0x118, 0x200, 0x0FFC, 0x1C30, 0x1FFC, 0x8000, 0xFFFC)
+UNMAPPED = (0x03C, 0x07C, 0x0AC, 0x0FC, 0x118, 0x200, 0x0FFC, 0x1C30, 0x1FFC, 0x8000, 0xFFFC)
 MAX_RESPONSE = 4
 
 
@@ -194,6 +194,5 @@ async def registers(dut):
 
 
 @needs(REGISTERS)
-@known("reset")
 def test_registers():
     harness.run("dv.tb.test_top_regs", "registers", name="regs")

@@ -6,7 +6,7 @@ import cocotb
 from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
 
 from dv.model.config import REG, RESET
-from dv.model.top import CTRL_ENABLE, CTRL_SOFT_RESET
+from dv.model.top import CTRL_SOFT_RESET
 from dv.tb import harness
 from dv.tb.checks import Report, check_all, check_cube
 from dv.tb.env import CheckFailure, TopEnv
@@ -79,6 +79,7 @@ async def reset_in_flight(dut):
     await env.configure(cfg)
     sender = cocotb.start_soon(env.send(make_stream(CASE, cfg, samples, 1)))
     await wait_mid_burst(env)
+    env.note("hardware reset in a cube write burst")
     sender.cancel()
     env.source.clear()
     await reset_with_checks(env)
@@ -90,6 +91,7 @@ async def reset_in_flight(dut):
         if got != RESET[name]:
             env.fail(f"{name} = {got:#x} after reset, expected {RESET[name]:#x}")
     mark = len(env.dram.write_log)
+    env.note("clean frame after the hardware reset")
     model = await clean_frame(env, cfg, samples, scene, full)
     env.dram.write_log = env.dram.write_log[mark:]
     check_all(env, model, report, BASES, cellmap=full, outputs=full) if full else \
@@ -100,7 +102,11 @@ async def reset_in_flight(dut):
     mark_caps = len(env.host.captures)
     sender = cocotb.start_soon(env.send(make_stream(CASE, cfg, samples, 1)))
     await wait_mid_burst(env)
-    await env.write(REG["CTRL"], CTRL_ENABLE | CTRL_SOFT_RESET)
+    env.note("soft reset in a cube write burst")
+    # ENABLE is cleared with the soft reset: the rest of the radar frame would
+    # otherwise start a frame with no ring, whose queued NO_DESCRIPTOR record
+    # makes the next RING_SETUP refused
+    await env.write(REG["CTRL"], CTRL_SOFT_RESET)
     for _ in range(5_000):
         got, _ = await env.read(REG["CTRL"])
         if not int(dut.s_axis_tready.value) or not got & CTRL_SOFT_RESET:
@@ -112,6 +118,12 @@ async def reset_in_flight(dut):
         await ClockCycles(dut.clk, 20)
     else:
         env.fail("soft reset did not end")
+    # frame state is cleared, registers kept
+    for name, want in (("FRAME_COUNT", 0), ("DROP_COUNT", 0), ("RING_STATUS", 0), ("STATUS", 0),
+                       ("FRAME_SIZE", cfg.to_regs()["FRAME_SIZE"]), ("IRQ_ENABLE", 0x3F)):
+        got, resp = await env.read(REG[name])
+        if got != want or resp:
+            env.fail(f"{name} = {got:#x} resp {resp} after the soft reset, expected {want:#x}")
     await sender
     if env.dram.outstanding_writes or env.dram.outstanding_reads:
         env.fail("soft reset ended with AXI responses outstanding")
@@ -120,6 +132,7 @@ async def reset_in_flight(dut):
     env.reset_log.append(env.cycle())
     env.dram.write_log = []
     await env.idle(2_000)
+    env.note("clean frame after the soft reset")
     model = await clean_frame(env, cfg, samples, scene, full)
     check_all(env, model, report, BASES, cellmap=full, outputs=full) if full else \
         check_cube(env, model, report, BASES)
@@ -130,6 +143,6 @@ async def reset_in_flight(dut):
 
 
 @needs(ACQUISITION)
-@known("reset", "cube_assert", "records")
+@known("cube_assert")
 def test_reset_in_flight():
     harness.run("dv.tb.test_top_reset", "reset_in_flight", name="reset_in_flight")

@@ -16,9 +16,6 @@ LANDED = set(UNITS)
 # Known mismatches, each written up with inputs, expected and seen values. A test
 # listed here runs and is reported as an expected failure until the issue is fixed.
 KNOWN = {
-    "records": "record T_START and T_LAST one cycle after the defining beat (case ctl-1, section 6.7 "
-               "does not say in which cycle i_time_ns is sampled)",
-    "reset": "o_m_axi_bready and o_m_axi_rready high while i_rst_n is low (case dma-1, section 3.1)",
     "cube_assert": "assertion in tdbs_cube_wr fires after a reset in mid-burst (case cube-1)",
 }
 

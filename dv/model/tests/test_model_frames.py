@@ -231,3 +231,84 @@ def test_full_frame_pass2_record():
     out = frames[0]._expect["pass2"]
     assert out["grid"].shape == (256, 256)
     assert out["map"].image.shape == (cfg.n_r, 600)
+
+
+def test_zero_zero_twice_is_one_frame():
+    cfg = small_cfg()
+    model = make_model(cfg)
+    samples = samples_for(cfg)
+    stream = Stream()
+    stream.frame(samples, cfg.n_tx, chirp_period(cfg.n_s), Defects(duplicate={(0, 0)}))
+    frames = run(model, stream)
+    assert len(frames) == 1 and frames[0].kept
+    assert frames[0].duplicate == 1 and frames[0].missing == 0
+
+
+def test_out_of_range_index_counts_for_next_frame():
+    cfg = small_cfg()
+    model = make_model(cfg)
+    samples = samples_for(cfg)
+    stream = Stream()
+    stream.chirp(40, 0, samples[0, 0], period=chirp_period(cfg.n_s))
+    stream.chirp(0, 3, samples[0, 0], period=chirp_period(cfg.n_s))
+    stream.frame(samples, cfg.n_tx, chirp_period(cfg.n_s))
+    frames = run(model, stream)
+    assert len(frames) == 1 and frames[0].kept
+    assert frames[0].duplicate == 2 and frames[0].missing == 0
+
+
+def test_out_of_range_with_bad_staged_set_begins_a_frame():
+    cfg = small_cfg(n_s=100)
+    model = make_model(cfg)
+    samples = samples_for(small_cfg())
+    stream = Stream()
+    stream.chirp(40, 0, samples[0, 0], period=chirp_period(128))
+    frames = run(model, stream)
+    assert len(frames) == 1 and frames[0].drop == ing.DROP_BAD_CONFIG
+
+
+def test_repeat_of_last_index_until_another_index():
+    cfg = small_cfg()
+    model = make_model(cfg)
+    samples = samples_for(cfg)
+    stream = Stream()
+    period = chirp_period(cfg.n_s)
+    stream.frame(samples, cfg.n_tx, period)
+    for _ in range(3):
+        stream.chirp(31, 1, samples[31, 1], period=period)
+    stream.frame(samples, cfg.n_tx, period)
+    frames = run(model, stream)
+    assert [f.kept for f in frames] == [True, True]
+    assert frames[0].duplicate == 0 and frames[1].duplicate == 3
+
+
+def test_drop_at_start_has_zero_counts_and_discards_the_radar_frame():
+    """A radar frame whose start is dropped costs one record, with no counts."""
+    cfg = small_cfg()
+    model = make_model(cfg, descriptors=0)
+    samples = samples_for(cfg)
+    stream = Stream()
+    stream.frame(samples, cfg.n_tx, chirp_period(cfg.n_s), Defects(duplicate={(3, 1)}, missing={(5, 0)}))
+    frames = run(model, stream)
+    assert len(frames) == 1 and frames[0].drop == ing.DROP_NO_DESCRIPTOR
+    rec = frames[0].expect_record(with_pass1=False)
+    assert rec.t_last == 0 and rec.duplicate == 0 and rec.missing == 0 and rec.start_kept == 1
+
+
+def test_records_past_sixteen_are_counted():
+    cfg = small_cfg()
+    model = make_model(cfg, descriptors=0)
+    samples = samples_for(cfg)
+    stream = Stream()
+    for _ in range(20):
+        stream.chirp(0, 0, samples[0, 0], period=chirp_period(cfg.n_s))
+        stream.chirp(31, 1, samples[31, 1], period=chirp_period(cfg.n_s))
+    frames = run(model, stream)
+    assert len(frames) == 20
+    assert [f.counted for f in frames] == [False] * 16 + [True] * 4
+    rec = frames[17].expect_record(with_pass1=False)
+    assert rec.start_kept == 0 and rec.t_start == 0 and rec.reason == ing.DROP_NO_DESCRIPTOR
+    # queued records take descriptors in order, the counted ones too
+    model.reg_write(10**7, REG["RING_DOORBELL"], 16)
+    assert [f.desc_index for f in frames[:16]] == list(range(16))
+    assert [f.seq for f in model.queue] == [f.seq for f in frames[16:]]

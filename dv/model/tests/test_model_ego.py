@@ -1,0 +1,174 @@
+# =============================================================================
+# test_model_ego.py : radar fit, fusion and gates of the model
+# =============================================================================
+
+import math
+
+import numpy as np
+import pytest
+
+from dv.model import pass2
+from dv.model.config import Config
+
+RNG_SEED = 20
+
+
+def cell_word(d_natural, sine, k, power=3000):
+    code = {0: 0, 1: 1, -1: 3}[k]
+    return (power | ((sine & 0xFFF) << 16) | (code << 28) | (1 << 30) | (1 << 31)), d_natural
+
+
+def synthetic_detections(rng, cfg, vx, vy, n_static=48, movers=0.3, outliers=0.05, sine_noise=3.0):
+    """(r, d, word) detections of a frame seen from a sensor moving at (vx, vy) m/s."""
+    n_d = cfg.n_d
+    span = cfg.vel_span / 65536
+    n_total = int(round(n_static / (1 - movers - outliers)))
+    kinds = ["static"] * n_static
+    kinds += ["mover"] * int(round(n_total * movers))
+    kinds += ["outlier"] * (n_total - len(kinds))
+    rng.shuffle(kinds)
+    out = []
+    for r, kind in enumerate(kinds):
+        theta = rng.uniform(-math.radians(60), math.radians(60))
+        v_r = -(vx * math.cos(theta) + vy * math.sin(theta))
+        if kind == "mover":
+            v_r += rng.choice([-1, 1]) * rng.uniform(2.0, 8.0)
+        if kind == "outlier":
+            theta = rng.uniform(-math.radians(60), math.radians(60))
+            v_r = rng.uniform(-span / 2, span / 2)
+        bins = v_r / span * n_d
+        d_round = int(round(bins))
+        d = d_round % n_d
+        d_s = d if d < n_d // 2 else d - n_d
+        k = int(round((d_round - d_s) / n_d))
+        k = max(-1, min(1, k))
+        sine = int(round(1024 * math.sin(theta) + rng.normal(0, sine_noise)))
+        word, d = cell_word(d, sine, k)
+        out.append((r, d, word))
+    return out
+
+
+def can_of(speed, yaw=0.0, ts=0):
+    return {"speed": int(round(speed * 65536)) & 0xFFFF_FFFF, "yaw": int(round(yaw * 65536)) & 0xFFFF_FFFF,
+            "speed_ts": ts, "yaw_ts": ts}
+
+
+def test_lfsr_draws_distinct_pairs():
+    lfsr = pass2.Lfsr(5)
+    assert lfsr.state == 65536 * 5 + 65530
+    for m in (2, 3, 17, 1024):
+        lfsr = pass2.Lfsr(m)
+        for _ in range(64):
+            r1, r2 = lfsr.draw(), lfsr.draw()
+            a = (r1 * m) >> 16
+            b = a + 1 + ((r2 * (m - 1)) >> 16)
+            b = b - m if b >= m else b
+            assert 0 <= a < m and 0 <= b < m and a != b
+
+
+def test_lfsr_step():
+    lfsr = pass2.Lfsr(0)
+    state = 0xFFFF
+    for _ in range(16):
+        state = (state >> 1) ^ 0x8020_0003 if state & 1 else state >> 1
+    assert lfsr.draw() == state & 0xFFFF
+
+
+def test_fit_target_over_200_frames():
+    """Speed within 0.1 m/s RMS and heading within 0.5 degrees RMS (requirements)."""
+    rng = np.random.default_rng(RNG_SEED)
+    cfg = Config(n_s=512, n_l=256, n_tx=3, mount_yaw=8192)
+    speed_err = []
+    head_err = []
+    for seq in range(200):
+        speed = rng.uniform(2.0, 30.0)
+        psi = rng.uniform(-math.radians(70), math.radians(70))
+        vx, vy = speed * math.cos(psi), speed * math.sin(psi)
+        dets = synthetic_detections(rng, cfg, vx, vy, n_static=int(rng.integers(40, 80)))
+        # CAN disagrees by up to 0.3 m/s only, so it predicts without gating the fit out
+        entries = pass2.fit_list(cfg, dets, (int((vx + 0.2) * 65536), int(vy * 65536)))
+        fit = pass2.radar_fit(entries, seq)
+        assert fit.valid, (seq, fit.inliers, fit.entries)
+        got_speed, got_heading = pass2.speed_heading(fit.vx, fit.vy)
+        speed_err.append(got_speed / 65536 - speed)
+        head_err.append((got_heading * 360 / 65536 - math.degrees(psi) + 180) % 360 - 180)
+    assert np.sqrt(np.mean(np.square(speed_err))) <= 0.1
+    assert np.sqrt(np.mean(np.square(head_err))) <= 0.5
+
+
+def fit_frame(rng, cfg, vx, vy, seq=3):
+    return synthetic_detections(rng, cfg, vx, vy, n_static=60)
+
+
+def test_disagreement_gate_clears_good():
+    rng = np.random.default_rng(RNG_SEED + 1)
+    cfg = Config(n_s=512, n_l=256, n_tx=3, mount_yaw=0, ego_gate=0x80)
+    dets = fit_frame(rng, cfg, 10.0, 0.0)
+    agree = pass2.ego(cfg, can_of(10.1), 1000, dets, seq=3)
+    assert agree.fit.valid and agree.good
+    assert agree.health & pass2.H_SRC_RADAR and agree.health & pass2.H_FIT_VALID
+    assert agree.health & pass2.H_PRED_CAN and not agree.health & pass2.H_SRC_CAN
+    assert (agree.health >> 13) == min(7, agree.fit.inliers >> 4)
+    far = pass2.ego(cfg, can_of(14.0), 1000, dets, seq=3)
+    assert far.fit.valid and not far.good and far.health & pass2.H_DISAGREE
+    assert abs(far.speed / 65536 - 10.0) < 0.2
+
+
+def test_invariant_never_good_while_sources_disagree():
+    """GOOD is 0 whenever the fit is valid, CAN fresh and the speeds differ beyond EGO_GATE."""
+    rng = np.random.default_rng(RNG_SEED + 2)
+    cfg = Config(n_s=512, n_l=256, n_tx=3, mount_yaw=0, ego_gate=0x80)
+    seen_valid = 0
+    for trial in range(60):
+        speed = rng.uniform(2.0, 20.0)
+        can_speed = speed + rng.uniform(-2.0, 2.0)
+        dets = fit_frame(rng, cfg, speed, rng.uniform(-2, 2))
+        res = pass2.ego(cfg, can_of(can_speed), 1000, dets, seq=trial)
+        if not res.fit.valid:
+            continue
+        seen_valid += 1
+        can_speed_q, _ = pass2.speed_heading(*pass2.can_velocity(cfg, can_of(can_speed))[:2])
+        fit_speed, _ = pass2.speed_heading(res.fit.vx, res.fit.vy)
+        if abs(fit_speed - can_speed_q) > 256 * cfg.ego_gate:
+            assert not res.good
+    assert seen_valid > 40
+
+
+def test_jump_gate_and_previous_prediction():
+    rng = np.random.default_rng(RNG_SEED + 3)
+    cfg = Config(n_s=512, n_l=256, n_tx=3, mount_yaw=0, can_max_age=1000)
+    dets = fit_frame(rng, cfg, 8.0, 1.0)
+    stale = can_of(8.0, ts=0)
+    previous = pass2.Previous(8 << 16, 1 << 16, 1500)
+    res = pass2.ego(cfg, stale, 2000, dets, seq=4, previous=previous)
+    assert res.health & pass2.H_PRED_PREV and not res.health & pass2.H_PRED_CAN
+    assert res.fit.valid and res.good and not res.health & pass2.H_JUMP
+    assert pass2.next_previous(res, 2000, previous).time == 2000
+    previous = pass2.Previous(12 << 16, 1 << 16, 1500)
+    res = pass2.ego(cfg, stale, 2000, dets, seq=4, previous=previous)
+    assert res.health & pass2.H_JUMP and not res.good
+    assert pass2.next_previous(res, 2000, previous) is previous
+    # a previous result older than CAN_MAX_AGE gives no prediction
+    res = pass2.ego(cfg, stale, 5000, dets, seq=4, previous=previous)
+    assert not res.health & (pass2.H_PRED_PREV | pass2.H_PRED_CAN | pass2.H_JUMP)
+
+
+def test_no_detections_uses_can():
+    cfg = Config()
+    res = pass2.ego(cfg, can_of(10.0, ts=900), 1000, [], seq=0)
+    assert not res.fit.valid and res.good
+    assert res.health & pass2.H_SRC_CAN and not res.health & (pass2.H_SRC_RADAR | pass2.H_FIT_VALID)
+    res = pass2.ego(cfg, can_of(10.0, ts=2000), 1000, [], seq=0)
+    assert not res.good
+
+
+@pytest.mark.parametrize("movers", [0.6])
+def test_fit_swamped_by_movers(movers):
+    """A fit beside a traffic jam with 60% movers still finds the stationary band or gives up."""
+    rng = np.random.default_rng(RNG_SEED + 4)
+    cfg = Config(n_s=512, n_l=256, n_tx=3, mount_yaw=0)
+    for seq in range(20):
+        dets = synthetic_detections(rng, cfg, 10.0, 0.0, n_static=30, movers=movers, outliers=0.0)
+        res = pass2.ego(cfg, can_of(10.0), 1000, dets, seq=seq)
+        if res.fit.valid:
+            assert abs(res.fit.vx / 65536 - 10.0) < 0.3 and abs(res.fit.vy / 65536) < 0.5
