@@ -11,11 +11,17 @@ from cocotb_tools.runner import get_results, get_runner
 
 from dv.common.runner import BUILD_ARGS, ROOT, read_filelist
 
+
+def _path(name, default):
+    """A directory from the environment, relative to the repository root."""
+    value = os.environ.get(name)
+    return (ROOT / value).resolve() if value else default
+
+
 # TDBS_RTL_DIR points at a copy of rtl/ to simulate a fixed snapshot of the design.
-RTL_DIR = Path(os.environ["TDBS_RTL_DIR"]).resolve() if os.environ.get("TDBS_RTL_DIR") else ROOT / "rtl"
+RTL_DIR = _path("TDBS_RTL_DIR", ROOT / "rtl")
 # TDBS_BUILD_DIR keeps a second build apart from the default one.
-BUILD_DIR = (Path(os.environ["TDBS_BUILD_DIR"]).resolve() if os.environ.get("TDBS_BUILD_DIR") else
-             ROOT / "build" / "dv" / ("top" if RTL_DIR == ROOT / "rtl" else "top_snapshot"))
+BUILD_DIR = _path("TDBS_BUILD_DIR", ROOT / "build" / "dv" / ("top" if RTL_DIR == ROOT / "rtl" else "top_snapshot"))
 WRAPPER = ROOT / "dv" / "tb" / "tdbs_tb_top.sv"
 TOPLEVEL = "tdbs_tb_top"
 

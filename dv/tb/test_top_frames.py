@@ -23,7 +23,8 @@ CASES = load_cases(CASE_FILE)
 
 
 def latency_target(cfg):
-    return int(1.4 * cfg.cube_samples) + 150_000
+    # 1.4 cycles a cube sample, rounded to the nearest cycle, plus 150,000
+    return round(1.4 * cfg.cube_samples) + 150_000
 
 
 async def run_frames(env, case, cfg, samples, scene, frames=None, can_speed=None):
@@ -240,6 +241,7 @@ def test_record_conservation():
 
 
 @needs(FULL)
+@long_case("five radar frames back to back with four processed, about 330,000 cycles")
 def test_busy_discard():
     harness.run("dv.tb.test_top_frames", "busy_discard", name="busy_discard")
 

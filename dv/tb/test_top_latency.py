@@ -33,7 +33,7 @@ async def latency(dut):
         target = latency_target(cfg)
         line = (f"latency 128 x 64 x 12: {measured} cycles from the last ADC beat to the interrupt, "
                 f"target {target} (1.4 x {cfg.cube_samples} + 150000)")
-        dut._log.info(line)
+        env.note(line)
         (harness.BUILD_DIR / "latency.txt").write_text(line + "\n")
         if measured is None or measured > target:
             report.fail(line)
