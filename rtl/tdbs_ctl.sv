@@ -141,6 +141,7 @@ module tdbs_ctl
   logic                          table_busy;
 
   logic                          ring_setup;
+  logic                          ring_setup_nxt;
   logic         [AXI_ADDR_W-1:0] ring_base_cfg;
   logic         [RING_CNT_W-1:0] ring_size_cfg;
   logic                          doorbell_valid;
@@ -226,6 +227,7 @@ module tdbs_ctl
       .o_tbl_wr_valid   (o_tbl_wr_valid),
       .o_tbl_wr         (o_tbl_wr),
       .o_ring_setup     (ring_setup),
+      .o_ring_setup_nxt (ring_setup_nxt),
       .o_ring_base      (ring_base_cfg),
       .o_ring_size      (ring_size_cfg),
       .o_doorbell_valid (doorbell_valid),
@@ -390,6 +392,7 @@ module tdbs_ctl
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
       .i_ring_setup    (ring_setup),
+      .i_ring_setup_nxt(ring_setup_nxt),
       .i_ring_base_cfg (ring_base_cfg),
       .i_ring_size_cfg (ring_size_cfg),
       .i_doorbell_valid(doorbell_valid),

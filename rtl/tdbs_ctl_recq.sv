@@ -13,6 +13,7 @@ module tdbs_ctl_recq
     input  logic                          i_rst_n,
     // Ring setup and doorbell
     input  logic                          i_ring_setup,
+    input  logic                          i_ring_setup_nxt,
     input  logic         [AXI_ADDR_W-1:0] i_ring_base_cfg,
     input  logic         [RING_CNT_W-1:0] i_ring_size_cfg,
     input  logic                          i_doorbell_valid,
@@ -183,7 +184,9 @@ module tdbs_ctl_recq
       run_count_nxt   = '0;
     end
 
-    o_desc_avail_nxt = (count_nxt != '0) && (waiting_nxt == '0);
+    // A RING_SETUP accepted now clears the ring next cycle, so a frame starting
+    // then must not claim from the old ring
+    o_desc_avail_nxt = (count_nxt != '0) && (waiting_nxt == '0) && !i_ring_setup_nxt;
     o_queue_full_nxt = queue_count_nxt == (QUEUE_PTR_W + 1)'(QUEUE_DEPTH);
     o_run_busy_nxt   = run_count_nxt != '0;
   end
@@ -360,6 +363,9 @@ module tdbs_ctl_recq
   ) && $stable(
       o_rec_index
   ));
+  a_setup_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_ring_setup |-> (owed_r == '0) && (waiting_r == '0) && !i_start_take && !assign_now);
   a_take_or_assign :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_start_take && assign_now));
   a_take_has_desc :

@@ -49,6 +49,7 @@ module tdbs_ctl_regs
     output tbl_wr_t                   o_tbl_wr,
     // Ring
     output logic                      o_ring_setup,
+    output logic                      o_ring_setup_nxt,
     output logic    [ AXI_ADDR_W-1:0] o_ring_base,
     output logic    [ RING_CNT_W-1:0] o_ring_size,
     output logic                      o_doorbell_valid,
@@ -727,6 +728,7 @@ module tdbs_ctl_regs
   assign o_tbl_wr_valid    = tbl_wr_valid_r;
   assign o_tbl_wr          = tbl_wr_r;
   assign o_ring_setup      = ring_setup_r;
+  assign o_ring_setup_nxt  = ring_setup_nxt;
   assign o_ring_base       = {ring_base_hi_r, ring_base_lo_r};
   assign o_ring_size       = ring_size_r;
   assign o_doorbell_valid  = doorbell_valid_r;
