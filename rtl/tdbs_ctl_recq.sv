@@ -254,7 +254,7 @@ module tdbs_ctl_recq
           end
         end
       end
-      WR_SEND: if (i_rec_ready) wr_state_nxt = WR_WAIT;
+      WR_SEND: if (o_rec_valid && i_rec_ready) wr_state_nxt = WR_WAIT;
       WR_WAIT: begin
         if (done_ok) begin
           wr_state_nxt  = WR_IDLE;
@@ -344,7 +344,8 @@ module tdbs_ctl_recq
   assign o_queue_live     = (queue_count_r != '0) || (run_count_r != '0);
   assign o_ctx_free_valid = done_ok && (src_r == SRC_CTX);
   assign o_ctx_free_tag   = src_tag_r;
-  assign o_rec_valid      = wr_state_r == WR_SEND;
+  // A record still offered when a soft reset or RING_ERROR begins is withheld
+  assign o_rec_valid      = (wr_state_r == WR_SEND) && !i_soft_active && !i_ring_error;
   assign o_rec_index      = rec_index_r;
   assign o_rec            = rec_r;
   assign o_irq_frame      = done_ok && !rec_r.dropped;

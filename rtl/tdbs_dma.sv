@@ -282,6 +282,7 @@ module tdbs_dma
   tdbs_dma_ring u_ring (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
+      .i_soft_reset      (i_soft_reset),
       .i_ring_base       (i_ring_base),
       .i_claim_valid     (i_claim_valid),
       .i_claim_tag       (i_claim_tag),

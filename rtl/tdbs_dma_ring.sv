@@ -7,6 +7,7 @@ module tdbs_dma_ring
 (
     input  logic                  i_clk,
     input  logic                  i_rst_n,
+    input  logic                  i_soft_reset,
     input  logic [AXI_ADDR_W-1:0] i_ring_base,
     // Claim requests from ctl
     input  logic                  i_claim_valid,
@@ -102,7 +103,8 @@ module tdbs_dma_ring
 
   assign req_tag   = req_data[CLAIM_REQ_W-1-:TAG_W];
   assign req_index = req_data[RING_IDX_W-1:0];
-  assign req_take  = (claim_state_r == CLAIM_RESP);
+  // A claim still queued when a soft reset begins is dropped unread
+  assign req_take  = (claim_state_r == CLAIM_RESP) || (claim_state_r == CLAIM_IDLE && i_soft_reset);
 
   assign o_ar_valid = (claim_state_r == CLAIM_ADDR);
   assign o_ar.addr  = i_ring_base + AXI_ADDR_W'({req_index, 7'd0});
@@ -112,7 +114,7 @@ module tdbs_dma_ring
   always_comb begin
     claim_state_nxt = claim_state_r;
     case (claim_state_r)
-      CLAIM_IDLE: if (req_valid) claim_state_nxt = CLAIM_ADDR;
+      CLAIM_IDLE: if (req_valid && !i_soft_reset) claim_state_nxt = CLAIM_ADDR;
       CLAIM_ADDR: if (i_ar_ready) claim_state_nxt = CLAIM_DATA;
       CLAIM_DATA: if (i_r_valid && i_r.last) claim_state_nxt = CLAIM_RESP;
       default:    claim_state_nxt = CLAIM_IDLE;
@@ -202,6 +204,9 @@ module tdbs_dma_ring
   logic [3:0][AXI_DATA_W-1:0] body;
   logic [31:0]           status_word;
   logic [31:0]           own_word;
+  logic                  w_wait_r;
+  logic                  strb_off;
+  logic                  strb_off_r;
 
   assign status_word = {rec_r.quality, 8'd0, rec_r.start_kept, rec_r.dropped, rec_r.stage, rec_r.reason};
   assign own_word    = {29'd0, rec_r.dropped, 1'b1, 1'b0};
@@ -222,7 +227,7 @@ module tdbs_dma_ring
       REC_IDLE:    if (i_rec_valid) rec_state_nxt = REC_BODY_AW;
       REC_BODY_AW: if (i_aw_ready) rec_state_nxt = REC_BODY_W;
       REC_BODY_W:  if (i_w_ready && w_count_r == 2'(BODY_BEATS - 1)) rec_state_nxt = REC_BODY_B;
-      REC_BODY_B:  if (i_b_valid) rec_state_nxt = REC_OWN_AW;
+      REC_BODY_B:  if (i_b_valid) rec_state_nxt = i_soft_reset ? REC_IDLE : REC_OWN_AW;
       REC_OWN_AW:  if (i_aw_ready) rec_state_nxt = REC_OWN_W;
       REC_OWN_W:   if (i_w_ready) rec_state_nxt = REC_OWN_B;
       REC_OWN_B:   if (i_b_valid) rec_state_nxt = REC_DONE;
@@ -264,8 +269,22 @@ module tdbs_dma_ring
 
   assign o_w_valid  = (rec_state_r == REC_BODY_W) || (rec_state_r == REC_OWN_W);
   assign o_w.data   = (rec_state_r == REC_BODY_W) ? body[w_count_r] : {96'd0, own_word};
-  assign o_w.strb   = (rec_state_r == REC_BODY_W) ? '1 : AXI_STRB_W'(16'h000F);
+  assign o_w.strb   = strb_off ? '0 : (rec_state_r == REC_BODY_W) ? '1 : AXI_STRB_W'(16'h000F);
   assign o_w.last   = (rec_state_r == REC_OWN_W) || (w_count_r == 2'(BODY_BEATS - 1));
+
+  // A soft reset abandons the record, so owed beats go out with strobes off.
+  // Strobes are fixed when a beat is first offered, as the W path requires.
+  assign strb_off = w_wait_r ? strb_off_r : i_soft_reset;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      w_wait_r   <= 1'b0;
+      strb_off_r <= 1'b0;
+    end else begin
+      w_wait_r   <= o_w_valid && !i_w_ready;
+      strb_off_r <= strb_off;
+    end
+  end
 
   assign o_idle = (claim_state_r == CLAIM_IDLE) && !req_valid && (rec_state_r == REC_IDLE);
 
@@ -282,6 +301,11 @@ module tdbs_dma_ring
   a_rec_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    rec_state_r != REC_IDLE |-> !o_rec_ready);
+  a_w_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_w_valid && !i_w_ready |=> o_w_valid && $stable(
+      o_w
+  ));
   a_no_stray_b :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    i_b_valid |-> (rec_state_r == REC_BODY_B) || (rec_state_r == REC_OWN_B));

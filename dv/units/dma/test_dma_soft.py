@@ -1,0 +1,107 @@
+# =============================================================================
+# test_dma_soft.py : descriptor ring behaviour during a soft reset
+# =============================================================================
+
+import cocotb
+
+from dv.common.runner import common_files, ROOT, run
+from dv.units.dma.test_dma import Bench, claim, descriptor, pack_record
+
+RING = 0x10000
+IMG, GRID, LIST = 0x20000, 0x40000, 0x60000
+
+
+def offer_record(bench, index, fields):
+    """Hook that offers one record until the ring writer takes it."""
+    dut = bench.dut
+    state = {"sent": False}
+
+    def hook():
+        dut.i_rec_valid.value = int(not state["sent"])
+        dut.i_rec_index.value = index
+        dut.i_rec.value = pack_record(fields)
+        if int(dut.o_rec_ready.value):
+            state["sent"] = True
+
+    return hook
+
+
+def hold(dut, **values):
+    """Hook that drives fixed input values."""
+
+    def hook():
+        for name, value in values.items():
+            getattr(dut, name).value = value
+
+    return hook
+
+
+async def drain(bench, limit=5_000):
+    """Run with the soft reset held until the master is idle; return the outputs seen."""
+    seen = []
+    hook = hold(bench.dut, i_soft_reset=1, i_rec_valid=0, i_claim_valid=0)
+    for _ in range(limit):
+        outs = await bench.tick(hook)
+        seen.append(outs)
+        if int(bench.dut.o_idle.value) and not bench.slave.b_pending and not bench.slave.r_pending:
+            return seen
+    raise AssertionError("dma did not drain during the soft reset")
+
+
+@cocotb.test()
+async def test_record_abandoned(dut):
+    """A record whose body is in flight when a soft reset begins gets no own word."""
+    bench = Bench(dut, 41)
+    await bench.start()
+    base = RING + 128 * 3
+    bench.slave.write_bytes(base, descriptor(1, IMG, GRID, LIST, 4))
+    hook = offer_record(bench, 3, dict(seq=7, t_start=0x1234))
+    for _ in range(2_000):
+        await bench.tick(hook)
+        if any(e[1] == "aw" and e[3] == base + 64 for e in bench.slave.log):
+            break
+    else:
+        raise AssertionError("record body AW never issued")
+    start = bench.cycle
+    seen = await drain(bench)
+    await bench.tick(hold(dut, i_soft_reset=0))
+
+    assert not any("o_rec_done_valid" in outs for outs in seen), "record completed during the soft reset"
+    word0 = int.from_bytes(bench.slave.read_bytes(base, 4), "little")
+    assert word0 == 1, f"word 0 {word0:#x} written during the soft reset"
+    late = [e for e in bench.slave.log if e[0] >= start]
+    assert not any(e[1] == "aw" and e[3] == base for e in late), "own-word AW issued during the soft reset"
+
+
+@cocotb.test()
+async def test_claim_held_in_soft_reset(dut):
+    """A claim made during a soft reset reads nothing; the ring works after it."""
+    bench = Bench(dut, 43)
+    await bench.start()
+    bench.slave.write_bytes(RING + 128 * 5, descriptor(1, IMG, GRID, LIST, 4))
+    await bench.tick(hold(dut, i_soft_reset=1, i_claim_valid=1, i_claim_tag=1, i_claim_index=5))
+    seen = await drain(bench)
+    for _ in range(200):
+        seen.append(await bench.tick(hold(dut, i_soft_reset=1)))
+    await bench.tick(hold(dut, i_soft_reset=0))
+    assert not any(e[1] == "ar" for e in bench.slave.log), "descriptor read during the soft reset"
+    assert not any("o_claim_done_valid" in outs for outs in seen), "claim answered during the soft reset"
+
+    # normal claim and record afterwards
+    assert await claim(bench, 2, 5) == (2, 0), "claim after the soft reset refused"
+    err = await bench.wait_for("o_rec_done_valid", hook=offer_record(bench, 5, dict(seq=9)))
+    assert err == 0
+    word0 = int.from_bytes(bench.slave.read_bytes(RING + 128 * 5, 4), "little")
+    assert word0 == 0b010, f"word 0 {word0:#x} after the soft reset"
+
+
+def test_dma_soft():
+    files = [f for f in common_files()] + [
+        ROOT / "rtl" / "tdbs_dma_wr.sv",
+        ROOT / "rtl" / "tdbs_dma_rd.sv",
+        ROOT / "rtl" / "tdbs_dma_wbuf.sv",
+        ROOT / "rtl" / "tdbs_dma_out.sv",
+        ROOT / "rtl" / "tdbs_dma_ring.sv",
+        ROOT / "rtl" / "tdbs_dma.sv",
+    ]
+    run("tdbs_dma", name="tdbs_dma_soft", sources=files)
