@@ -632,6 +632,9 @@ module tdbs_cube_wr
   logic [BEAT_LEN_W-1:0] w_beat_r;
   logic [BEAT_LEN_W-1:0] w_beat_nxt;
   logic                  aw_hold_r;
+  logic                  w_wait_r;
+  logic                  strb_off;
+  logic                  strb_off_r;
   logic [ SEQ_CNT_W-1:0] retire_r;
   logic [ SEQ_CNT_W-1:0] retire_nxt;
   logic                  err_r;
@@ -657,8 +660,12 @@ module tdbs_cube_wr
   assign w_last        = w_beat_r == LAST_BEAT;
   assign o_wr_w_valid  = wq_valid && w_credit_r != '0;
   assign o_wr_w.data   = wq_out;
-  assign o_wr_w.strb   = i_soft_reset ? '0 : '1;
+  assign o_wr_w.strb   = strb_off ? '0 : '1;
   assign o_wr_w.last   = w_last;
+
+  // Strobes are fixed when a beat is first offered, so a soft reset that
+  // begins while the beat waits leaves it unchanged
+  assign strb_off      = w_wait_r ? strb_off_r : i_soft_reset;
 
   always_comb begin
     aw_fire = o_wr_aw_valid && i_wr_aw_ready;
@@ -698,6 +705,8 @@ module tdbs_cube_wr
       w_beat_r       <= '0;
       wq_space_r     <= WQ_CNT_W'(WQ_DEPTH);
       aw_hold_r      <= 1'b0;
+      w_wait_r       <= 1'b0;
+      strb_off_r     <= 1'b0;
       retire_r       <= '0;
       err_r          <= 1'b0;
       done_valid_r   <= 1'b0;
@@ -707,6 +716,8 @@ module tdbs_cube_wr
       w_beat_r       <= w_beat_nxt;
       wq_space_r     <= wq_space_nxt;
       aw_hold_r      <= o_wr_aw_valid && !i_wr_aw_ready;
+      w_wait_r       <= o_wr_w_valid && !i_wr_w_ready;
+      strb_off_r     <= strb_off;
       retire_r       <= retire_nxt;
       err_r          <= err_nxt;
       done_valid_r   <= done_valid_nxt;
@@ -742,9 +753,7 @@ module tdbs_cube_wr
   a_w_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    o_wr_w_valid && !i_wr_w_ready |=> o_wr_w_valid && $stable(
-      o_wr_w.data
-  ) && $stable(
-      o_wr_w.last
+      o_wr_w
   ));
 
   a_w_no_bubble :

@@ -165,12 +165,30 @@ module tdbs_dbf_cmw
   // ===========================================================================
   // Outputs
   // ===========================================================================
+  // Strobes are fixed when a beat is first offered, so a flush that begins
+  // while the beat waits leaves it unchanged
+  logic w_wait_r;
+  logic strb_off;
+  logic strb_off_r;
+
+  assign strb_off = w_wait_r ? strb_off_r : i_flush;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      w_wait_r   <= 1'b0;
+      strb_off_r <= 1'b0;
+    end else begin
+      w_wait_r   <= o_w_valid && !i_w_ready;
+      strb_off_r <= strb_off;
+    end
+  end
+
   assign o_aw_valid = aw_valid_r;
   assign o_aw.addr = aw_addr_r;
   assign o_aw.len = BEAT_LEN_W'(BURST_BEATS - 1);
   assign o_w_valid = owed_r != '0;
   assign o_w.data = mem_r[rd_ptr_r];
-  assign o_w.strb = i_flush ? '0 : '1;
+  assign o_w.strb = strb_off ? '0 : '1;
   assign o_w.last = beat_r == 4'(BURST_BEATS - 1);
   assign o_room = count_r < CNT_W'(ROOM_LIMIT);
   assign o_err = err_r;
@@ -199,7 +217,7 @@ module tdbs_dbf_cmw
   a_w_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    o_w_valid && !i_w_ready |=> o_w_valid && $stable(
-      o_w.data
+      o_w
   ));
 
   a_b_expected :
