@@ -34,7 +34,8 @@ PRIM_TOPS := tdbs_skid \
              tdbs_cordic_stage@SHIFT=3 \
              tdbs_div_iter@FRAC=8
 
-PIP_PACKAGES := cocotb==2.1.0 cocotbext-axi==0.1.28 numpy scipy pytest
+PIP_PACKAGES := cocotb==2.1.0 cocotbext-axi==0.1.28 numpy scipy pytest pytest-xdist
+TEST_JOBS    ?= 4
 
 ORFS_MAKE  = $(MAKE) -C $(BUILD)/syn -f $(FLOW_HOME)/Makefile \
              DESIGN_CONFIG=$(ROOT)/syn/config.mk WORK_HOME=$(BUILD)/syn
@@ -75,8 +76,9 @@ elab:
 # =============================================================================
 # Tests
 # =============================================================================
+# Tests of one file share a worker, because they share a build folder
 test: $(VENV)/.done
-	$(PYTHON) -m pytest -q dv
+	$(PYTHON) -m pytest -q -n $(TEST_JOBS) --dist loadfile dv
 
 # End-of-frame latency at 128 x 64 x 12, 200-cycle memory latency, 30 % stalls
 latency: $(VENV)/.done
@@ -88,7 +90,7 @@ test-long: $(VENV)/.done
 
 venv: $(VENV)/.done
 
-$(VENV)/.done:
+$(VENV)/.done: Makefile
 	python3 -m venv $(VENV)
 	$(VENV)/bin/pip install -q --disable-pip-version-check $(PIP_PACKAGES)
 	touch $@

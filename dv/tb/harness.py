@@ -2,6 +2,7 @@
 # harness.py : build the top-level wrapper once and run cocotb tests
 # =============================================================================
 
+import fcntl
 import hashlib
 import os
 import zlib
@@ -54,20 +55,24 @@ def build(build_dir=BUILD_DIR):
     stamp = Path(build_dir) / "sources.sha256"
     binary = Path(build_dir) / TOPLEVEL
     runner = get_runner("verilator")
-    # Verilator rewrites its output on every call, which makes the C++ build start
-    # over, so an unchanged design is not handed to the runner's build at all.
-    if not (binary.exists() and stamp.exists() and stamp.read_text() == digest.hexdigest()):
-        if stamp.exists():
-            stamp.unlink()
-        runner.build(
-            sources=files,
-            hdl_toplevel=TOPLEVEL,
-            build_args=args,
-            build_dir=build_dir,
-            timescale=("1ns", "1ps"),
-            always=True,
-        )
-        stamp.write_text(digest.hexdigest())
+    Path(build_dir).mkdir(parents=True, exist_ok=True)
+    # Parallel pytest workers share this build, so one builds while the others wait
+    with open(Path(build_dir) / "build.lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        # Verilator rewrites its output on every call, which makes the C++ build
+        # start over, so an unchanged design is not handed to the runner at all.
+        if not (binary.exists() and stamp.exists() and stamp.read_text() == digest.hexdigest()):
+            if stamp.exists():
+                stamp.unlink()
+            runner.build(
+                sources=files,
+                hdl_toplevel=TOPLEVEL,
+                build_args=args,
+                build_dir=build_dir,
+                timescale=("1ns", "1ps"),
+                always=True,
+            )
+            stamp.write_text(digest.hexdigest())
     _built[key] = runner
     return runner
 
