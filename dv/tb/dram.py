@@ -95,11 +95,19 @@ class Dram:
         self.r_event = Event()
         self.outstanding_reads = 0
         self.outstanding_writes = 0
+        self._tasks = []
+        self._start()
+
+    def _start(self):
         self._tasks = [cocotb.start_soon(self._write_process()), cocotb.start_soon(self._b_process()),
                        cocotb.start_soon(self._read_process()), cocotb.start_soon(self._r_process())]
 
     def reset_state(self):
-        """The interconnect is reset with the block: drop every owed response."""
+        """The interconnect is reset with the block: drop every owed response and the
+        rest of a write burst that was half received."""
+        for task in self._tasks:
+            task.cancel()
+        self._start()
         self.pending_b.clear()
         self.pending_r.clear()
         self.outstanding_reads = 0

@@ -13,7 +13,7 @@ from dv.tb.env import CheckFailure, TopEnv
 from dv.tb.scenario import BASES, make_config, make_samples, make_stream
 from dv.tb.test_top_acq import settle_cube
 from dv.tb.test_top_regs import READY_VALID_IN_RESET, port
-from dv.tb.units import known, ACQUISITION, FULL, landed, needs
+from dv.tb.units import ACQUISITION, FULL, landed, needs
 
 CASE = {"name": "reset", "n_s": 128, "n_l": 32, "n_tx": 2, "seed": 61, "speed": 11.0}
 
@@ -102,6 +102,7 @@ async def reset_in_flight(dut):
     mark_caps = len(env.host.captures)
     sender = cocotb.start_soon(env.send(make_stream(CASE, cfg, samples, 1)))
     await wait_mid_burst(env)
+    irq_enable, _ = await env.read(REG["IRQ_ENABLE"])
     env.note("soft reset in a cube write burst")
     # ENABLE is cleared with the soft reset: the rest of the radar frame would
     # otherwise start a frame with no ring, whose queued NO_DESCRIPTOR record
@@ -120,7 +121,7 @@ async def reset_in_flight(dut):
         env.fail("soft reset did not end")
     # frame state is cleared, registers kept
     for name, want in (("FRAME_COUNT", 0), ("DROP_COUNT", 0), ("RING_STATUS", 0), ("STATUS", 0),
-                       ("FRAME_SIZE", cfg.to_regs()["FRAME_SIZE"]), ("IRQ_ENABLE", 0x3F)):
+                       ("FRAME_SIZE", cfg.to_regs()["FRAME_SIZE"]), ("IRQ_ENABLE", irq_enable)):
         got, resp = await env.read(REG[name])
         if got != want or resp:
             env.fail(f"{name} = {got:#x} resp {resp} after the soft reset, expected {want:#x}")
@@ -143,6 +144,5 @@ async def reset_in_flight(dut):
 
 
 @needs(ACQUISITION)
-@known("cube_assert")
 def test_reset_in_flight():
     harness.run("dv.tb.test_top_reset", "reset_in_flight", name="reset_in_flight")

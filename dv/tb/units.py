@@ -15,9 +15,7 @@ LANDED = set(UNITS)
 
 # Known mismatches, each written up with inputs, expected and seen values. A test
 # listed here runs and is reported as an expected failure until the issue is fixed.
-KNOWN = {
-    "cube_assert": "assertion in tdbs_cube_wr fires after a reset in mid-burst (case cube-1)",
-}
+KNOWN = {}
 
 REGISTERS = ("ctl",)
 ACQUISITION = ("ingest", "itfm", "rfft", "cube", "dma", "ctl")
