@@ -207,6 +207,7 @@ module tdbs_dma_ring
   logic                  w_wait_r;
   logic                  strb_off;
   logic                  strb_off_r;
+  logic                  own_off_r;
 
   assign status_word = {rec_r.quality, 8'd0, rec_r.start_kept, rec_r.dropped, rec_r.stage, rec_r.reason};
   assign own_word    = {29'd0, rec_r.dropped, 1'b1, 1'b0};
@@ -230,7 +231,7 @@ module tdbs_dma_ring
       REC_BODY_B:  if (i_b_valid) rec_state_nxt = i_soft_reset ? REC_IDLE : REC_OWN_AW;
       REC_OWN_AW:  if (i_aw_ready) rec_state_nxt = REC_OWN_W;
       REC_OWN_W:   if (i_w_ready) rec_state_nxt = REC_OWN_B;
-      REC_OWN_B:   if (i_b_valid) rec_state_nxt = REC_DONE;
+      REC_OWN_B:   if (i_b_valid) rec_state_nxt = own_off_r ? REC_IDLE : REC_DONE;
       default:     rec_state_nxt = REC_IDLE;
     endcase
   end
@@ -240,6 +241,7 @@ module tdbs_dma_ring
       rec_state_r      <= REC_IDLE;
       w_count_r        <= '0;
       rec_err_r        <= 1'b0;
+      own_off_r        <= 1'b0;
       o_rec_done_valid <= 1'b0;
     end else begin
       rec_state_r      <= rec_state_nxt;
@@ -249,6 +251,8 @@ module tdbs_dma_ring
         rec_err_r <= 1'b0;
       end
       if (rec_state_r == REC_BODY_W && i_w_ready) w_count_r <= w_count_r + 1'b1;
+      // A first word sent with strobes off was not written, so the record is not done
+      if (rec_state_r == REC_OWN_W && i_w_ready) own_off_r <= strb_off;
       if ((rec_state_r == REC_BODY_B || rec_state_r == REC_OWN_B) && i_b_valid && i_b_resp[1]) begin
         rec_err_r <= 1'b1;
       end

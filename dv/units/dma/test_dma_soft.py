@@ -8,6 +8,7 @@ from dv.common.runner import common_files, ROOT, run
 from dv.units.dma.test_dma import Bench, claim, descriptor, pack_record
 
 RING = 0x10000
+REC_OWN_AW = 4
 IMG, GRID, LIST = 0x20000, 0x40000, 0x60000
 
 
@@ -71,6 +72,37 @@ async def test_record_abandoned(dut):
     assert word0 == 1, f"word 0 {word0:#x} written during the soft reset"
     late = [e for e in bench.slave.log if e[0] >= start]
     assert not any(e[1] == "aw" and e[3] == base for e in late), "own-word AW issued during the soft reset"
+
+
+@cocotb.test()
+async def test_first_word_and_done_agree(dut):
+    """A soft reset near the first-word write: the record is done exactly when word 0 was written."""
+    bench = Bench(dut, 47)
+    await bench.start()
+    outcomes = set()
+    for index in range(8):
+        base = RING + 128 * index
+        bench.slave.write_bytes(base, descriptor(1, IMG, GRID, LIST, 4))
+        hook = offer_record(bench, index, dict(seq=index))
+        seen = []
+        # the writer's state is watched so the soft reset lands around the first word
+        for _ in range(2_000):
+            outs = await bench.tick(hook)
+            seen.append(outs)
+            if int(dut.u_ring.rec_state_r.value) == REC_OWN_AW:
+                break
+        else:
+            raise AssertionError(f"record {index}: first-word AW never issued")
+        for _ in range(index % 4):
+            seen.append(await bench.tick(hold(dut, i_rec_valid=0)))
+        seen += await drain(bench)
+        await bench.tick(hold(dut, i_soft_reset=0))
+        done = any("o_rec_done_valid" in outs for outs in seen)
+        word0 = int.from_bytes(bench.slave.read_bytes(base, 4), "little")
+        assert word0 in (1, 0b010), f"record {index}: word 0 {word0:#x}"
+        assert done == (word0 == 0b010), f"record {index}: done {done} with word 0 {word0:#x}"
+        outcomes.add(done)
+    assert outcomes == {False, True}, f"only outcome {outcomes} reached"
 
 
 @cocotb.test()
