@@ -799,18 +799,18 @@ module tdbs_ctl_seq
     end
   end
 
-  assign o_commit_apply    = i_frame_start && dec_commit_r;
-  assign o_tbl_swap        = i_frame_start && dec_commit_r;
-  assign o_next_cfg        = dec_cfg_r;
-  assign o_start_ok        = dec_ok_r;
-  assign o_start_tag       = dec_tag_r;
-  assign o_start_valid     = i_frame_start;
-  assign o_start_take      = i_frame_start && dec_take_r;
-  assign o_start_queue     = start_drop && !dec_run_r;
-  assign o_start_run       = start_drop && dec_run_r;
-  assign o_start_seq       = frame_count_r;
-  assign o_start_reason    = dec_reason_r;
-  assign o_start_time      = time_prev_r;
+  assign o_commit_apply = i_frame_start && dec_commit_r;
+  assign o_tbl_swap     = i_frame_start && dec_commit_r;
+  assign o_next_cfg     = dec_cfg_r;
+  assign o_start_ok     = dec_ok_r;
+  assign o_start_tag    = dec_tag_r;
+  assign o_start_valid  = i_frame_start;
+  assign o_start_take   = i_frame_start && dec_take_r;
+  assign o_start_queue  = start_drop && !dec_run_r;
+  assign o_start_run    = start_drop && dec_run_r;
+  assign o_start_seq    = frame_count_r;
+  assign o_start_reason = dec_reason_r;
+  assign o_start_time   = time_prev_r;
 
   always_ff @(posedge i_clk) begin
     time_prev_r <= i_time_ns;

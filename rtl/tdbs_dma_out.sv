@@ -5,51 +5,51 @@
 module tdbs_dma_out
   import tdbs_pkg::*;
 (
-    input  logic                  i_clk,
-    input  logic                  i_rst_n,
-    input  logic                  i_flush,
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,
+    input  logic                        i_flush,
     // Claimed descriptor contents
-    input  logic                  i_desc_wr_valid,
-    input  logic [TAG_W-1:0]      i_desc_wr_tag,
-    input  logic [AXI_ADDR_W-1:0] i_desc_img,
-    input  logic [AXI_ADDR_W-1:0] i_desc_grid,
-    input  logic [AXI_ADDR_W-1:0] i_desc_list,
-    input  logic [LIST_CAP_W-1:0] i_desc_cap,
+    input  logic                        i_desc_wr_valid,
+    input  logic       [     TAG_W-1:0] i_desc_wr_tag,
+    input  logic       [AXI_ADDR_W-1:0] i_desc_img,
+    input  logic       [AXI_ADDR_W-1:0] i_desc_grid,
+    input  logic       [AXI_ADDR_W-1:0] i_desc_list,
+    input  logic       [LIST_CAP_W-1:0] i_desc_cap,
     // Output streams
-    input  logic                  i_img_valid,
-    output logic                  o_img_ready,
+    input  logic                        i_img_valid,
+    output logic                        o_img_ready,
     // Rows arrive in order, so the row field is not needed
     // verilator lint_off UNUSEDSIGNAL
-    input  img_beat_t             i_img,
+    input  img_beat_t                   i_img,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic                  i_grid_valid,
-    output logic                  o_grid_ready,
+    input  logic                        i_grid_valid,
+    output logic                        o_grid_ready,
     // Rows arrive in order, so the row field is not needed
     // verilator lint_off UNUSEDSIGNAL
-    input  grid_beat_t            i_grid,
+    input  grid_beat_t                  i_grid,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic                  i_list_valid,
-    output logic                  o_list_ready,
-    input  list_beat_t            i_list,
+    input  logic                        i_list_valid,
+    output logic                        o_list_ready,
+    input  list_beat_t                  i_list,
     // Write clients: image, grid, list
-    output logic [2:0]            o_aw_valid,
-    input  logic [2:0]            i_aw_ready,
-    output dma_aw_t [2:0]         o_aw,
-    output logic [2:0]            o_w_valid,
-    input  logic [2:0]            i_w_ready,
-    output dma_w_t [2:0]          o_w,
-    input  logic [2:0]            i_b_valid,
+    output logic       [           2:0] o_aw_valid,
+    input  logic       [           2:0] i_aw_ready,
+    output dma_aw_t    [           2:0] o_aw,
+    output logic       [           2:0] o_w_valid,
+    input  logic       [           2:0] i_w_ready,
+    output dma_w_t     [           2:0] o_w,
+    input  logic       [           2:0] i_b_valid,
     // SLVERR and DECERR both count as errors
     // verilator lint_off UNUSEDSIGNAL
-    input  logic [1:0]            i_b_resp,
+    input  logic       [           1:0] i_b_resp,
     // verilator lint_on UNUSEDSIGNAL
     // Frame completion
-    output logic                  o_out_done_valid,
-    output logic [TAG_W-1:0]      o_out_done_tag,
-    output logic                  o_out_done_err,
-    output logic [LIST_CAP_W-1:0] o_list_count,
-    output logic [15:0]           o_list_over,
-    output logic                  o_idle
+    output logic                        o_out_done_valid,
+    output logic       [     TAG_W-1:0] o_out_done_tag,
+    output logic                        o_out_done_err,
+    output logic       [LIST_CAP_W-1:0] o_list_count,
+    output logic       [          15:0] o_list_over,
+    output logic                        o_idle
 );
 
   localparam int C_IMG = 0;
@@ -78,19 +78,19 @@ module tdbs_dma_out
   // ===========================================================================
   // Frame state
   // ===========================================================================
-  logic             open_r;
-  logic [TAG_W-1:0] tag_r;
-  logic             img_end_r;
-  logic             grid_end_r;
-  logic             list_end_r;
-  logic             err_r;
-  logic [2:0]       wbuf_empty;
-  logic [2:0][CNT_W-1:0] pending_r;
-  logic             all_ended;
-  logic             drained;
-  logic             done;
-  logic             first_beat;
-  logic [TAG_W-1:0] first_tag;
+  logic                        open_r;
+  logic [TAG_W-1:0]            tag_r;
+  logic                        img_end_r;
+  logic                        grid_end_r;
+  logic                        list_end_r;
+  logic                        err_r;
+  logic [      2:0]            wbuf_empty;
+  logic [      2:0][CNT_W-1:0] pending_r;
+  logic                        all_ended;
+  logic                        drained;
+  logic                        done;
+  logic                        first_beat;
+  logic [TAG_W-1:0]            first_tag;
 
   assign first_beat = !open_r && !i_flush && (i_img_valid || i_grid_valid || i_list_valid);
   assign first_tag  = i_img_valid ? i_img.tag : (i_grid_valid ? i_grid.tag : i_list.tag);
@@ -105,15 +105,15 @@ module tdbs_dma_out
   logic                  img_push_ready;
   logic [AXI_ADDR_W-1:0] img_row_addr_r;
   logic [AXI_ADDR_W-1:0] img_row_addr;
-  logic [6:0]            img_beat_r;
+  logic [           6:0] img_beat_r;
   logic                  img_fill;
   logic                  img_last_row_r;
   logic                  img_push_last_beat;
 
-  assign img_fill       = (img_beat_r >= 7'(IMG_DATA_BEATS));
-  assign img_row_addr   = open_r ? img_row_addr_r : img_base_r[first_tag];
+  assign img_fill = (img_beat_r >= 7'(IMG_DATA_BEATS));
+  assign img_row_addr = open_r ? img_row_addr_r : img_base_r[first_tag];
   assign img_push_valid = !i_flush && !img_end_r && (img_fill || i_img_valid);
-  assign o_img_ready    = i_flush || (!img_end_r && !img_fill && img_push_ready);
+  assign o_img_ready = i_flush || (!img_end_r && !img_fill && img_push_ready);
   assign img_push_last_beat = img_push_valid && img_push_ready &&
                               (img_beat_r == 7'(IMG_ROW_BEATS - 1));
 
@@ -157,7 +157,7 @@ module tdbs_dma_out
   logic                  grid_push_ready;
   logic [AXI_ADDR_W-1:0] grid_row_addr_r;
   logic [AXI_ADDR_W-1:0] grid_row_addr;
-  logic [4:0]            grid_beat_r;
+  logic [           4:0] grid_beat_r;
   logic                  grid_take;
 
   assign grid_row_addr = open_r ? grid_row_addr_r : grid_base_r[first_tag];
@@ -171,7 +171,8 @@ module tdbs_dma_out
 
   always_ff @(posedge i_clk) begin
     if (first_beat) grid_row_addr_r <= grid_base_r[first_tag];
-    if (grid_take && grid_beat_r == 5'h1F) grid_row_addr_r <= grid_row_addr + AXI_ADDR_W'(GRID_ROW_PITCH);
+    if (grid_take && grid_beat_r == 5'h1F)
+      grid_row_addr_r <= grid_row_addr + AXI_ADDR_W'(GRID_ROW_PITCH);
   end
 
   tdbs_dma_wbuf u_grid_buf (
@@ -204,7 +205,7 @@ module tdbs_dma_out
   logic [AXI_ADDR_W-1:0] held_addr_r;
   logic                  held_boundary_r;
   logic [LIST_CAP_W-1:0] list_written_r;
-  logic [15:0]           list_over_r;
+  logic [          15:0] list_over_r;
   logic [LIST_CAP_W-1:0] list_cap;
   logic [AXI_ADDR_W-1:0] list_base;
   logic                  list_push_valid;
@@ -214,18 +215,18 @@ module tdbs_dma_out
   logic                  list_keep;
   logic                  list_release;
 
-  assign list_cap  = list_cap_r[open_r ? tag_r : first_tag];
-  assign list_base = list_base_r[open_r ? tag_r : first_tag];
+  assign list_cap  = list_cap_r[open_r?tag_r : first_tag];
+  assign list_base = list_base_r[open_r?tag_r : first_tag];
   assign list_keep = i_list.entry && (list_written_r < list_cap);
 
   // A final held entry drains alone; otherwise it leaves when the next beat arrives
   logic list_closes;
 
-  assign list_closes     = list_keep || i_list.last;
+  assign list_closes = list_keep || i_list.last;
   assign list_release    = held_r && (held_final_r ||
                                       (i_list_valid && !i_flush && !list_end_r && list_closes));
   assign list_push_valid = list_release;
-  assign list_push_last  = held_boundary_r || held_final_r || (i_list.last && !list_keep);
+  assign list_push_last = held_boundary_r || held_final_r || (i_list.last && !list_keep);
 
   always_comb begin
     if (i_flush) o_list_ready = 1'b1;
@@ -252,7 +253,8 @@ module tdbs_dma_out
         held_boundary_r <= (list_written_r[3:0] == 4'hF);
         list_written_r  <= list_written_r + 1'b1;
       end
-      if (list_take && i_list.entry && !list_keep && (list_over_r != '1)) list_over_r <= list_over_r + 1'b1;
+      if (list_take && i_list.entry && !list_keep && (list_over_r != '1))
+        list_over_r <= list_over_r + 1'b1;
     end
   end
 
@@ -281,7 +283,7 @@ module tdbs_dma_out
   logic img_ended_nxt;
   logic list_ended_nxt;
 
-  assign img_ended_nxt  = img_push_last_beat && (img_last_row_r || (!img_fill && i_img.last));
+  assign img_ended_nxt = img_push_last_beat && (img_last_row_r || (!img_fill && i_img.last));
   assign list_ended_nxt = (list_take && i_list.last && !list_keep) ||
                           (held_final_r && list_push_valid && list_push_ready);
 
@@ -307,7 +309,8 @@ module tdbs_dma_out
   for (genvar c = 0; c < 3; c++) begin : g_pending
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) pending_r[c] <= '0;
-      else pending_r[c] <= pending_r[c] + CNT_W'(o_aw_valid[c] && i_aw_ready[c]) -
+      else
+        pending_r[c] <= pending_r[c] + CNT_W'(o_aw_valid[c] && i_aw_ready[c]) -
                            CNT_W'(i_b_valid[c]);
     end
   end

@@ -5,50 +5,50 @@
 module tdbs_dma_rd
   import tdbs_pkg::*;
 (
-    input  logic                  i_clk,
-    input  logic                  i_rst_n,
+    input  logic                                    i_clk,
+    input  logic                                    i_rst_n,
     // Cube reader, ID = slot
-    input  logic                  i_cube_ar_valid,
-    output logic                  o_cube_ar_ready,
-    input  dma_ar_t               i_cube_ar,
-    output logic                  o_cube_r_valid,
-    output dma_r_t                o_cube_r,
+    input  logic                                    i_cube_ar_valid,
+    output logic                                    o_cube_ar_ready,
+    input  dma_ar_t                                 i_cube_ar,
+    output logic                                    o_cube_r_valid,
+    output dma_r_t                                  o_cube_r,
     // Cell-map reader
-    input  logic                  i_cmr_ar_valid,
-    output logic                  o_cmr_ar_ready,
+    input  logic                                    i_cmr_ar_valid,
+    output logic                                    o_cmr_ar_ready,
     // Only the cube reader uses the slot field
     // verilator lint_off UNUSEDSIGNAL
-    input  dma_ar_t               i_cmr_ar,
+    input  dma_ar_t                                 i_cmr_ar,
     // verilator lint_on UNUSEDSIGNAL
-    output logic                  o_cmr_r_valid,
-    output dma_r_t                o_cmr_r,
+    output logic                                    o_cmr_r_valid,
+    output dma_r_t                                  o_cmr_r,
     // Descriptor reader
-    input  logic                  i_desc_ar_valid,
-    output logic                  o_desc_ar_ready,
+    input  logic                                    i_desc_ar_valid,
+    output logic                                    o_desc_ar_ready,
     // Only the cube reader uses the slot field
     // verilator lint_off UNUSEDSIGNAL
-    input  dma_ar_t               i_desc_ar,
+    input  dma_ar_t                                 i_desc_ar,
     // verilator lint_on UNUSEDSIGNAL
-    output logic                  o_desc_r_valid,
-    output dma_r_t                o_desc_r,
+    output logic                                    o_desc_r_valid,
+    output dma_r_t                                  o_desc_r,
     // AXI4 read channels
-    output logic                  o_arvalid,
-    input  logic                  i_arready,
-    output logic [AXI_ID_W-1:0]   o_arid,
-    output logic [AXI_ADDR_W-1:0] o_araddr,
-    output logic [AXI_LEN_W-1:0]  o_arlen,
-    input  logic                  i_rvalid,
-    output logic                  o_rready,
-    input  logic [AXI_ID_W-1:0]   i_rid,
-    input  logic [AXI_DATA_W-1:0] i_rdata,
+    output logic                                    o_arvalid,
+    input  logic                                    i_arready,
+    output logic    [                 AXI_ID_W-1:0] o_arid,
+    output logic    [               AXI_ADDR_W-1:0] o_araddr,
+    output logic    [                AXI_LEN_W-1:0] o_arlen,
+    input  logic                                    i_rvalid,
+    output logic                                    o_rready,
+    input  logic    [                 AXI_ID_W-1:0] i_rid,
+    input  logic    [               AXI_DATA_W-1:0] i_rdata,
     // SLVERR and DECERR both count as errors
     // verilator lint_off UNUSEDSIGNAL
-    input  logic [1:0]            i_rresp,
+    input  logic    [                          1:0] i_rresp,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic                  i_rlast,
+    input  logic                                    i_rlast,
     // Status
-    output logic [$clog2(MAX_OUTSTANDING+1)-1:0] o_outstanding,
-    output logic                  o_r_event
+    output logic    [$clog2(MAX_OUTSTANDING+1)-1:0] o_outstanding,
+    output logic                                    o_r_event
 );
 
   localparam int CNT_W = $clog2(MAX_OUTSTANDING + 1);
@@ -57,8 +57,8 @@ module tdbs_dma_rd
   // ===========================================================================
   // AR arbitration: descriptor, cube, cell map
   // ===========================================================================
-  logic [CNT_W-1:0]        credits_used_r;
-  logic [CNT_W-1:0]        credits_used_nxt;
+  logic [       CNT_W-1:0] credits_used_r;
+  logic [       CNT_W-1:0] credits_used_nxt;
   logic                    ar_skid_ready;
   logic                    ar_room;
   logic                    grant_desc;
@@ -170,9 +170,13 @@ module tdbs_dma_rd
                                 (i_rid == RID_DESC));
   a_ar_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_arvalid && !i_arready |=> o_arvalid && $stable({o_arid, o_araddr, o_arlen}));
+                   o_arvalid && !i_arready |=> o_arvalid && $stable(
+      {o_arid, o_araddr, o_arlen}
+  ));
   a_grant_one_hot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0({grant_desc, grant_cube, grant_cmr}));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {grant_desc, grant_cube, grant_cmr}
+  ));
 `endif
 
 endmodule

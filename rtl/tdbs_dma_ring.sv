@@ -5,54 +5,54 @@
 module tdbs_dma_ring
   import tdbs_pkg::*;
 (
-    input  logic                  i_clk,
-    input  logic                  i_rst_n,
-    input  logic                  i_soft_reset,
-    input  logic [AXI_ADDR_W-1:0] i_ring_base,
+    input  logic                           i_clk,
+    input  logic                           i_rst_n,
+    input  logic                           i_soft_reset,
+    input  logic          [AXI_ADDR_W-1:0] i_ring_base,
     // Claim requests from ctl
-    input  logic                  i_claim_valid,
-    input  logic [TAG_W-1:0]      i_claim_tag,
-    input  logic [RING_IDX_W-1:0] i_claim_index,
-    output logic                  o_claim_done_valid,
-    output logic [TAG_W-1:0]      o_claim_done_tag,
-    output claim_status_e         o_claim_status,
+    input  logic                           i_claim_valid,
+    input  logic          [     TAG_W-1:0] i_claim_tag,
+    input  logic          [RING_IDX_W-1:0] i_claim_index,
+    output logic                           o_claim_done_valid,
+    output logic          [     TAG_W-1:0] o_claim_done_tag,
+    output claim_status_e                  o_claim_status,
     // Descriptor read client
-    output logic                  o_ar_valid,
-    input  logic                  i_ar_ready,
-    output dma_ar_t               o_ar,
-    input  logic                  i_r_valid,
+    output logic                           o_ar_valid,
+    input  logic                           i_ar_ready,
+    output dma_ar_t                        o_ar,
+    input  logic                           i_r_valid,
     // Descriptor reads use one ID, so the slot field is not needed
     // verilator lint_off UNUSEDSIGNAL
-    input  dma_r_t                i_r,
+    input  dma_r_t                         i_r,
     // verilator lint_on UNUSEDSIGNAL
     // Claimed buffers to the output writers
-    output logic                  o_desc_wr_valid,
-    output logic [TAG_W-1:0]      o_desc_wr_tag,
-    output logic [AXI_ADDR_W-1:0] o_desc_img,
-    output logic [AXI_ADDR_W-1:0] o_desc_grid,
-    output logic [AXI_ADDR_W-1:0] o_desc_list,
-    output logic [LIST_CAP_W-1:0] o_desc_cap,
+    output logic                           o_desc_wr_valid,
+    output logic          [     TAG_W-1:0] o_desc_wr_tag,
+    output logic          [AXI_ADDR_W-1:0] o_desc_img,
+    output logic          [AXI_ADDR_W-1:0] o_desc_grid,
+    output logic          [AXI_ADDR_W-1:0] o_desc_list,
+    output logic          [LIST_CAP_W-1:0] o_desc_cap,
     // Record requests from ctl
-    input  logic                  i_rec_valid,
-    output logic                  o_rec_ready,
-    input  logic [RING_IDX_W-1:0] i_rec_index,
-    input  record_t               i_rec,
-    output logic                  o_rec_done_valid,
-    output logic                  o_rec_done_err,
+    input  logic                           i_rec_valid,
+    output logic                           o_rec_ready,
+    input  logic          [RING_IDX_W-1:0] i_rec_index,
+    input  record_t                        i_rec,
+    output logic                           o_rec_done_valid,
+    output logic                           o_rec_done_err,
     // Record write client
-    output logic                  o_aw_valid,
-    input  logic                  i_aw_ready,
-    output dma_aw_t               o_aw,
-    output logic                  o_w_valid,
-    input  logic                  i_w_ready,
-    output dma_w_t                o_w,
-    input  logic                  i_b_valid,
+    output logic                           o_aw_valid,
+    input  logic                           i_aw_ready,
+    output dma_aw_t                        o_aw,
+    output logic                           o_w_valid,
+    input  logic                           i_w_ready,
+    output dma_w_t                         o_w,
+    input  logic                           i_b_valid,
     // SLVERR and DECERR both count as errors
     // verilator lint_off UNUSEDSIGNAL
-    input  logic [1:0]            i_b_resp,
+    input  logic          [           1:0] i_b_resp,
     // verilator lint_on UNUSEDSIGNAL
     // Status
-    output logic                  o_idle
+    output logic                           o_idle
 );
 
   localparam int DESC_READ_BEATS = 3;
@@ -70,21 +70,21 @@ module tdbs_dma_ring
     CLAIM_RESP
   } claim_state_e;
 
-  claim_state_e          claim_state_r;
-  claim_state_e          claim_state_nxt;
-  logic                  req_valid;
-  logic                  req_take;
-  logic [CLAIM_REQ_W-1:0] req_data;
-  logic [TAG_W-1:0]      req_tag;
-  logic [RING_IDX_W-1:0] req_index;
-  logic [1:0]            beat_count_r;
-  logic                  read_err_r;
-  logic                  own_r;
-  logic [AXI_ADDR_W-1:0] img_addr_r;
-  logic [AXI_ADDR_W-1:0] grid_addr_r;
-  logic [AXI_ADDR_W-1:0] list_addr_r;
-  logic [LIST_CAP_W-1:0] cap_r;
-  logic                  misaligned;
+  claim_state_e                   claim_state_r;
+  claim_state_e                   claim_state_nxt;
+  logic                           req_valid;
+  logic                           req_take;
+  logic         [CLAIM_REQ_W-1:0] req_data;
+  logic         [      TAG_W-1:0] req_tag;
+  logic         [ RING_IDX_W-1:0] req_index;
+  logic         [            1:0] beat_count_r;
+  logic                           read_err_r;
+  logic                           own_r;
+  logic         [ AXI_ADDR_W-1:0] img_addr_r;
+  logic         [ AXI_ADDR_W-1:0] grid_addr_r;
+  logic         [ AXI_ADDR_W-1:0] list_addr_r;
+  logic         [ LIST_CAP_W-1:0] cap_r;
+  logic                           misaligned;
 
   tdbs_fifo #(
       .WIDTH(CLAIM_REQ_W),
@@ -101,15 +101,15 @@ module tdbs_dma_ring
       .o_count()
   );
 
-  assign req_tag   = req_data[CLAIM_REQ_W-1-:TAG_W];
+  assign req_tag = req_data[CLAIM_REQ_W-1-:TAG_W];
   assign req_index = req_data[RING_IDX_W-1:0];
   // A claim still queued when a soft reset begins is dropped unread
-  assign req_take  = (claim_state_r == CLAIM_RESP) || (claim_state_r == CLAIM_IDLE && i_soft_reset);
+  assign req_take = (claim_state_r == CLAIM_RESP) || (claim_state_r == CLAIM_IDLE && i_soft_reset);
 
   assign o_ar_valid = (claim_state_r == CLAIM_ADDR);
-  assign o_ar.addr  = i_ring_base + AXI_ADDR_W'({req_index, 7'd0});
-  assign o_ar.len   = BEAT_LEN_W'(DESC_READ_BEATS - 1);
-  assign o_ar.slot  = '0;
+  assign o_ar.addr = i_ring_base + AXI_ADDR_W'({req_index, 7'd0});
+  assign o_ar.len = BEAT_LEN_W'(DESC_READ_BEATS - 1);
+  assign o_ar.slot = '0;
 
   always_comb begin
     claim_state_nxt = claim_state_r;
@@ -195,28 +195,41 @@ module tdbs_dma_ring
     REC_DONE
   } rec_state_e;
 
-  rec_state_e            rec_state_r;
-  rec_state_e            rec_state_nxt;
-  record_t               rec_r;
-  logic [AXI_ADDR_W-1:0] desc_addr_r;
-  logic [1:0]            w_count_r;
-  logic                  rec_err_r;
-  logic [3:0][AXI_DATA_W-1:0] body;
-  logic [31:0]           status_word;
-  logic [31:0]           own_word;
-  logic                  w_wait_r;
-  logic                  strb_off;
-  logic                  strb_off_r;
-  logic                  own_off_r;
+  rec_state_e                                  rec_state_r;
+  rec_state_e                                  rec_state_nxt;
+  record_t                                     rec_r;
+  logic       [AXI_ADDR_W-1:0]                 desc_addr_r;
+  logic       [           1:0]                 w_count_r;
+  logic                                        rec_err_r;
+  logic       [           3:0][AXI_DATA_W-1:0] body;
+  logic       [          31:0]                 status_word;
+  logic       [          31:0]                 own_word;
+  logic                                        w_wait_r;
+  logic                                        strb_off;
+  logic                                        strb_off_r;
+  logic                                        own_off_r;
 
-  assign status_word = {rec_r.quality, 8'd0, rec_r.start_kept, rec_r.dropped, rec_r.stage, rec_r.reason};
-  assign own_word    = {29'd0, rec_r.dropped, 1'b1, 1'b0};
+  assign status_word = {
+    rec_r.quality, 8'd0, rec_r.start_kept, rec_r.dropped, rec_r.stage, rec_r.reason
+  };
+  assign own_word = {29'd0, rec_r.dropped, 1'b1, 1'b0};
 
   always_comb begin
     body[0] = {rec_r.t_start, status_word, rec_r.seq};
     body[1] = {8'd0, rec_r.ego_speed, 5'd0, rec_r.det_count, rec_r.list_count, rec_r.t_last};
-    body[2] = {rec_r.dfft_sat, rec_r.rfft_sat, 12'd0, rec_r.sat_rx, rec_r.duplicate, 2'd0,
-               rec_r.short_long, rec_r.crc, rec_r.missing, rec_r.ego_health, rec_r.ego_heading};
+    body[2] = {
+      rec_r.dfft_sat,
+      rec_r.rfft_sat,
+      12'd0,
+      rec_r.sat_rx,
+      rec_r.duplicate,
+      2'd0,
+      rec_r.short_long,
+      rec_r.crc,
+      rec_r.missing,
+      rec_r.ego_health,
+      rec_r.ego_heading
+    };
     body[3] = {112'd0, rec_r.itfm_bursts};
   end
 
@@ -269,12 +282,12 @@ module tdbs_dma_ring
 
   assign o_aw_valid = (rec_state_r == REC_BODY_AW) || (rec_state_r == REC_OWN_AW);
   assign o_aw.addr  = (rec_state_r == REC_BODY_AW) ? desc_addr_r + AXI_ADDR_W'(BODY_OFFSET) : desc_addr_r;
-  assign o_aw.len   = (rec_state_r == REC_BODY_AW) ? BEAT_LEN_W'(BODY_BEATS - 1) : '0;
+  assign o_aw.len = (rec_state_r == REC_BODY_AW) ? BEAT_LEN_W'(BODY_BEATS - 1) : '0;
 
-  assign o_w_valid  = (rec_state_r == REC_BODY_W) || (rec_state_r == REC_OWN_W);
-  assign o_w.data   = (rec_state_r == REC_BODY_W) ? body[w_count_r] : {96'd0, own_word};
-  assign o_w.strb   = strb_off ? '0 : (rec_state_r == REC_BODY_W) ? '1 : AXI_STRB_W'(16'h000F);
-  assign o_w.last   = (rec_state_r == REC_OWN_W) || (w_count_r == 2'(BODY_BEATS - 1));
+  assign o_w_valid = (rec_state_r == REC_BODY_W) || (rec_state_r == REC_OWN_W);
+  assign o_w.data = (rec_state_r == REC_BODY_W) ? body[w_count_r] : {96'd0, own_word};
+  assign o_w.strb = strb_off ? '0 : (rec_state_r == REC_BODY_W) ? '1 : AXI_STRB_W'(16'h000F);
+  assign o_w.last = (rec_state_r == REC_OWN_W) || (w_count_r == 2'(BODY_BEATS - 1));
 
   // A soft reset abandons the record, so owed beats go out with strobes off.
   // Strobes are fixed when a beat is first offered, as the W path requires.

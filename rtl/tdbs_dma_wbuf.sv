@@ -7,25 +7,25 @@ module tdbs_dma_wbuf
 #(
     parameter int DEPTH = 32
 ) (
-    input  logic                  i_clk,
-    input  logic                  i_rst_n,
-    input  logic                  i_flush,
+    input  logic                     i_clk,
+    input  logic                     i_rst_n,
+    input  logic                     i_flush,
     // Beats, grouped into bursts by i_last
-    input  logic                  i_valid,
-    output logic                  o_ready,
-    input  logic [AXI_ADDR_W-1:0] i_addr,
-    input  logic [AXI_DATA_W-1:0] i_data,
-    input  logic [AXI_STRB_W-1:0] i_strb,
-    input  logic                  i_last,
+    input  logic                     i_valid,
+    output logic                     o_ready,
+    input  logic    [AXI_ADDR_W-1:0] i_addr,
+    input  logic    [AXI_DATA_W-1:0] i_data,
+    input  logic    [AXI_STRB_W-1:0] i_strb,
+    input  logic                     i_last,
     // Write client
-    output logic                  o_aw_valid,
-    input  logic                  i_aw_ready,
-    output dma_aw_t               o_aw,
-    output logic                  o_w_valid,
-    input  logic                  i_w_ready,
-    output dma_w_t                o_w,
+    output logic                     o_aw_valid,
+    input  logic                     i_aw_ready,
+    output dma_aw_t                  o_aw,
+    output logic                     o_w_valid,
+    input  logic                     i_w_ready,
+    output dma_w_t                   o_w,
     // Status
-    output logic                  o_empty
+    output logic                     o_empty
 );
 
   localparam int BEAT_W = AXI_DATA_W + AXI_STRB_W;
@@ -36,12 +36,12 @@ module tdbs_dma_wbuf
   // Burst assembly
   // ===========================================================================
   logic [AXI_ADDR_W-1:0] open_addr_r;
-  logic [BEAT_LEN_W:0]   open_count_r;
+  logic [  BEAT_LEN_W:0] open_count_r;
   logic                  open_r;
   logic                  data_ready;
   logic                  hdr_ready;
   logic                  hdr_push;
-  logic [HDR_W-1:0]      hdr_in;
+  logic [     HDR_W-1:0] hdr_in;
   logic                  beat_push;
   logic                  kill_open;
 
@@ -82,16 +82,16 @@ module tdbs_dma_wbuf
   // ===========================================================================
   // Storage
   // ===========================================================================
-  logic              data_valid;
-  logic [BEAT_W-1:0] data_out;
-  logic              hdr_valid;
-  logic [HDR_W-1:0]  hdr_out;
-  logic              grant_ready;
-  logic              grant_valid;
-  logic [GRANT_W-1:0] grant_out;
-  logic              aw_take;
-  logic              w_take;
-  logic              w_last;
+  logic                  data_valid;
+  logic [    BEAT_W-1:0] data_out;
+  logic                  hdr_valid;
+  logic [     HDR_W-1:0] hdr_out;
+  logic                  grant_ready;
+  logic                  grant_valid;
+  logic [   GRANT_W-1:0] grant_out;
+  logic                  aw_take;
+  logic                  w_take;
+  logic                  w_last;
   logic [BEAT_LEN_W-1:0] w_count_r;
 
   tdbs_fifo_ram #(
@@ -168,10 +168,14 @@ module tdbs_dma_wbuf
   assert property (@(posedge i_clk) disable iff (!i_rst_n) open_count_r <= (BEAT_LEN_W+1)'(BURST_BEATS - 1));
   a_aw_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_aw_valid && !i_aw_ready |=> o_aw_valid && $stable(o_aw));
+                   o_aw_valid && !i_aw_ready |=> o_aw_valid && $stable(
+      o_aw
+  ));
   a_w_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_w_valid && !i_w_ready |=> o_w_valid && $stable(o_w));
+                   o_w_valid && !i_w_ready |=> o_w_valid && $stable(
+      o_w
+  ));
   a_w_has_grant :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) w_take |-> grant_valid);
 `endif

@@ -7,36 +7,36 @@ module tdbs_dma_wr
 #(
     parameter int NUM_CLIENTS = 6
 ) (
-    input  logic                              i_clk,
-    input  logic                              i_rst_n,
+    input  logic                                    i_clk,
+    input  logic                                    i_rst_n,
     // Clients, index = AXI write ID
-    input  logic    [NUM_CLIENTS-1:0]         i_aw_valid,
-    output logic    [NUM_CLIENTS-1:0]         o_aw_ready,
-    input  dma_aw_t [NUM_CLIENTS-1:0]         i_aw,
-    input  logic    [NUM_CLIENTS-1:0]         i_w_valid,
-    output logic    [NUM_CLIENTS-1:0]         o_w_ready,
-    input  dma_w_t  [NUM_CLIENTS-1:0]         i_w,
-    output logic    [NUM_CLIENTS-1:0]         o_b_valid,
-    output logic    [1:0]                     o_b_resp,
+    input  logic    [              NUM_CLIENTS-1:0] i_aw_valid,
+    output logic    [              NUM_CLIENTS-1:0] o_aw_ready,
+    input  dma_aw_t [              NUM_CLIENTS-1:0] i_aw,
+    input  logic    [              NUM_CLIENTS-1:0] i_w_valid,
+    output logic    [              NUM_CLIENTS-1:0] o_w_ready,
+    input  dma_w_t  [              NUM_CLIENTS-1:0] i_w,
+    output logic    [              NUM_CLIENTS-1:0] o_b_valid,
+    output logic    [                          1:0] o_b_resp,
     // AXI4 write channels
-    output logic                              o_awvalid,
-    input  logic                              i_awready,
-    output logic    [AXI_ID_W-1:0]            o_awid,
-    output logic    [AXI_ADDR_W-1:0]          o_awaddr,
-    output logic    [AXI_LEN_W-1:0]           o_awlen,
-    output logic                              o_wvalid,
-    input  logic                              i_wready,
-    output logic    [AXI_DATA_W-1:0]          o_wdata,
-    output logic    [AXI_STRB_W-1:0]          o_wstrb,
-    output logic                              o_wlast,
-    input  logic                              i_bvalid,
-    output logic                              o_bready,
-    input  logic    [AXI_ID_W-1:0]            i_bid,
-    input  logic    [1:0]                     i_bresp,
+    output logic                                    o_awvalid,
+    input  logic                                    i_awready,
+    output logic    [                 AXI_ID_W-1:0] o_awid,
+    output logic    [               AXI_ADDR_W-1:0] o_awaddr,
+    output logic    [                AXI_LEN_W-1:0] o_awlen,
+    output logic                                    o_wvalid,
+    input  logic                                    i_wready,
+    output logic    [               AXI_DATA_W-1:0] o_wdata,
+    output logic    [               AXI_STRB_W-1:0] o_wstrb,
+    output logic                                    o_wlast,
+    input  logic                                    i_bvalid,
+    output logic                                    o_bready,
+    input  logic    [                 AXI_ID_W-1:0] i_bid,
+    input  logic    [                          1:0] i_bresp,
     // Status
     output logic    [$clog2(MAX_OUTSTANDING+1)-1:0] o_outstanding,
-    output logic                              o_w_pending,
-    output logic                              o_b_event
+    output logic                                    o_w_pending,
+    output logic                                    o_b_event
 );
 
   localparam int CL_W = $clog2(NUM_CLIENTS);
@@ -50,17 +50,17 @@ module tdbs_dma_wr
   // ===========================================================================
   // AW arbitration
   // ===========================================================================
-  logic [CNT_W-1:0] credits_used_r;
-  logic [CNT_W-1:0] credits_used_nxt;
-  logic             aw_skid_ready;
-  logic             aw_skid_valid;
+  logic [       CNT_W-1:0] credits_used_r;
+  logic [       CNT_W-1:0] credits_used_nxt;
+  logic                    aw_skid_ready;
+  logic                    aw_skid_valid;
   logic [AW_PAYLOAD_W-1:0] aw_skid_data;
-  logic             order_ready;
-  logic             order_valid;
-  logic [CL_W-1:0]  order_head;
-  logic             aw_grant;
-  logic [CL_W-1:0]  aw_sel;
-  logic             aw_any;
+  logic                    order_ready;
+  logic                    order_valid;
+  logic [        CL_W-1:0] order_head;
+  logic                    aw_grant;
+  logic [        CL_W-1:0] aw_sel;
+  logic                    aw_any;
 
   always_comb begin
     aw_any = 1'b0;
@@ -102,11 +102,11 @@ module tdbs_dma_wr
   // ===========================================================================
   // W order and data
   // ===========================================================================
-  logic             w_skid_ready;
-  logic             w_skid_valid;
+  logic                   w_skid_ready;
+  logic                   w_skid_valid;
   logic [W_PAYLOAD_W-1:0] w_skid_data;
-  logic             w_take;
-  logic             w_last_take;
+  logic                   w_take;
+  logic                   w_last_take;
 
   tdbs_fifo #(
       .WIDTH(CL_W),
@@ -150,7 +150,7 @@ module tdbs_dma_wr
   // B routing and credits
   // ===========================================================================
   logic [NUM_CLIENTS-1:0] b_valid_r;
-  logic [1:0]             b_resp_r;
+  logic [            1:0] b_resp_r;
   logic                   b_take;
 
   // Responses are always taken, but never while in reset
@@ -200,10 +200,14 @@ module tdbs_dma_wr
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_bvalid |-> (int'(i_bid) < NUM_CLIENTS));
   a_aw_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_awvalid && !i_awready |=> o_awvalid && $stable({o_awid, o_awaddr, o_awlen}));
+                   o_awvalid && !i_awready |=> o_awvalid && $stable(
+      {o_awid, o_awaddr, o_awlen}
+  ));
   a_w_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_wvalid && !i_wready |=> o_wvalid && $stable({o_wdata, o_wstrb, o_wlast}));
+                   o_wvalid && !i_wready |=> o_wvalid && $stable(
+      {o_wdata, o_wstrb, o_wlast}
+  ));
   a_aw_one_hot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_aw_ready));
 `endif

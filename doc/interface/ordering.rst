@@ -39,9 +39,17 @@ table, buffer or resource in the same cycle or the same interval.
        after it.
    * - RING_SETUP while a frame is live
      - Refused with SLVERR.
+   * - RING_SETUP and a frame start in the next cycle
+     - The frame start sees the new ring, whose COUNT is 0. The frame is
+       dropped with NO_DESCRIPTOR, and its record waits for a descriptor of
+       the new ring.
    * - Soft reset while frames are live
      - Live frames are abandoned without records, because the ring is reset
-       and must be set up again.
+       and must be set up again. A record write in progress when SOFT_RESET
+       is written either completes (word 0 written with OWN = 0 and DONE = 1,
+       and IRQ.FRAME or IRQ.DROP raised) or leaves DONE = 0 in word 0 and
+       raises no interrupt; bytes 64 to 127 of that descriptor may have been
+       written. Descriptor reads not yet issued are not issued.
    * - Pass-1 flush with cube reads in flight
      - An AR already presented completes, every outstanding beat is received
        and discarded, and no reorder-buffer slot is reused before its burst

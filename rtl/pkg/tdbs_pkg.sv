@@ -117,10 +117,10 @@ package tdbs_pkg;
   } drop_reason_e;
 
   typedef enum logic [1:0] {
-    STAGE_ACQ    = 2'd0,
-    STAGE_PASS1  = 2'd1,
-    STAGE_EGO    = 2'd2,
-    STAGE_PASS2  = 2'd3
+    STAGE_ACQ   = 2'd0,
+    STAGE_PASS1 = 2'd1,
+    STAGE_EGO   = 2'd2,
+    STAGE_PASS2 = 2'd3
   } stage_e;
 
   localparam int Q_CRC = 0;
@@ -143,54 +143,54 @@ package tdbs_pkg;
   // Configuration snapshot (staged set)
   // ===========================================================================
   typedef struct packed {
-    logic [NS_W-1:0]       n_samples;
-    logic [NL_W-1:0]       n_loops;
-    logic [NTX_W-1:0]      n_tx;
+    logic [NS_W-1:0]        n_samples;
+    logic [NL_W-1:0]        n_loops;
+    logic [NTX_W-1:0]       n_tx;
     logic [RFFT_STAGES-1:0] rfft_scale;
     logic [DFFT_STAGES-1:0] dfft_scale;
-    logic [AXI_ADDR_W-1:0] cube_base0;
-    logic [AXI_ADDR_W-1:0] cube_base1;
-    logic [AXI_ADDR_W-1:0] cmap_base;
-    logic [23:0]           chirp_gap;
-    logic [9:0]            max_missing;
-    logic [3:0]            dc_shift;
-    logic [9:0]            sat_thresh;
-    logic [15:0]           sat_weight;
-    logic [4:0]            cfar_rank;
-    logic [1:0]            cfar_guard;
-    logic [LOG_W-1:0]      cfar_os_alpha;
-    logic [LOG_W-1:0]      cfar_ca_alpha;
-    logic [LOG_W-1:0]      alias_margin;
-    logic signed [15:0]    mount_x;
-    logic signed [15:0]    mount_y;
-    logic [15:0]           mount_yaw;
-    logic [31:0]           can_max_age;
-    logic [15:0]           ego_gate;
-    logic [15:0]           dbs_vtol;
-    logic [15:0]           dbs_atol;
-    logic [15:0]           dbs_xtol;
-    logic [LOG_W-1:0]      grid_decay;
-    logic [23:0]           watchdog;
-    logic [23:0]           vel_span;
-    logic [15:0]           range_bin;
-    logic                  itfm_enable;
-    logic [1:0]            itfm_dilate;
-    logic [7:0]            itfm_factor;
-    logic [3:0]            itfm_whole;
+    logic [AXI_ADDR_W-1:0]  cube_base0;
+    logic [AXI_ADDR_W-1:0]  cube_base1;
+    logic [AXI_ADDR_W-1:0]  cmap_base;
+    logic [23:0]            chirp_gap;
+    logic [9:0]             max_missing;
+    logic [3:0]             dc_shift;
+    logic [9:0]             sat_thresh;
+    logic [15:0]            sat_weight;
+    logic [4:0]             cfar_rank;
+    logic [1:0]             cfar_guard;
+    logic [LOG_W-1:0]       cfar_os_alpha;
+    logic [LOG_W-1:0]       cfar_ca_alpha;
+    logic [LOG_W-1:0]       alias_margin;
+    logic signed [15:0]     mount_x;
+    logic signed [15:0]     mount_y;
+    logic [15:0]            mount_yaw;
+    logic [31:0]            can_max_age;
+    logic [15:0]            ego_gate;
+    logic [15:0]            dbs_vtol;
+    logic [15:0]            dbs_atol;
+    logic [15:0]            dbs_xtol;
+    logic [LOG_W-1:0]       grid_decay;
+    logic [23:0]            watchdog;
+    logic [23:0]            vel_span;
+    logic [15:0]            range_bin;
+    logic                   itfm_enable;
+    logic [1:0]             itfm_dilate;
+    logic [7:0]             itfm_factor;
+    logic [3:0]             itfm_whole;
   } cfg_t;
 
   // Context entry, looked up by frame tag
   typedef struct packed {
-    logic                  valid;
-    cfg_t                  cfg;
-    logic [LOG2N_W-1:0]    log2_nr;
-    logic [LOG2N_W-1:0]    log2_nd;
-    logic                  cube_buf;
-    logic                  rwin_bank;
-    logic                  dwin_bank;
-    logic                  cal_bank;
-    logic [SEQ_W-1:0]      seq;
-    logic [TIME_W-1:0]     t_start;
+    logic               valid;
+    cfg_t               cfg;
+    logic [LOG2N_W-1:0] log2_nr;
+    logic [LOG2N_W-1:0] log2_nd;
+    logic               cube_buf;
+    logic               rwin_bank;
+    logic               dwin_bank;
+    logic               cal_bank;
+    logic [SEQ_W-1:0]   seq;
+    logic [TIME_W-1:0]  t_start;
   } ctx_t;
 
   // ===========================================================================
@@ -221,115 +221,115 @@ package tdbs_pkg;
 
   // ingest -> itfm, one beat of four RX samples or a token
   typedef struct packed {
-    tok_e                        kind;
-    logic [TAG_W-1:0]            tag;
-    logic [LOOP_W-1:0]           loop;
-    logic [TX_W-1:0]             tx;
-    logic [NS_W-1:0]             index;
+    tok_e                          kind;
+    logic [TAG_W-1:0]              tag;
+    logic [LOOP_W-1:0]             loop;
+    logic [TX_W-1:0]               tx;
+    logic [NS_W-1:0]               index;
     logic [NUM_RX-1:0][CPLX_W-1:0] data;
-    logic                        zero;
-    logic [NUM_RX-1:0]           rx_sat;
-    logic                        drop;
+    logic                          zero;
+    logic [NUM_RX-1:0]             rx_sat;
+    logic                          drop;
   } ing_beat_t;
 
   // itfm -> rfft, one sample of one RX or a token
   typedef struct packed {
-    tok_e               kind;
-    logic [TAG_W-1:0]   tag;
-    logic [LOOP_W-1:0]  loop;
-    logic [TX_W-1:0]    tx;
-    logic [RX_W-1:0]    rx;
-    logic [NS_W-1:0]    index;
-    logic               last;
-    logic [CPLX_W-1:0]  sample;
-    logic               drop;
+    tok_e                      kind;
+    logic [TAG_W-1:0]          tag;
+    logic [LOOP_W-1:0]         loop;
+    logic [TX_W-1:0]           tx;
+    logic [RX_W-1:0]           rx;
+    logic [NS_W-1:0]           index;
+    logic                      last;
+    logic [CPLX_W-1:0] sample;
+    logic                      drop;
   } smp_t;
 
   // rfft -> cube writer, one range bin of one RX or a token
   typedef struct packed {
-    tok_e               kind;
-    logic [TAG_W-1:0]   tag;
-    logic [LOOP_W-1:0]  loop;
-    logic [TX_W-1:0]    tx;
-    logic [RX_W-1:0]    rx;
-    logic [BIN_W-1:0]   bin;
-    logic               last;
-    logic [CPLX_W-1:0]  sample;
-    logic               drop;
+    tok_e                      kind;
+    logic [TAG_W-1:0]          tag;
+    logic [LOOP_W-1:0]         loop;
+    logic [TX_W-1:0]           tx;
+    logic [RX_W-1:0]           rx;
+    logic [BIN_W-1:0]          bin;
+    logic                      last;
+    logic [CPLX_W-1:0] sample;
+    logic                      drop;
   } rbin_t;
 
   // cube reader -> dfft, two lanes in (loop, range, channel) order
   typedef struct packed {
-    logic [TAG_W-1:0]        tag;
-    logic [COL_W-1:0]        col;
-    logic [LOOP_W-1:0]       loop;
-    logic [1:0]              rsub;
-    logic [CH_W-1:0]         ch;
-    logic                    first;
-    logic                    last;
-    logic [1:0][CPLX_W-1:0]  lane;
+    logic [TAG_W-1:0]       tag;
+    logic [COL_W-1:0]       col;
+    logic [LOOP_W-1:0]      loop;
+    logic [1:0]             rsub;
+    logic [CH_W-1:0]        ch;
+    logic                   first;
+    logic                   last;
+    logic [1:0][CPLX_W-1:0] lane;
   } col_smp_t;
 
   // dfft -> cfar and dbf, two lanes in (bit-reversed Doppler, range, channel) order
   typedef struct packed {
-    logic [TAG_W-1:0]        tag;
-    logic [COL_W-1:0]        col;
-    logic [DOP_W-1:0]        dop;
-    logic [1:0]              rsub;
-    logic [CH_W-1:0]         ch;
-    logic                    first;
-    logic                    last;
-    logic [1:0][CPLX_W-1:0]  lane;
+    logic [TAG_W-1:0]       tag;
+    logic [COL_W-1:0]       col;
+    logic [DOP_W-1:0]       dop;
+    logic [1:0]             rsub;
+    logic [CH_W-1:0]        ch;
+    logic                   first;
+    logic                   last;
+    logic [1:0][CPLX_W-1:0] lane;
   } dop_smp_t;
 
   // cfar -> dbf, one decision a cell
   typedef struct packed {
-    logic [TAG_W-1:0]   tag;
-    logic [BIN_W-1:0]   range_bin;
-    logic [DOP_W-1:0]   dop;
-    logic [LOG_W-1:0]   power;
-    logic               det;
-    logic               last;
+    logic [TAG_W-1:0] tag;
+    logic [BIN_W-1:0] range_bin;
+    logic [DOP_W-1:0] dop;
+    logic [LOG_W-1:0] power;
+    logic             det;
+    logic             last;
   } cfar_dec_t;
 
   // Cell word
   typedef struct packed {
-    logic               det;
-    logic               alias_conf;
-    logic signed [1:0]  alias_idx;
+    logic                     det;
+    logic                     alias_conf;
+    logic signed [1:0]        alias_idx;
     logic signed [SINE_W-1:0] sine;
-    logic [LOG_W-1:0]   power;
+    logic [LOG_W-1:0]         power;
   } cell_t;
 
   // dbf -> ego
   typedef struct packed {
-    logic [TAG_W-1:0]   tag;
-    logic [BIN_W-1:0]   range_bin;
-    logic [DOP_W-1:0]   dop;
-    cell_t              word;
-    logic               last;
+    logic [TAG_W-1:0] tag;
+    logic [BIN_W-1:0] range_bin;
+    logic [DOP_W-1:0] dop;
+    cell_t            word;
+    logic             last;
   } det_t;
 
   // ego result, sensor frame
   typedef struct packed {
-    logic [TAG_W-1:0]      tag;
-    logic signed [23:0]    vx;
-    logic signed [23:0]    vy;
-    logic [23:0]           speed;
-    logic [15:0]           heading;
-    logic signed [23:0]    yaw;
-    logic [15:0]           health;
-    logic                  good;
-    logic                  in_range;
+    logic [TAG_W-1:0]   tag;
+    logic signed [23:0] vx;
+    logic signed [23:0] vy;
+    logic [23:0]        speed;
+    logic [15:0]        heading;
+    logic signed [23:0] yaw;
+    logic [15:0]        health;
+    logic               good;
+    logic               in_range;
   } ego_t;
 
   // dbsm -> grid, one mapped cell
   typedef struct packed {
-    logic [TAG_W-1:0]   tag;
-    logic [BIN_W-1:0]   range_bin;
-    logic [15:0]        azimuth;
-    logic [LOG_W-1:0]   power;
-    logic               last;
+    logic [TAG_W-1:0] tag;
+    logic [BIN_W-1:0] range_bin;
+    logic [15:0]      azimuth;
+    logic [LOG_W-1:0] power;
+    logic             last;
   } polar_t;
 
   // Output beats into the dma writers
@@ -385,34 +385,34 @@ package tdbs_pkg;
   // Frame reports into ctl
   // ===========================================================================
   typedef struct packed {
-    logic [TAG_W-1:0]   tag;
-    logic [TIME_W-1:0]  t_last;
-    logic [9:0]         missing;
-    logic [9:0]         crc;
-    logic [9:0]         short_long;
-    logic [9:0]         duplicate;
-    logic [9:0]         sat_rx;
-    logic               drop_missing;
+    logic [TAG_W-1:0]  tag;
+    logic [TIME_W-1:0] t_last;
+    logic [9:0]        missing;
+    logic [9:0]        crc;
+    logic [9:0]        short_long;
+    logic [9:0]        duplicate;
+    logic [9:0]        sat_rx;
+    logic              drop_missing;
   } acq_stat_t;
 
   typedef struct packed {
-    logic [TAG_W-1:0]   tag;
-    logic [10:0]        det_count;
-    logic [15:0]        det_over;
+    logic [TAG_W-1:0] tag;
+    logic [10:0]      det_count;
+    logic [15:0]      det_over;
   } p1_stat_t;
 
   typedef struct packed {
-    logic [TAG_W-1:0]     tag;
+    logic [TAG_W-1:0]      tag;
     logic [LIST_CAP_W-1:0] list_count;
-    logic [15:0]          list_over;
-    logic [15:0]          dbs_cells;
+    logic [15:0]           list_over;
+    logic [15:0]           dbs_cells;
   } p2_stat_t;
 
   // Descriptor claim and record write
   typedef enum logic [1:0] {
-    CLAIM_OK        = 2'd0,
-    CLAIM_DESC_ERR  = 2'd1,
-    CLAIM_RING_ERR  = 2'd2
+    CLAIM_OK       = 2'd0,
+    CLAIM_DESC_ERR = 2'd1,
+    CLAIM_RING_ERR = 2'd2
   } claim_status_e;
 
   typedef struct packed {
