@@ -1,0 +1,34 @@
+[tasks]
+slots
+data
+
+[options]
+slots: mode prove
+slots: depth 2
+data: mode bmc
+data: depth 18
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+slots: read_slang -DSYNTHESIS -DFORMAL -DFV_HELP -DFV_ORDER -DFV_ORDER_HELP -f cube_ctl.f --top tdbs_cube_fv --no-proc -G DATA=0
+data: read_slang -DSYNTHESIS -DFORMAL -DFV_ORDER -DFV_DATA -f cube.f --top tdbs_cube_fv --no-proc -G FLUSH=0
+proc -norom
+prep -top tdbs_cube_fv
+setundef -anyseq
+
+[files]
+cube.f
+cube_ctl.f
+tdbs_fv_regfile_stub.sv
+../../rtl/pkg/tdbs_pkg.sv
+../../rtl/common/tdbs_fifo.sv
+../../rtl/macros/fakeregfile_128x64.sv
+../../rtl/macros/fakeregfile_64x64.sv
+../../rtl/macros/fakeregfile_32x46.sv
+../../rtl/common/tdbs_ram_1r1w_tile.sv
+../../rtl/common/tdbs_ram_1r1w.sv
+../../rtl/tdbs_cube_rob.sv
+../../rtl/tdbs_cube_rd.sv
+tdbs_cube_fv.sv
