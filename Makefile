@@ -40,7 +40,7 @@ TEST_JOBS    ?= 4
 ORFS_MAKE  = $(MAKE) -C $(BUILD)/syn -f $(FLOW_HOME)/Makefile \
              DESIGN_CONFIG=$(ROOT)/syn/config.mk WORK_HOME=$(BUILD)/syn
 
-.PHONY: all lint elab test latency test-long mutants venv format format-check synth pnr clean
+.PHONY: all lint elab test formal latency test-long mutants venv format format-check synth pnr clean
 
 all: lint elab test
 
@@ -78,7 +78,11 @@ elab:
 # =============================================================================
 # Tests of one file share a worker, because they share a build folder
 test: $(VENV)/.done
-	$(PYTHON) -m pytest -q -n $(TEST_JOBS) --dist loadfile dv
+	$(PYTHON) -m pytest -q -n $(TEST_JOBS) --dist loadfile dv --ignore=dv/formal
+
+# SymbiYosys proofs of descriptor ownership, staged-set atomicity and cube reordering
+formal: $(VENV)/.done
+	$(PYTHON) -m pytest -q dv/formal
 
 # End-of-frame latency at 128 x 64 x 12, 200-cycle memory latency, 30 % stalls
 latency: $(VENV)/.done
@@ -126,4 +130,4 @@ pnr:
 	$(ORFS_MAKE) route
 
 clean:
-	rm -rf $(BUILD)/sim $(BUILD)/lint $(BUILD)/elab $(BUILD)/syn $(BUILD)/mutants
+	rm -rf $(BUILD)/sim $(BUILD)/lint $(BUILD)/elab $(BUILD)/syn $(BUILD)/mutants $(BUILD)/formal
