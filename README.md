@@ -36,23 +36,57 @@ and reports each frame as a record in a descriptor ring with an interrupt.
 | dv/ | Reference model (`model/`), scene generator (`scene/`), top-level testbench (`tb/`), unit testbenches (`units/`), test inputs (`tests/cases/`) |
 | syn/ | OpenROAD flow configuration and constraints for ASAP7 |
 
+## Features
+
+- ADC stream ingest with frame delimiting by index and time, sequence
+  checking, missing, duplicate, backward, short, long, CRC and clipped chirps,
+  per-RX DC removal and input-overflow drop.
+- Interference mitigation with a running median per RX, burst flags, an
+  8-sample raised-cosine taper and a whole-chirp rule (off after reset).
+- Range FFT of 128 to 512 points (radix-2² SDF, one sample a cycle) and the
+  corner turn through DRAM with a 16-slot reorder buffer.
+- Two-lane pass 1: Doppler FFT of 32 to 256 points, NCI and log2 power,
+  OS/CA CFAR with a cap of 1,024 detections, calibration, TDM motion
+  correction, 32-bin beam transform with three alias hypotheses and an
+  interpolated peak, and the cell map.
+- Ego estimator: CAN speed and yaw rate at the mount point, 64-hypothesis
+  RANSAC with a least-squares refit, fusion, staleness, jump and disagreement
+  gates, CORDIC speed and heading, health word.
+- Pass 2: shared Doppler unwrap, 1/v_s, double-rotation CORDIC arcsine, ±
+  resolution, mover classification at any speed, fractional splat into the
+  600-bin polar row, target list.
+- World-aligned scrolling 256 × 256 grid with pose integration, decay and
+  restart after a dropped frame.
+- AXI4 master with 16 reads and 16 writes outstanding, descriptor ring with
+  ownership, record queue, drops with reasons, quality word, interrupt,
+  staged configuration with COMMIT, double-banked tables, soft reset.
+
 ## Build and test
 
-The tools are Verilator 5.052, slang, Yosys with read_slang, and Python 3.11
-with cocotb 2.1.0, cocotbext-axi 0.1.28, NumPy and pytest in a virtual
-environment under `build/`.
+The tools are Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, and
+Python 3.11 with cocotb 2.1.0, cocotbext-axi 0.1.28, NumPy, SciPy, pytest and
+pytest-xdist in a virtual environment under `build/`.
 
 ```
 make venv        # Python environment
 make lint        # Verilator -Wall and slang on each file list
 make elab        # Yosys elaboration checks
 make test        # model tests, unit and top-level testbenches
+make formal      # SymbiYosys proofs
+make mutants     # mutation campaign (deliberate test bugs on copies)
+make latency     # end-of-frame latency at 128 x 64 x 12
+make test-long   # top-level cases too long for CI
+make synth       # ASAP7 synthesis of the whole design (not run in CI)
 ```
 
-CI runs `bash .ci/run`, which installs what it needs and runs
-`make lint elab test`.
+The test command, which CI runs through `bash .ci/run` after installing what
+it needs, is:
+
+```
+make lint elab test && make formal && make mutants MUTANT_JOBS=4
+```
 
 ## Status
 
-The features that work, the measured results and the open issues are listed
-in doc/known_issues.rst, each figure with the make target that measured it.
+Measured results, each with the make target that measured it, and the open
+issues are listed in doc/known_issues.rst.
