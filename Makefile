@@ -86,11 +86,12 @@ formal: $(VENV)/.done
 
 # End-of-frame latency at 128 x 64 x 12, 200-cycle memory latency, 30 % stalls
 latency: $(VENV)/.done
-	TDBS_LATENCY=1 $(PYTHON) -m pytest -q -s dv/tb/test_top_latency.py
+	TDBS_LATENCY=1 $(PYTHON) -m pytest -q dv/tb/test_top_latency.py
+	cat $(BUILD)/dv/top/latency.txt
 
 # Top-level cases too long for CI (full size, long sequences)
 test-long: $(VENV)/.done
-	TDBS_LONG=1 $(PYTHON) -m pytest -q dv/tb
+	TDBS_LONG=1 $(PYTHON) -m pytest -q -n $(TEST_JOBS) --dist loadfile -m long dv/tb
 
 venv: $(VENV)/.done
 

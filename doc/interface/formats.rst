@@ -132,5 +132,6 @@ Bytes   Size   Field
 ======  =====  ==================================================================
 
 A drop record has DROPPED set, the reason and the counts known when it was
-dropped, and zero in the fields of stages that did not run. Word 0 of a
+dropped, and zero in the fields of stages that did not run. It carries the
+ITFM_BURSTS and RFFT_SAT of the chirps closed before the drop. Word 0 of a
 record is written as DONE = 1, OWN = 0, DROPPED as in STATUS.

@@ -27,6 +27,9 @@ An acquiring frame ends when
 * a (0, 0) chirp start begins a new frame.
 
 Every position not accepted when the frame ends counts as missing. A chirp
+start in cycle c + CHIRP_GAP or later, c being the cycle of the last chirp
+start, finds the frame ended. Chirps that arrive while ``CTRL.ENABLE`` is 0
+are not counted. A chirp
 that repeats the last index of a frame that ended at its last position is
 discarded, and counted as a duplicate of the next frame.
 
@@ -60,7 +63,9 @@ before:
 
 1. If ``COMMIT`` is pending and not held back (section 4.5), the staged set is
    copied into the frame's context and ``COMMIT`` clears; otherwise the frame
-   takes the set of the previous committed frame.
+   takes the set of the previous committed frame. Until the first COMMIT after
+   a hardware reset, that set holds the reset values of the staged registers,
+   and table contents are undefined.
 2. If the set is out of range, the frame is dropped with BAD_CONFIG.
 3. Otherwise, if no descriptor is available (``RING_STATUS.COUNT`` = 0, or
    records are waiting for descriptors), the frame is dropped with

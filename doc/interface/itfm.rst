@@ -49,9 +49,9 @@ one step:
 and m(k+1) = m(k) otherwise. The estimate falls by a factor of about 16/15 a
 sample, so from its restart value it reaches a median of a few hundred within
 about 90 samples. Because samples above half the threshold do not move it, a
-burst cannot raise its own threshold, and the estimate is the median of the
-samples below that gate, which for Gaussian noise and F = 6.0 is within 0.2%
-of the true median.
+burst cannot raise its own threshold. For Gaussian noise the estimate is on
+average within a few percent of the median and wanders about 15 % RMS with
+the step of 1/16.
 
 Burst flag
 ~~~~~~~~~~

@@ -72,7 +72,8 @@ Field              Bits    Access  Meaning
 =================  ======  ======  ===================================================================
 CTRL.ENABLE        0       RW      Frames may start. When 0, chirps are discarded and no frame starts.
                                    After a hardware or soft reset the ring must be set up before
-                                   ENABLE is set.
+                                   ENABLE is set. A soft reset keeps ENABLE, so the host clears it
+                                   before writing SOFT_RESET.
 CTRL.COMMIT        1       W1S     Apply the staged set at the next frame start. Reads 1 while pending.
 CTRL.SOFT_RESET    2       W1S     Start a soft reset (section 3.2). Reads 1 until it ends.
 CTRL.RING_SETUP    3       W1S     Take RING_BASE and RING_SIZE, clear head, tail, count and
