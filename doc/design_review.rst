@@ -39,8 +39,9 @@ The table lists the findings of the first review.
        data; units look parameters up by tag; a bank is refreshed only when
        no live context refers to it (sections 2 and 4.5 of the interface
        specification).
-     - Top-level test of a 32-loop, 1-TX to 256-loop, 3-TX change at a frame
-       boundary under traffic. Not landed yet.
+     - Top-level mode-change test (32 loops, 1 TX to 256 loops, 3 TX at a
+       frame boundary under traffic), run by ``make test-long``; formal
+       staged-set proof.
    * - DR-2
      - A drop with 16 cube reads outstanding let the next frame reuse the
        IDs; late beats landed in the new frame's slots. A flushed writer
@@ -57,8 +58,8 @@ The table lists the findings of the first review.
      - major
      - The AXI peers must be reset with the block; a soft reset drains the
        master and then clears frame state (section 3).
-     - Top-level test of reset with writes in flight and an access in the
-       first cycle after reset. Not landed yet.
+     - Top-level reset test: hardware reset with writes in flight, soft reset
+       in mid-burst, an access in the first cycle after each.
    * - DR-4
      - A lost last chirp kept the frame open until the next frame's first
        chirp; a lost first chirp made the whole frame look backward.
@@ -74,7 +75,8 @@ The table lists the findings of the first review.
      - major
      - An AXI error on a descriptor read or record write latches RING_ERROR
        with the index and raises the error interrupt (section 5.4).
-     - ctl unit testbench. Top-level error injection not landed yet.
+     - ctl unit testbench; formal ring proof. No top-level error injection
+       on a record write has been run.
    * - DR-6
      - Cell words held for two blocks were overwritten before rows 4 to 7 of
        a block were decided, because those need the next block.
@@ -104,8 +106,9 @@ The table lists the findings of the first review.
      - major
      - One carry-save stage and one add per iteration, direction from
        registered sign bits, at least 20 fractional bits.
-     - dbsm unit testbench (arcsine error); synthesis timing of the CORDIC
-       stage. Synthesis not run yet.
+     - dbsm unit testbench (arcsine error); two arcsine stages synthesized
+       alone at the slow corner with +360 ps of slack. The whole unit has not
+       been timed.
    * - DR-10
      - The range-window refresh needed the active bank's only read port,
        which the range FFT uses every cycle; host writes waited and CAN
@@ -160,8 +163,8 @@ plan as it then stood.
      - major
      - Pairs whose two chirps are missing are not written and read as zeros;
        only a half-missing pair writes a zero slot (section 6.2).
-     - Cube unit testbench with wholly missing pairs. Top-level run of 60
-       missing chirps at full size not landed yet.
+     - Cube unit testbench with wholly missing pairs; top-level full-size
+       case with the first 60 positions missing, run by ``make test-long``.
    * - R2-3
      - A table update begun while a commit was pending took effect half
        written at the frame start, with no error.
@@ -176,7 +179,8 @@ plan as it then stood.
      - A repeated (0, 0) while it is the only accepted index is a duplicate;
        after a drop, chirps are discarded until (0, 0), the dropped frame's
        last index or CHIRP_GAP (section 5.1).
-     - Ingest directed testbench.
+     - Ingest directed testbench; top-level duplicate (0, 0) case and BUSY
+       case (the latter by ``make test-long``).
    * - R2-5
      - When the mapper overrode a weak alias index, it still tested the point
        against the coarse angle of the wrong hypothesis, so stationary points

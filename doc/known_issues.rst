@@ -47,10 +47,20 @@ The table gives each figure with the make target that measured it.
      - 3 LSB
      - 1.24 LSB worst
      - ``make test`` (rfft unit testbench)
+   * - End-of-frame latency, 128 × 64 × 12, 200-cycle latency, 30 % stalls
+     - 287,626 cycles
+     - 94,709 cycles
+     - ``make latency``
    * - Mutants killed
      - 30, at most two waived
-     - 27 killed, 2 waived, 1 open at the time of the last full run
+     - 28 killed, 2 waived with reasons, 0 open
      - ``make mutants``
+   * - Formal proofs (ring ownership and order, staged-set atomicity, cube
+       reorder buffer)
+     - every property proved
+     - unbounded by k-induction for ring, staged set and cube slots;
+       bounded at depth 70 (record liveness) and 18 (cube data order)
+     - ``make formal``
 
 3. Open items
 =============
@@ -69,6 +79,26 @@ built and weaknesses found by tests, probes or reasoning.
        ``make synth`` and ``make pnr`` have not been run on the full design.
    * - Coverage not measured
      - The coverage target (90 % of lines and branches) has not been run.
+   * - Top-level cases outside CI
+     - Thirteen top-level cases (full-size late first chirp, mode change from
+       32 × 1 to 256 × 3, record conservation over seven frames, the BUSY
+       case, road scenes and most chirp-error scenes) run only under
+       ``make test-long`` because each takes from 2 to 21 minutes; they
+       passed when last run, but CI does not run them.
+   * - Ring lock-out after a reset with ENABLE set
+     - A chirp that arrives after a reset while ENABLE is 1 and before
+       RING_SETUP starts a frame that is dropped NO_DESCRIPTOR; its queued
+       record then makes RING_SETUP refused, and only a soft reset with
+       ENABLE cleared recovers. The specification requires the host to set
+       the ring up before ENABLE; the block does not enforce it.
+   * - Bounded proofs
+     - The record-liveness proof covers only the first two frames after ring
+       setup with prompt answers from the units, and the cube data-order
+       proof only the first eight lane transfers; simulation covers the
+       rest.
+   * - CI run time
+     - CI runs lint, elaboration, the tests, the proofs and the mutants in
+       about 30 to 40 minutes, above the aim of 10 minutes.
    * - Interference mitigation off after reset
      - The threshold of 6 times the running median false-alarms on the beat
        signal of several strong targets, whose crest factor is higher than
