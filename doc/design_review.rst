@@ -90,8 +90,8 @@ The table lists the findings of the first review.
        600 cycles a row drain, over the pass-2 budget.
      - major
      - Eight banks by pixel index mod 8; a row drains eight pixels a cycle.
-     - dbsm unit testbench (splat against the model). Pass-2 cycle count in
-       the latency run.
+     - dbsm unit testbench (splat against the model). Pass-2 cycle count within
+       the latency run (``make latency``).
    * - DR-8
      - Loop counts that are not powers of two zero-pad the Doppler FFT and
        pushed pass 1 to 1.94 cycles per cube sample; legal sizes not a
@@ -99,8 +99,8 @@ The table lists the findings of the first review.
      - critical
      - Two-lane pass 1 at two samples a cycle; any N_s and N_l in range is
        accepted; the reader supplies zeros above the stored loops.
-     - Cube unit testbench at odd and non-power-of-two loop counts; latency
-       run.
+     - Cube unit testbench at odd and non-power-of-two loop counts;
+       ``make latency``.
    * - DR-9
      - A double-rotation CORDIC stage took 3.3 ns before flop overhead.
      - major
