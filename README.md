@@ -83,7 +83,7 @@ The test command, which CI runs through `bash .ci/run` after installing what
 it needs, is:
 
 ```
-make lint elab test && make formal && make mutants MUTANT_JOBS=4
+make lint elab test && make formal && make mutants MUTANT_JOBS=3
 ```
 
 ## Status
