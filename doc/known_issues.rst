@@ -97,8 +97,9 @@ built and weaknesses found by tests, probes or reasoning.
        proof only the first eight lane transfers; simulation covers the
        rest.
    * - CI run time
-     - CI runs lint, elaboration, the tests, the proofs and the mutants in
-       about 30 to 40 minutes, above the aim of 10 minutes.
+     - CI runs lint, elaboration, the tests and the proofs in about
+       20 minutes and the mutants in about 16 more on a clean clone, above
+       the aim of 10 minutes.
    * - Interference mitigation off after reset
      - The threshold of 6 times the running median false-alarms on the beat
        signal of several strong targets, whose crest factor is higher than
