@@ -11,6 +11,10 @@ rtl/common/tdbs_div_iter.sv
 rtl/macros/fakeram7_2048x39.sv
 rtl/macros/fakeram7_256x32.sv
 rtl/macros/fakeram7_128x64.sv
+rtl/macros/fakeram7_256x256.sv
+rtl/macros/fakeram7_64x256.sv
+rtl/macros/fakeram_256x128.sv
+rtl/macros/fakeram_256x64.sv
 rtl/macros/fakeregfile_128x64.sv
 rtl/macros/fakeregfile_64x64.sv
 rtl/macros/fakeregfile_32x46.sv

@@ -11,6 +11,10 @@ rtl/common/tdbs_div_iter.sv
 rtl/macros/bb/fakeram7_2048x39.sv
 rtl/macros/bb/fakeram7_256x32.sv
 rtl/macros/bb/fakeram7_128x64.sv
+rtl/macros/bb/fakeram7_256x256.sv
+rtl/macros/bb/fakeram7_64x256.sv
+rtl/macros/bb/fakeram_256x128.sv
+rtl/macros/bb/fakeram_256x64.sv
 rtl/macros/bb/fakeregfile_128x64.sv
 rtl/macros/bb/fakeregfile_64x64.sv
 rtl/macros/bb/fakeregfile_32x46.sv

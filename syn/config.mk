@@ -33,6 +33,10 @@ export CORNERS = WC BC
 RAM_MACROS = fakeram7_2048x39 \
              fakeram7_256x32 \
              fakeram7_128x64 \
+             fakeram7_256x256 \
+             fakeram7_64x256 \
+             fakeram_256x128 \
+             fakeram_256x64 \
              fakeregfile_128x64 \
              fakeregfile_64x64 \
              fakeregfile_32x46

@@ -25,13 +25,17 @@ module tdbs_ram_sp #(
   // Footprint is (width + 4 um) x (height + 4 um) in units of 0.01 um^2,
   // which counts the 2 um macro halo on every side.
   localparam int unsigned FLOP_MAX_BITS = 4096;
-  localparam int unsigned NUM_MACROS = 3;
+  localparam int unsigned NUM_MACROS = 7;
 
   function automatic int unsigned macro_depth(int unsigned index);
     case (index)
       0:       return 2048;
       1:       return 256;
-      default: return 128;
+      2:       return 128;
+      3:       return 256;
+      4:       return 64;
+      5:       return 256;
+      default: return 256;
     endcase
   endfunction
 
@@ -39,6 +43,10 @@ module tdbs_ram_sp #(
     case (index)
       0:       return 39;
       1:       return 32;
+      2:       return 64;
+      3:       return 256;
+      4:       return 256;
+      5:       return 128;
       default: return 64;
     endcase
   endfunction
@@ -47,7 +55,11 @@ module tdbs_ram_sp #(
     case (index)
       0:       return 415070;
       1:       return 56856;
-      default: return 53043;
+      2:       return 53043;
+      3:       return 327800;
+      4:       return 189230;
+      5:       return 182336;
+      default: return 95312;
     endcase
   endfunction
 

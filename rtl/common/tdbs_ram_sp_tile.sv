@@ -42,6 +42,42 @@ module tdbs_ram_sp_tile #(
         .wd_in  (i_wdata),
         .rd_out (o_rdata)
     );
+  end else if (DEPTH == 256 && WIDTH == 256) begin : g_256x256
+    fakeram7_256x256 u_macro (
+        .clk    (i_clk),
+        .ce_in  (i_en),
+        .we_in  (i_we),
+        .addr_in(i_addr),
+        .wd_in  (i_wdata),
+        .rd_out (o_rdata)
+    );
+  end else if (DEPTH == 64 && WIDTH == 256) begin : g_64x256
+    fakeram7_64x256 u_macro (
+        .clk    (i_clk),
+        .ce_in  (i_en),
+        .we_in  (i_we),
+        .addr_in(i_addr),
+        .wd_in  (i_wdata),
+        .rd_out (o_rdata)
+    );
+  end else if (DEPTH == 256 && WIDTH == 128) begin : g_256x128
+    fakeram_256x128 u_macro (
+        .clk    (i_clk),
+        .ce_in  (i_en),
+        .we_in  (i_we),
+        .addr_in(i_addr),
+        .wd_in  (i_wdata),
+        .rd_out (o_rdata)
+    );
+  end else if (DEPTH == 256 && WIDTH == 64) begin : g_256x64
+    fakeram_256x64 u_macro (
+        .clk    (i_clk),
+        .ce_in  (i_en),
+        .we_in  (i_we),
+        .addr_in(i_addr),
+        .wd_in  (i_wdata),
+        .rd_out (o_rdata)
+    );
   end else begin : g_no_macro
     $error("tdbs_ram_sp_tile: no one-port macro of this size");
   end

@@ -1,0 +1,32 @@
+// =============================================================================
+// fakeram7_256x256.sv : behavioural model of the ASAP7 one-port RAM macro
+// =============================================================================
+
+// Read data is X after a write or an idle cycle, because the macro's
+// liberty view defines neither.
+module fakeram7_256x256 (
+    input  logic         clk,
+    input  logic         ce_in,
+    input  logic         we_in,
+    input  logic [  7:0] addr_in,
+    input  logic [255:0] wd_in,
+    output logic [255:0] rd_out
+);
+
+  logic [255:0] mem_r[256];
+
+  always_ff @(posedge clk) begin
+    if (ce_in && we_in) begin
+      mem_r[addr_in] <= wd_in;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ce_in && !we_in) begin
+      rd_out <= mem_r[addr_in];
+    end else begin
+      rd_out <= 'x;
+    end
+  end
+
+endmodule
