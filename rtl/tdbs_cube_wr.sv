@@ -30,8 +30,16 @@ module tdbs_cube_wr
 
   localparam int unsigned SLOTS = 8;
   localparam int unsigned SLOT_W = $clog2(SLOTS);
-  localparam int unsigned BANK_DEPTH = SLOTS * MAX_NR;
-  localparam int unsigned BANK_ADDR_W = $clog2(BANK_DEPTH);
+  localparam int unsigned LANES = 8;
+  localparam int unsigned LANE_W = $clog2(LANES);
+  localparam int unsigned STAGE_WORD_W = LANES * CPLX_W;
+  localparam int unsigned SLOT_WORDS = MAX_NR / LANES;
+  localparam int unsigned WORD_ADDR_W = $clog2(SLOT_WORDS);
+  localparam int unsigned GROUP_SLOTS = 4;
+  localparam int unsigned GROUPS = SLOTS / GROUP_SLOTS;
+  localparam int unsigned GROUP_W = $clog2(GROUPS);
+  localparam int unsigned STAGE_DEPTH = GROUP_SLOTS * SLOT_WORDS;
+  localparam int unsigned STAGE_ADDR_W = $clog2(STAGE_DEPTH);
   localparam int unsigned PAIR_W = $clog2(MAX_PAIRS);
   localparam int unsigned JOB_DEPTH = 16;
   localparam int unsigned WQ_DEPTH = 32;
@@ -59,6 +67,11 @@ module tdbs_cube_wr
     logic [TAG_W-1:0]     tag;
     logic [SEQ_CNT_W-1:0] seq;
   } done_t;
+
+  typedef struct packed {
+    logic [WORD_ADDR_W-1:0] word;
+    logic [LANE_W-1:0]      lane;
+  } stage_pos_t;
 
   typedef enum logic [1:0] {
     ST_IDLE,
@@ -89,66 +102,69 @@ module tdbs_cube_wr
   // ===========================================================================
   // Input state
   // ===========================================================================
-  logic                                                      frame_open_r;
-  logic                                                      frame_open_nxt;
-  logic                                                      in_chirp_r;
-  logic                                                      in_chirp_nxt;
-  logic [             SLOT_W-1:0]                            chirp_slot_r;
-  logic [             SLOT_W-1:0]                            chirp_slot_nxt;
-  logic [             MAX_TX-1:0]                            even_known_r;
-  logic [             MAX_TX-1:0]                            even_known_nxt;
-  logic [             MAX_TX-1:0]                            even_valid_r;
-  logic [             MAX_TX-1:0]                            even_valid_nxt;
-  logic [             MAX_TX-1:0][   SLOT_W-1:0]             even_slot_r;
-  logic [             MAX_TX-1:0][   SLOT_W-1:0]             even_slot_nxt;
-  logic [             MAX_TX-1:0][   PAIR_W-1:0]             even_pair_r;
-  logic [             MAX_TX-1:0][   PAIR_W-1:0]             even_pair_nxt;
-  logic [              SLOTS-1:0]                            slot_used_r;
-  logic [              SLOTS-1:0]                            slot_used_nxt;
-  logic [                    1:0][MAX_PAIRS-1:0][MAX_TX-1:0] map_r;
-  logic [                    1:0][MAX_PAIRS-1:0][MAX_TX-1:0] map_nxt;
+  logic                                                            frame_open_r;
+  logic                                                            frame_open_nxt;
+  logic                                                            in_chirp_r;
+  logic                                                            in_chirp_nxt;
+  logic       [             SLOT_W-1:0]                            chirp_slot_r;
+  logic       [             SLOT_W-1:0]                            chirp_slot_nxt;
+  logic       [             MAX_TX-1:0]                            even_known_r;
+  logic       [             MAX_TX-1:0]                            even_known_nxt;
+  logic       [             MAX_TX-1:0]                            even_valid_r;
+  logic       [             MAX_TX-1:0]                            even_valid_nxt;
+  logic       [             MAX_TX-1:0][   SLOT_W-1:0]             even_slot_r;
+  logic       [             MAX_TX-1:0][   SLOT_W-1:0]             even_slot_nxt;
+  logic       [             MAX_TX-1:0][   PAIR_W-1:0]             even_pair_r;
+  logic       [             MAX_TX-1:0][   PAIR_W-1:0]             even_pair_nxt;
+  logic       [              SLOTS-1:0]                            slot_used_r;
+  logic       [              SLOTS-1:0]                            slot_used_nxt;
+  logic       [                    1:0][MAX_PAIRS-1:0][MAX_TX-1:0] map_r;
+  logic       [                    1:0][MAX_PAIRS-1:0][MAX_TX-1:0] map_nxt;
 
   // frame lookups
-  logic                                                      in_buf;
-  logic [               NL_W-1:0]                            in_last_loop;
-  logic [             PAIR_W-1:0]                            in_pair;
-  logic                                                      in_odd;
-  logic                                                      in_last_even;
-  logic [               TX_W-1:0]                            in_tx;
+  logic                                                            in_buf;
+  logic       [               NL_W-1:0]                            in_last_loop;
+  logic       [             PAIR_W-1:0]                            in_pair;
+  logic                                                            in_odd;
+  logic                                                            in_last_even;
+  logic       [               TX_W-1:0]                            in_tx;
 
   // slot allocation
-  logic                                                      slot_free_any;
-  logic [             SLOT_W-1:0]                            slot_free;
+  logic                                                            slot_free_any;
+  logic       [             SLOT_W-1:0]                            slot_free;
 
   // decode
-  logic                                                      is_data;
-  logic                                                      is_missing;
-  logic                                                      is_frame_end;
-  logic                                                      chirp_start;
-  logic                                                      chirp_close;
-  logic [             SLOT_W-1:0]                            cur_slot;
-  logic                                                      pair_known;
-  logic                                                      pair_written;
-  logic                                                      flush_any;
-  logic [               TX_W-1:0]                            flush_tx;
-  logic                                                      accept;
+  logic                                                            is_data;
+  logic                                                            is_missing;
+  logic                                                            is_frame_end;
+  logic                                                            chirp_start;
+  logic                                                            chirp_close;
+  logic       [             SLOT_W-1:0]                            cur_slot;
+  logic                                                            pair_known;
+  logic                                                            pair_written;
+  logic                                                            flush_any;
+  logic       [               TX_W-1:0]                            flush_tx;
+  logic                                                            accept;
 
-  // staging write
-  logic [             NUM_RX-1:0]                            bank_wen;
-  logic [        BANK_ADDR_W-1:0]                            bank_waddr;
+  // staging gather
+  logic                                                            stage_put;
+  logic       [             LANE_W-1:0]                            gather_pos;
+  logic       [             LANE_W-1:0]                            gather_count_r;
+  logic       [             LANE_W-1:0]                            gather_count_nxt;
+  stage_pos_t                                                      in_pos;
 
   // job queue
-  logic [$clog2(JOB_DEPTH+1)-1:0]                            job_count;
-  logic                                                      job_push;
-  job_t                                                      job_in;
-  logic                                                      job_in_ready;
-  logic                                                      job_valid;
-  logic                                                      job_pop;
-  job_t                                                      job_out;
+  logic       [$clog2(JOB_DEPTH+1)-1:0]                            job_count;
+  logic                                                            job_push;
+  job_t                                                            job_in;
+  logic                                                            job_in_ready;
+  logic                                                            job_valid;
+  logic                                                            job_pop;
+  job_t                                                            job_out;
 
   // engine slot release
-  logic [              SLOTS-1:0]                            release_mask;
-  logic [              SLOTS-1:0]                            active_mask;
+  logic       [              SLOTS-1:0]                            release_mask;
+  logic       [              SLOTS-1:0]                            active_mask;
 
   always_comb begin
     slot_free_any = 1'b0;
@@ -172,6 +188,29 @@ module tdbs_cube_wr
     end
   end
 
+  // Bin b of an N_r-point chirp sits in lane b / (N_r / 8) of word
+  // b mod (N_r / 8). The bit-reversed bin order fills one word from eight
+  // consecutive bins, so a word is written once, whole.
+  function automatic stage_pos_t stage_pos(input logic [BIN_W-1:0] bin,
+                                           input logic [LOG2N_W-1:0] log2_nr);
+    stage_pos_t pos;
+    case (log2_nr)
+      LOG2N_W'(7): begin
+        pos.word = WORD_ADDR_W'(bin[3:0]);
+        pos.lane = bin[6:4];
+      end
+      LOG2N_W'(8): begin
+        pos.word = WORD_ADDR_W'(bin[4:0]);
+        pos.lane = bin[7:5];
+      end
+      default: begin
+        pos.word = bin[5:0];
+        pos.lane = bin[8:6];
+      end
+    endcase
+    return pos;
+  endfunction
+
   // ===========================================================================
   // Input decode
   // ===========================================================================
@@ -182,6 +221,7 @@ module tdbs_cube_wr
     in_odd       = in.loop[0];
     in_last_even = !in_odd && NL_W'(in.loop) == in_last_loop;
     in_tx        = in.tx;
+    in_pos       = stage_pos(in.bin, i_ctx[in.tag].log2_nr);
 
     is_data      = in.kind == TOK_DATA;
     is_missing   = in.kind == TOK_MISSING;
@@ -239,17 +279,18 @@ module tdbs_cube_wr
   // Input state update
   // ===========================================================================
   always_comb begin
-    frame_open_nxt = frame_open_r;
-    in_chirp_nxt   = in_chirp_r;
-    chirp_slot_nxt = chirp_slot_r;
-    even_known_nxt = even_known_r;
-    even_valid_nxt = even_valid_r;
-    even_slot_nxt  = even_slot_r;
-    even_pair_nxt  = even_pair_r;
-    slot_used_nxt  = slot_used_r & ~release_mask;
-    map_nxt        = map_r;
-    bank_wen       = '0;
-    bank_waddr     = {cur_slot, in.bin};
+    frame_open_nxt   = frame_open_r;
+    in_chirp_nxt     = in_chirp_r;
+    chirp_slot_nxt   = chirp_slot_r;
+    even_known_nxt   = even_known_r;
+    even_valid_nxt   = even_valid_r;
+    even_slot_nxt    = even_slot_r;
+    even_pair_nxt    = even_pair_r;
+    slot_used_nxt    = slot_used_r & ~release_mask;
+    map_nxt          = map_r;
+    stage_put        = 1'b0;
+    gather_pos       = chirp_start ? '0 : gather_count_r;
+    gather_count_nxt = gather_count_r;
 
     if (i_soft_reset) begin
       frame_open_nxt = 1'b0;
@@ -268,7 +309,8 @@ module tdbs_cube_wr
 
       // staging
       if (accept && is_data) begin
-        bank_wen[in.rx] = 1'b1;
+        stage_put        = 1'b1;
+        gather_count_nxt = gather_pos + 1'b1;
         if (chirp_start) begin
           slot_used_nxt[slot_free] = 1'b1;
           chirp_slot_nxt           = slot_free;
@@ -309,18 +351,20 @@ module tdbs_cube_wr
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       frame_open_r <= 1'b0;
-      in_chirp_r   <= 1'b0;
+      in_chirp_r <= 1'b0;
       chirp_slot_r <= '0;
       even_known_r <= '0;
       even_valid_r <= '0;
-      slot_used_r  <= '0;
+      slot_used_r <= '0;
+      gather_count_r <= '0;
     end else begin
+      gather_count_r <= gather_count_nxt;
       frame_open_r <= frame_open_nxt;
-      in_chirp_r   <= in_chirp_nxt;
+      in_chirp_r <= in_chirp_nxt;
       chirp_slot_r <= chirp_slot_nxt;
       even_known_r <= even_known_nxt;
       even_valid_r <= even_valid_nxt;
-      slot_used_r  <= slot_used_nxt;
+      slot_used_r <= slot_used_nxt;
     end
   end
 
@@ -334,25 +378,72 @@ module tdbs_cube_wr
   assign o_map_written = map_r[i_map_buf][i_map_pair];
 
   // ===========================================================================
-  // Staging banks
+  // Staging RAMs
   // ===========================================================================
-  logic                               stage_ren;
-  logic [BANK_ADDR_W-1:0]             stage_raddr;
-  logic [     NUM_RX-1:0][CPLX_W-1:0] stage_rdata;
+  // One one-port RAM per RX and group of four slots. The chirp being
+  // staged never shares a slot with a job, and a full word goes in the cycle
+  // after its eighth sample, when a read of the same group waits one cycle.
+  logic       [      LANES-1:0][CPLX_W-1:0]                   gather_r;
+  logic                                                       wr_pending_r;
+  logic       [       RX_W-1:0]                               wr_rx_r;
+  logic       [     SLOT_W-1:0]                               wr_slot_r;
+  logic       [WORD_ADDR_W-1:0]                               wr_word_r;
 
-  for (genvar r = 0; r < NUM_RX; r++) begin : g_bank
-    tdbs_ram_1r1w #(
-        .DEPTH(BANK_DEPTH),
-        .WIDTH(CPLX_W)
-    ) u_bank (
-        .i_clk  (i_clk),
-        .i_wen  (bank_wen[r]),
-        .i_waddr(bank_waddr),
-        .i_wdata(in.sample),
-        .i_ren  (stage_ren),
-        .i_raddr(stage_raddr),
-        .o_rdata(stage_rdata[r])
-    );
+  logic                                                       stage_ren;
+  logic                                                       stage_stall;
+  logic       [     SLOT_W-1:0]                               stage_rslot;
+  stage_pos_t                                                 stage_rpos;
+  logic       [    GROUP_W-1:0]                               rd_group_r;
+  logic       [     LANE_W-1:0]                               rd_lane_r;
+  logic       [     NUM_RX-1:0][GROUPS-1:0][STAGE_WORD_W-1:0] stage_word;
+  logic       [     NUM_RX-1:0][CPLX_W-1:0]                   stage_rdata;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wr_pending_r <= 1'b0;
+    end else begin
+      wr_pending_r <= stage_put && gather_pos == LANE_W'(LANES - 1);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (stage_put) begin
+      gather_r[in_pos.lane] <= in.sample;
+      wr_rx_r               <= in.rx;
+      wr_slot_r             <= cur_slot;
+      wr_word_r             <= in_pos.word;
+    end
+    if (stage_ren) begin
+      rd_group_r <= GROUP_W'(stage_rslot >> $clog2(GROUP_SLOTS));
+      rd_lane_r  <= stage_rpos.lane;
+    end
+  end
+
+  for (genvar r = 0; r < NUM_RX; r++) begin : g_rx
+    for (genvar g = 0; g < GROUPS; g++) begin : g_group
+      logic                    write;
+      logic                    read;
+      logic [STAGE_ADDR_W-1:0] addr;
+
+      assign write = wr_pending_r && wr_rx_r == RX_W'(r) &&
+          wr_slot_r[SLOT_W-1-:GROUP_W] == GROUP_W'(g);
+      assign read = stage_ren && stage_rslot[SLOT_W-1-:GROUP_W] == GROUP_W'(g);
+      assign addr = write ? {wr_slot_r[1:0], wr_word_r} : {stage_rslot[1:0], stage_rpos.word};
+
+      tdbs_ram_sp #(
+          .DEPTH(STAGE_DEPTH),
+          .WIDTH(STAGE_WORD_W)
+      ) u_stage (
+          .i_clk  (i_clk),
+          .i_en   (write || read),
+          .i_we   (write),
+          .i_addr (addr),
+          .i_wdata(gather_r),
+          .o_rdata(stage_word[r][g])
+      );
+    end
+
+    assign stage_rdata[r] = stage_word[r][rd_group_r][rd_lane_r*CPLX_W+:CPLX_W];
   end
 
   // ===========================================================================
@@ -394,6 +485,8 @@ module tdbs_cube_wr
   logic   [         SEQ_CNT_W-1:0] burst_seq_nxt;
   logic   [          WQ_CNT_W-1:0] wq_space_r;
   logic   [          WQ_CNT_W-1:0] wq_space_nxt;
+  logic   [           LOG2N_W-1:0] log2_nr_r;
+  logic   [           LOG2N_W-1:0] log2_nr_nxt;
 
   // setup arithmetic
   logic   [              NL_W-1:0] job_loops;
@@ -464,6 +557,13 @@ module tdbs_cube_wr
   end
 
   always_comb begin
+    stage_rslot = beat_r[3] ? cur_r.odd_slot : cur_r.even_slot;
+    stage_rpos = stage_pos({col_r, beat_r[2:0]}, log2_nr_r);
+    stage_stall = wr_pending_r && !(beat_r[3] ? !cur_r.odd_valid : !cur_r.even_valid) &&
+        wr_slot_r[SLOT_W-1-:GROUP_W] == stage_rslot[SLOT_W-1-:GROUP_W];
+  end
+
+  always_comb begin
     state_nxt     = state_r;
     cur_nxt       = cur_r;
     addr_nxt      = addr_r;
@@ -472,6 +572,7 @@ module tdbs_cube_wr
     col_last_nxt  = col_last_r;
     beat_nxt      = beat_r;
     burst_seq_nxt = burst_seq_r;
+    log2_nr_nxt   = log2_nr_r;
 
     job_pop       = 1'b0;
     done_push     = 1'b0;
@@ -509,6 +610,7 @@ module tdbs_cube_wr
         col_last_nxt = COL_W'((MAX_NR >> 3) - 1) >> (LOG2N_W'(9) - job_log2_nr);
         col_nxt      = '0;
         beat_nxt     = '0;
+        log2_nr_nxt  = job_log2_nr;
         state_nxt    = ST_RUN;
       end
 
@@ -517,13 +619,13 @@ module tdbs_cube_wr
           if (i_soft_reset) begin
             release_mask = active_mask;
             state_nxt    = ST_IDLE;
-          end else if (wq_space_r >= WQ_BURST && aq_in_ready) begin
+          end else if (wq_space_r >= WQ_BURST && aq_in_ready && !stage_stall) begin
             burst_start   = 1'b1;
             issue         = 1'b1;
             burst_seq_nxt = burst_seq_r + 1'b1;
             beat_nxt      = beat_r + 1'b1;
           end
-        end else begin
+        end else if (!stage_stall) begin
           issue    = 1'b1;
           beat_nxt = beat_r + 1'b1;
           if (beat_r == LAST_BEAT) begin
@@ -539,11 +641,10 @@ module tdbs_cube_wr
     endcase
 
     // staging read of the issued beat
-    issue_zero  = beat_r[3] ? !cur_r.odd_valid : !cur_r.even_valid;
-    issue_last  = beat_r == LAST_BEAT;
-    stage_ren   = issue && !issue_zero;
-    stage_raddr = {beat_r[3] ? cur_r.odd_slot : cur_r.even_slot, col_r, beat_r[2:0]};
-    aq_push     = burst_start;
+    issue_zero = beat_r[3] ? !cur_r.odd_valid : !cur_r.even_valid;
+    issue_last = beat_r == LAST_BEAT;
+    stage_ren  = issue && !issue_zero;
+    aq_push    = burst_start;
   end
 
   always_ff @(posedge i_clk) begin
@@ -566,6 +667,7 @@ module tdbs_cube_wr
     stride_r   <= stride_nxt;
     col_r      <= col_nxt;
     col_last_r <= col_last_nxt;
+    log2_nr_r  <= log2_nr_nxt;
     rd_zero_r  <= issue_zero;
     rd_last_r  <= issue_last;
   end
@@ -781,8 +883,28 @@ module tdbs_cube_wr
                    accept && is_data && !chirp_start && !i_soft_reset |-> slot_used_r[chirp_slot_r]);
 
   a_stage_read_owned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) stage_ren |-> slot_used_r[stage_rslot]);
+
+  a_stage_write_not_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   stage_ren |-> slot_used_r[stage_raddr[BANK_ADDR_W-1-:SLOT_W]]);
+                   wr_pending_r && stage_ren |->
+                   wr_slot_r[SLOT_W-1-:GROUP_W] != stage_rslot[SLOT_W-1-:GROUP_W]);
+
+  // Eight consecutive bins of a chirp fill one word, one lane each
+  logic [WORD_ADDR_W-1:0] gather_word_r;
+  logic [      LANES-1:0] gather_lanes_r;
+
+  always_ff @(posedge i_clk) begin
+    if (stage_put) begin
+      gather_word_r  <= in_pos.word;
+      gather_lanes_r <= (gather_pos == '0 ? '0 : gather_lanes_r) | (LANES'(1) << in_pos.lane);
+    end
+  end
+
+  a_gather_one_word :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   stage_put && gather_pos != '0 |->
+                   in_pos.word == gather_word_r && !gather_lanes_r[in_pos.lane]);
 
   a_job_slots_owned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

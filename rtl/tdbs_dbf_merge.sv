@@ -47,9 +47,10 @@ module tdbs_dbf_merge
     output logic             o_idle
 );
 
-  localparam int RAM_DEPTH = SLOTS * 4 * MAX_ND;
-  localparam int RAM_ADDR_W = SLOT_W + 2 + DOP_W;
+  localparam int RSUBS = 4;
   localparam int RES_W = $bits(beam_res_t);
+  localparam int CELL_RES_W = LANES * RES_W;
+  localparam int STORE_W = RSUBS * CELL_RES_W;
   localparam int DET_DEPTH = 4;
   localparam int DET_CNT_W = $clog2(DET_DEPTH + 1);
 
@@ -62,29 +63,50 @@ module tdbs_dbf_merge
   // ===========================================================================
   // Beamformer result store, three blocks
   // ===========================================================================
-  logic [ RAM_ADDR_W-1:0] ram_waddr;
-  logic [ RAM_ADDR_W-1:0] ram_raddr;
-  logic [LANES*RES_W-1:0] ram_wdata;
-  logic [LANES*RES_W-1:0] ram_rdata;
-  logic                   accept;
-  logic [     SLOT_W-1:0] slot_r;
+  // One one-port RAM per block slot, a word per Doppler bin holding the four
+  // range offsets. A slot is written only while no decision reads it, and
+  // the four offsets of a bin arrive back to back, so a word is written
+  // once, whole, with its last offset.
+  logic [  RSUBS-2:0][CELL_RES_W-1:0] gather_r;
+  logic [STORE_W-1:0]                 store_wdata;
+  logic [STORE_W-1:0]                 store_rdata [SLOTS];
+  logic [STORE_W-1:0]                 read_word;
+  logic                               accept;
+  logic [ SLOT_W-1:0]                 slot_r;
+  logic [ SLOT_W-1:0]                 read_slot_r;
 
-  assign ram_waddr = {i_res_slot, i_res_rsub, i_res_dop};
-  assign ram_wdata = {i_res[1], i_res[0]};
-  assign ram_raddr = {slot_r, i_dec.range_bin[1:0], i_dec.dop};
+  always_ff @(posedge i_clk) begin
+    if (i_res_valid && i_res_rsub != 2'(RSUBS - 1)) begin
+      gather_r[i_res_rsub] <= {i_res[1], i_res[0]};
+    end
+    if (accept) begin
+      read_slot_r <= slot_r;
+    end
+  end
 
-  tdbs_ram_1r1w #(
-      .DEPTH(RAM_DEPTH),
-      .WIDTH(LANES * RES_W)
-  ) u_store (
-      .i_clk  (i_clk),
-      .i_wen  (i_res_valid),
-      .i_waddr(ram_waddr),
-      .i_wdata(ram_wdata),
-      .i_ren  (accept),
-      .i_raddr(ram_raddr),
-      .o_rdata(ram_rdata)
-  );
+  assign store_wdata = {i_res[1], i_res[0], gather_r};
+
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot
+    logic write;
+    logic read;
+
+    assign write = i_res_valid && i_res_rsub == 2'(RSUBS - 1) && i_res_slot == SLOT_W'(slot);
+    assign read  = accept && slot_r == SLOT_W'(slot);
+
+    tdbs_ram_sp #(
+        .DEPTH(MAX_ND),
+        .WIDTH(STORE_W)
+    ) u_store (
+        .i_clk  (i_clk),
+        .i_en   (write || read),
+        .i_we   (write),
+        .i_addr (write ? i_res_dop : i_dec.dop),
+        .i_wdata(store_wdata),
+        .o_rdata(store_rdata[slot])
+    );
+  end
+
+  assign read_word = store_rdata[read_slot_r];
 
   // ===========================================================================
   // Decision acceptance
@@ -145,7 +167,7 @@ module tdbs_dbf_merge
   beam_res_t res;
   cell_t     word;
 
-  assign res             = m1_dec_r.range_bin[2] ? ram_rdata[RES_W+:RES_W] : ram_rdata[RES_W-1:0];
+  assign res             = read_word[{m1_dec_r.range_bin[1:0], m1_dec_r.range_bin[2]}*RES_W+:RES_W];
   assign word.det        = m1_dec_r.det;
   assign word.alias_conf = res.conf;
   assign word.alias_idx  = res.alias_idx;
@@ -268,6 +290,39 @@ module tdbs_dbf_merge
   // Assertions
   // ===========================================================================
 `ifndef SYNTHESIS
+  a_store_write_not_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_res_valid && accept |-> i_res_slot != slot_r);
+
+  // Offsets 0 to 3 of one Doppler bin and slot arrive back to back
+  logic [   1:0] next_rsub_r;
+  logic [DOP_W-1:0] gather_dop_r;
+  logic [SLOT_W-1:0] gather_slot_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      next_rsub_r <= '0;
+    end else if (i_res_valid) begin
+      next_rsub_r <= i_res_rsub + 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_res_valid) begin
+      gather_dop_r  <= i_res_dop;
+      gather_slot_r <= i_res_slot;
+    end
+  end
+
+  a_store_rsub_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+                   i_res_valid |-> i_res_rsub == next_rsub_r);
+
+  a_store_one_word :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+                   i_res_valid && i_res_rsub != '0 |->
+                   i_res_dop == gather_dop_r && i_res_slot == gather_slot_r);
+
   a_det_push_has_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) push_held || push_final |-> fifo_ready);
 

@@ -24,6 +24,16 @@ def macro_scope(dut):
         return False
 
 
+def tile_macro(dut, name):
+    """True when the first tile holds the named macro."""
+    tile = dut.g_macros.g_bank[0].g_slice[0].u_tile
+    try:
+        getattr(tile, f"g_{name}")._discover_all()
+        return True
+    except AttributeError:
+        return False
+
+
 @cocotb.test()
 async def random_access(dut):
     """Random reads and writes checked against a dictionary model."""
@@ -49,6 +59,9 @@ async def random_access(dut):
         dut.i_ren.value = 0
     await FallingEdge(dut.i_clk)
     assert macro_scope(dut) == tiled, "wrapper did not pick the expected implementation"
+    if tiled:
+        macro = os.environ["TB_MACRO"]
+        assert tile_macro(dut, macro), f"wrapper did not tile from the {macro} macro"
 
     for _ in range(CYCLES):
         if expect is not None:
@@ -89,21 +102,31 @@ async def random_access(dut):
     assert checked > CYCLES // 5, f"only {checked} reads checked"
 
 
-# (toplevel, DEPTH, WIDTH, tiled from macros)
+# (toplevel, DEPTH, WIDTH, macro of the smallest footprint or None for flops)
 CONFIGS = [
-    ("tdbs_ram_sp", 100, 24, False),
-    ("tdbs_ram_sp", 600, 24, True),
-    ("tdbs_ram_sp", 4096, 48, True),
-    ("tdbs_ram_1r1w", 64, 32, False),
-    ("tdbs_ram_1r1w", 600, 40, True),
+    ("tdbs_ram_sp", 100, 24, None),
+    ("tdbs_ram_sp", 600, 24, "256x32"),
+    ("tdbs_ram_sp", 4096, 48, "256x64"),
+    ("tdbs_ram_sp", 256, 256, "256x256"),
+    ("tdbs_ram_sp", 64, 200, "64x256"),
+    ("tdbs_ram_sp", 512, 120, "256x128"),
+    ("tdbs_ram_sp", 300, 64, "128x64"),
+    ("tdbs_ram_sp", 2048, 39, "2048x39"),
+    ("tdbs_ram_1r1w", 64, 32, None),
+    ("tdbs_ram_1r1w", 600, 40, "128x64"),
 ]
 
 
-@pytest.mark.parametrize("toplevel,depth,width,tiled", CONFIGS)
-def test_ram(toplevel, depth, width, tiled):
+@pytest.mark.parametrize("toplevel,depth,width,macro", CONFIGS)
+def test_ram(toplevel, depth, width, macro):
     run(
         toplevel,
         sources=common_files(),
         parameters={"DEPTH": depth, "WIDTH": width},
-        extra_env={"TB_DEPTH": str(depth), "TB_TILED": str(int(tiled)), "TB_KIND": toplevel},
+        extra_env={
+            "TB_DEPTH": str(depth),
+            "TB_TILED": str(int(macro is not None)),
+            "TB_MACRO": macro or "",
+            "TB_KIND": toplevel,
+        },
     )
