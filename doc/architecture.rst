@@ -140,3 +140,56 @@ Doppler SDF delays (0.9 Mbit), the cube staging (0.5 Mbit) and the CFAR and
 dbf block buffers (0.3 Mbit) are most of it. Every array above 4,096 bits
 sits behind the RAM wrappers, which map to the ASAP7 fakeram and fakeregfile
 macros.
+
+7. Storage and RAM macros
+=========================
+
+Every array above 4,096 bits sits behind one of two wrappers. A one-port
+array (``tdbs_ram_sp``) is tiled from the fakeram macros, which have one
+port and no write mask. A 1R1W array (``tdbs_ram_1r1w``) is tiled from the
+fakeregfile macros. Each wrapper picks the macro whose tiling has the
+smallest footprint, counting a 2 µm halo on every side. A store uses a
+register file only where a read and a write must happen in the same cycle,
+because a register file holds at most 8 Kbit and so multiplies the macro
+count of a large store.
+
+The cube staging holds eight chirp slots of 4 × 512 samples. The rfft
+delivers each RX's bins in bit-reversed order, so eight consecutive bins
+(b, b + N_r/8, ..., b + 7·N_r/8) fill one 256-bit word, which is written
+whole in the cycle after its last sample. A pair write-out beat reads the
+same bin of all four RX, so each RX has its own RAM, split into two groups
+of four slots. The slot being staged never belongs to a queued job, and a
+read waits one cycle when the word write falls in its group, so the write-out
+keeps well above the quarter beat a cycle that acquisition needs.
+
+The dbf result store holds three blocks. Results of one Doppler bin arrive
+for range offsets 0 to 3 back to back, so one 128-bit word per bin is
+written with the fourth offset. Decisions read a block only after it has
+been written, and a block's slot is written again only after all of its
+decisions have been read, so each slot has its own one-port RAM.
+
+The grid merges one mapped cell per cycle at an arbitrary word, each merge
+reading and writing the word, so it keeps its 1R1W register files. The cube
+reorder buffer writes R beats as they arrive while it releases others, and
+it keeps its register files as well.
+
+The table lists the macros of each unit at full size, as counted from a
+Yosys elaboration of the synthesis file list. Area is the macro area of the
+liberty view, without the halo.
+
+===========  ===================================  =====  ===========
+Unit         Macros                               Count  Area (µm²)
+===========  ===================================  =====  ===========
+tdbs_itfm    fakeregfile_128x64                      32        8,806
+tdbs_rfft    fakeregfile_128x64                      11        3,027
+tdbs_cube    fakeram7_256x256 (staging),             12       23,116
+             fakeregfile_128x64 (reorder buffer)
+tdbs_dfft    fakeregfile_128x64                     192       52,836
+tdbs_cfar    fakeregfile_128x64                      12        3,302
+tdbs_dbf     fakeram_256x128                          3        4,128
+tdbs_ego     fakeram_256x64, fakeram7_256x32         10        4,816
+tdbs_dbsm    fakeregfile_128x64, fakeregfile_64x64   20        5,320
+tdbs_grid    fakeregfile_128x64                     128       35,224
+tdbs_dma     fakeregfile_32x46                       12          989
+total                                               432      141,564
+===========  ===================================  =====  ===========
