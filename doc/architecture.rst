@@ -147,11 +147,17 @@ macros.
 Every array above 4,096 bits sits behind one of two wrappers. A one-port
 array (``tdbs_ram_sp``) is tiled from the fakeram macros, which have one
 port and no write mask. A 1R1W array (``tdbs_ram_1r1w``) is tiled from the
-fakeregfile macros. Each wrapper picks the macro whose tiling has the
-smallest footprint, counting a 2 µm halo on every side. A store uses a
-register file only where a read and a write must happen in the same cycle,
-because a register file holds at most 8 Kbit and so multiplies the macro
-count of a large store.
+fakeregfile macros. Each wrapper picks the macro whose tiling costs least,
+the cost being the footprint with a 2 µm halo on every side plus 300 µm² per
+macro for its straps and pin access. A store uses a register file only where
+a read and a write must happen in the same cycle, because a register file
+holds at most 8 Kbit and so multiplies the macro count of a large store.
+
+The itfm chirp store has one RAM per buffer, and each word holds one sample
+index of all four RX. The buffer being filled is never the one being read.
+
+The range window has one RAM per bank. A bank is written only while it is
+neither the window in use nor the refresh source.
 
 The cube staging holds eight chirp slots of 4 × 512 samples. The rfft
 delivers each RX's bins in bit-reversed order, so eight consecutive bins
@@ -159,17 +165,24 @@ delivers each RX's bins in bit-reversed order, so eight consecutive bins
 whole in the cycle after its last sample. A pair write-out beat reads the
 same bin of all four RX, so each RX has its own RAM, split into two groups
 of four slots. The slot being staged never belongs to a queued job, and a
-read waits one cycle when the word write falls in its group, so the write-out
-keeps well above the quarter beat a cycle that acquisition needs.
+read waits one cycle when the word write falls in its group, so the
+write-out keeps at least seven beats in eight against the quarter beat a
+cycle that acquisition needs.
 
-The dbf result store holds three blocks. Results of one Doppler bin arrive
-for range offsets 0 to 3 back to back, so one 128-bit word per bin is
-written with the fourth offset. Decisions read a block only after it has
-been written, and a block's slot is written again only after all of its
-decisions have been read, so each slot has its own one-port RAM.
+Each Doppler SDF delay line is a one-port RAM of two-entry words. An odd
+advance reads the word of the next two entries, and an even advance writes
+the pair completed by the two advances before it. The line length
+16·N_tx·2^(7−k) of stage k is always even.
+
+The CFAR NCI rows and the dbf result store hold three blocks in one RAM per
+block slot. A block is read only after it has been written, and its slot is
+written again only after its last decision, so no slot is read and written
+in the same cycle. Results of one Doppler bin reach the dbf store for range
+offsets 0 to 3 back to back, so one 128-bit word per bin is written with the
+fourth offset.
 
 The grid merges one mapped cell per cycle at an arbitrary word, each merge
-reading and writing the word, so it keeps its 1R1W register files. The cube
+reading and writing that word, so it keeps its 1R1W register files. The cube
 reorder buffer writes R beats as they arrive while it releases others, and
 it keeps its register files as well.
 
@@ -177,19 +190,21 @@ The table lists the macros of each unit at full size, as counted from a
 Yosys elaboration of the synthesis file list. Area is the macro area of the
 liberty view, without the halo.
 
-===========  ===================================  =====  ===========
-Unit         Macros                               Count  Area (µm²)
-===========  ===================================  =====  ===========
-tdbs_itfm    fakeregfile_128x64                      32        8,806
-tdbs_rfft    fakeregfile_128x64                      11        3,027
-tdbs_cube    fakeram7_256x256 (staging),             12       23,116
+===========  ==========================================  =====  ===========
+Unit         Macros                                      Count  Area (µm²)
+===========  ==========================================  =====  ===========
+tdbs_itfm    fakeram7_256x256                                4       11,008
+tdbs_rfft    fakeram7_256x32 (window),                       7        2,202
+             fakeregfile_128x64 (delays)
+tdbs_cube    fakeram7_256x256 (staging),                    12       23,116
              fakeregfile_128x64 (reorder buffer)
-tdbs_dfft    fakeregfile_128x64                     192       52,836
-tdbs_cfar    fakeregfile_128x64                      12        3,302
-tdbs_dbf     fakeram_256x128                          3        4,128
-tdbs_ego     fakeram_256x64, fakeram7_256x32         10        4,816
-tdbs_dbsm    fakeregfile_128x64, fakeregfile_64x64   20        5,320
-tdbs_grid    fakeregfile_128x64                     128       35,224
-tdbs_dma     fakeregfile_32x46                       12          989
-total                                               432      141,564
-===========  ===================================  =====  ===========
+tdbs_dfft    fakeram7_2048x39, fakeram7_256x256,            22       59,307
+             fakeram7_128x64, fakeram7_64x256
+tdbs_cfar    fakeram_256x128                                 3        4,128
+tdbs_dbf     fakeram_256x128                                 3        4,128
+tdbs_ego     fakeram_256x64, fakeram_256x128                 6        5,504
+tdbs_dbsm    fakeregfile_128x64, fakeregfile_64x64          20        5,320
+tdbs_grid    fakeregfile_128x64                            128       35,224
+tdbs_dma     fakeregfile_32x46                              12          989
+total                                                      217      150,925
+===========  ==========================================  =====  ===========

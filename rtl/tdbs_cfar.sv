@@ -412,20 +412,25 @@ module tdbs_cfar
     end
   end
 
-  // Row RAMs, one per block slot
+  // Row RAMs, one per block slot. The block being written never shares a
+  // slot with the two blocks being decided, so one port is enough.
   logic [ROW_WORD_W-1:0] slot_rdata[SLOTS];
+  logic [     SLOTS-1:0] slot_wen;
+  logic [     SLOTS-1:0] slot_ren;
 
   for (genvar s = 0; s < SLOTS; s++) begin : g_slot
-    tdbs_ram_1r1w #(
+    assign slot_wen[s] = wr_en_r && wr_slot_r == 2'(s);
+    assign slot_ren[s] = issue && (slot_a == 2'(s) || slot_b_r == 2'(s));
+
+    tdbs_ram_sp #(
         .DEPTH(MAX_ND),
         .WIDTH(ROW_WORD_W)
     ) u_rows (
         .i_clk  (i_clk),
-        .i_wen  (wr_en_r && wr_slot_r == 2'(s)),
-        .i_waddr(wr_addr_r),
+        .i_en   (slot_wen[s] || slot_ren[s]),
+        .i_we   (slot_wen[s]),
+        .i_addr (slot_wen[s] ? wr_addr_r : rd_addr),
         .i_wdata(wr_data_r),
-        .i_ren  (issue && (slot_a == 2'(s) || slot_b_r == 2'(s))),
-        .i_raddr(rd_addr),
         .o_rdata(slot_rdata[s])
     );
   end
@@ -729,6 +734,9 @@ module tdbs_cfar
   // Assertions
   // ===========================================================================
 `ifndef SYNTHESIS
+  a_row_slot_one_port :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (slot_wen & slot_ren) == '0);
+
   a_dop_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    i_dop_valid && !o_dop_ready |=> i_dop_valid && $stable(

@@ -70,21 +70,41 @@ module tdbs_dfft_stage #(
   // ===========================================================================
   // Delay line
   // ===========================================================================
-  logic [ADDR_W-1:0] wr_ptr_r;
-  logic [ADDR_W-1:0] rd_ptr;
-  logic              rd_fresh_r;
-  logic [WORD_W-1:0] dl_rdata;
-  logic [WORD_W-1:0] dl_hold_r;
-  logic [WORD_W-1:0] dl_word;
-  logic [WORD_W-1:0] wr_word;
-  logic              dl_access;
+  // The line lives in a one-port RAM of two-entry words, so it can sit in
+  // wide single-port macros. An odd advance reads the word of the next two
+  // entries, and an even advance writes the pair completed by the two
+  // advances before it. The line length is always even.
+  localparam int unsigned PAIR_DEPTH = DEPTH / 2;
+  localparam int unsigned PAIR_ADDR_W = ADDR_W - 1;
 
-  // The word leaving at the next advance is read one advance early, so the
-  // read never hits the address written on the same edge.
+  logic [     ADDR_W-1:0]             wr_ptr_r;
+  logic [     ADDR_W-1:0]             rd_ptr;
+  logic                               rd_fresh_r;
+  logic [            1:0][WORD_W-1:0] dl_rdata;
+  logic [            1:0][WORD_W-1:0] dl_hold_r;
+  logic [            1:0][WORD_W-1:0] dl_pair;
+  logic [            1:0][WORD_W-1:0] wr_pair_r;
+  logic [     WORD_W-1:0]             dl_word;
+  logic [     WORD_W-1:0]             wr_word;
+  logic                               dl_access;
+  logic                               dl_read;
+  logic                               dl_write;
+  logic [PAIR_ADDR_W-1:0]             dl_addr;
+
   always_comb begin
     dl_access = i_en && i_active;
     rd_ptr    = (wr_ptr_r == i_delay_last) ? '0 : wr_ptr_r + 1'b1;
-    dl_word   = rd_fresh_r ? dl_rdata : dl_hold_r;
+    dl_read   = dl_access && wr_ptr_r[0];
+    dl_write  = dl_access && !wr_ptr_r[0];
+    if (dl_read) begin
+      dl_addr = rd_ptr[ADDR_W-1:1];
+    end else if (wr_ptr_r == '0) begin
+      dl_addr = i_delay_last[ADDR_W-1:1];
+    end else begin
+      dl_addr = wr_ptr_r[ADDR_W-1:1] - 1'b1;
+    end
+    dl_pair = rd_fresh_r ? dl_rdata : dl_hold_r;
+    dl_word = dl_pair[wr_ptr_r[0]];
   end
 
   always_ff @(posedge i_clk) begin
@@ -99,24 +119,26 @@ module tdbs_dfft_stage #(
     if (!i_rst_n) begin
       rd_fresh_r <= 1'b0;
     end else begin
-      rd_fresh_r <= dl_access;
+      rd_fresh_r <= dl_read;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    dl_hold_r <= dl_word;
+    dl_hold_r <= dl_pair;
+    if (dl_access) begin
+      wr_pair_r[wr_ptr_r[0]] <= wr_word;
+    end
   end
 
-  tdbs_ram_1r1w #(
-      .DEPTH(DEPTH),
-      .WIDTH(WORD_W)
+  tdbs_ram_sp #(
+      .DEPTH(PAIR_DEPTH),
+      .WIDTH(2 * WORD_W)
   ) u_delay (
       .i_clk  (i_clk),
-      .i_wen  (dl_access),
-      .i_waddr(wr_ptr_r),
-      .i_wdata(wr_word),
-      .i_ren  (dl_access),
-      .i_raddr(rd_ptr),
+      .i_en   (dl_read || dl_write),
+      .i_we   (dl_write),
+      .i_addr (dl_addr),
+      .i_wdata(wr_pair_r),
       .o_rdata(dl_rdata)
   );
 
@@ -383,6 +405,9 @@ module tdbs_dfft_stage #(
   // Assertions
   // ===========================================================================
 `ifndef SYNTHESIS
+  a_delay_even :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_en && i_active |-> i_delay_last[0]);
+
   a_delay_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_en && i_active |-> 32'(i_delay_last) < DEPTH);
 

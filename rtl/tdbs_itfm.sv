@@ -449,21 +449,45 @@ module tdbs_itfm
   end
 
   // ===========================================================================
-  // Chirp store: one bank per RX, both halves in each
+  // Chirp store: one RAM per buffer, all four RX in each word
   // ===========================================================================
-  for (genvar r = 0; r < NUM_RX; r++) begin : g_bank
-    tdbs_ram_1r1w #(
-        .DEPTH(STORE_DEPTH),
-        .WIDTH(WORD_W)
-    ) u_bank (
+  // The buffer being filled is never the one being read, so each buffer
+  // needs one port.
+  logic [NUM_BUFS-1:0][NUM_RX-1:0][WORD_W-1:0] buf_rdata;
+  logic [  NUM_RX-1:0][WORD_W-1:0]             store_wdata;
+  logic [NUM_BUFS-1:0]                         buf_wen;
+  logic [NUM_BUFS-1:0]                         buf_ren;
+  logic                                        rd_buf_r;
+
+  for (genvar r = 0; r < NUM_RX; r++) begin : g_rx_word
+    assign store_wdata[r] = {flag[r], s2_beat_r.data[r]};
+  end
+
+  for (genvar b = 0; b < NUM_BUFS; b++) begin : g_buf
+    assign buf_wen[b] = store_write && store_waddr[STORE_ADDR_W-1] == 1'(b);
+    assign buf_ren[b] = |store_ren && store_raddr[STORE_ADDR_W-1] == 1'(b);
+
+    tdbs_ram_sp #(
+        .DEPTH(MAX_NS),
+        .WIDTH(NUM_RX * WORD_W)
+    ) u_buf (
         .i_clk  (i_clk),
-        .i_wen  (store_write),
-        .i_waddr(store_waddr),
-        .i_wdata({flag[r], s2_beat_r.data[r]}),
-        .i_ren  (store_ren[r]),
-        .i_raddr(store_raddr),
-        .o_rdata(store_rdata[r])
+        .i_en   (buf_wen[b] || buf_ren[b]),
+        .i_we   (buf_wen[b]),
+        .i_addr (buf_wen[b] ? store_waddr[IDX_W-1:0] : store_raddr[IDX_W-1:0]),
+        .i_wdata(store_wdata),
+        .o_rdata(buf_rdata[b])
     );
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (|store_ren) begin
+      rd_buf_r <= store_raddr[STORE_ADDR_W-1];
+    end
+  end
+
+  for (genvar r = 0; r < NUM_RX; r++) begin : g_rx_read
+    assign store_rdata[r] = buf_rdata[rd_buf_r][r];
   end
 
   // ===========================================================================
@@ -547,6 +571,9 @@ module tdbs_itfm
   // Assertions
   // ===========================================================================
 `ifndef SYNTHESIS
+  a_store_one_port :
+  assert property (@(posedge i_clk) disable iff (!core_rst_n) (buf_wen & buf_ren) == '0);
+
   a_out_hold :
   assert property (@(posedge i_clk) disable iff (!core_rst_n)
                    o_smp_valid && !i_smp_ready |=> o_smp_valid && $stable(

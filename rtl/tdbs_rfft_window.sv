@@ -108,17 +108,18 @@ module tdbs_rfft_window
     end
   end
 
+  // A bank is written only while it is neither the window in use nor the
+  // refresh source, so each bank needs one port.
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
-    tdbs_ram_1r1w #(
+    tdbs_ram_sp #(
         .DEPTH(MAX_NR),
         .WIDTH(SAMPLE_W)
     ) u_bank (
         .i_clk  (i_clk),
-        .i_wen  (ram_wen[b]),
-        .i_waddr(ram_waddr[b]),
+        .i_en   (ram_wen[b] || ram_ren[b]),
+        .i_we   (ram_wen[b]),
+        .i_addr (ram_wen[b] ? ram_waddr[b] : ram_raddr[b]),
         .i_wdata(ram_wdata[b]),
-        .i_ren  (ram_ren[b]),
-        .i_raddr(ram_raddr[b]),
         .o_rdata(ram_rdata[b])
     );
   end
@@ -144,6 +145,9 @@ module tdbs_rfft_window
   // Assertions
   // ===========================================================================
 `ifndef SYNTHESIS
+  a_bank_one_port :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (ram_wen & ram_ren) == '0);
+
   a_no_read_of_dest :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    busy_r && i_rd_en |-> i_rd_bank != dest_r);

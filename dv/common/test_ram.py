@@ -102,11 +102,12 @@ async def random_access(dut):
     assert checked > CYCLES // 5, f"only {checked} reads checked"
 
 
-# (toplevel, DEPTH, WIDTH, macro of the smallest footprint or None for flops)
+# (toplevel, DEPTH, WIDTH, macro of the smallest cost or None for flops)
 CONFIGS = [
     ("tdbs_ram_sp", 100, 24, None),
     ("tdbs_ram_sp", 600, 24, "256x32"),
-    ("tdbs_ram_sp", 4096, 48, "256x64"),
+    ("tdbs_ram_sp", 4096, 48, "2048x39"),
+    ("tdbs_ram_sp", 1024, 64, "256x64"),
     ("tdbs_ram_sp", 256, 256, "256x256"),
     ("tdbs_ram_sp", 64, 200, "64x256"),
     ("tdbs_ram_sp", 512, 120, "256x128"),
@@ -114,6 +115,8 @@ CONFIGS = [
     ("tdbs_ram_sp", 2048, 39, "2048x39"),
     ("tdbs_ram_1r1w", 64, 32, None),
     ("tdbs_ram_1r1w", 600, 40, "128x64"),
+    ("tdbs_ram_1r1w", 64, 100, "64x64"),
+    ("tdbs_ram_1r1w", 32, 90, "32x46"),
 ]
 
 

@@ -6,7 +6,8 @@
 // cycle. A read of the word written on the same edge returns undefined data,
 // because the register file macro does not define it, and an assertion flags
 // it. Arrays of up to 4,096 bits are flops. Larger arrays are tiled from the
-// register file macro with the smallest total footprint including its halo.
+// register file macro with the smallest cost, which is the footprint
+// including the halo plus a charge per macro.
 module tdbs_ram_1r1w #(
     parameter  int unsigned DEPTH  = 256,
     parameter  int unsigned WIDTH  = 32,
@@ -25,8 +26,11 @@ module tdbs_ram_1r1w #(
   // Macro table
   // ===========================================================================
   // Footprint is (width + 4 um) x (height + 4 um) in units of 0.01 um^2,
-  // which counts the 2 um macro halo on every side.
+  // which counts the 2 um macro halo on every side. Every macro is charged
+  // a further 300 um^2 for its straps and pin access, so that a few large
+  // macros win over many small ones of nearly the same area.
   localparam int unsigned FLOP_MAX_BITS = 4096;
+  localparam int unsigned MACRO_CHARGE = 30000;
   localparam int unsigned NUM_MACROS = 3;
 
   function automatic int unsigned macro_depth(int unsigned index);
@@ -58,7 +62,7 @@ module tdbs_ram_1r1w #(
     int unsigned slices;
     banks  = (DEPTH + macro_depth(index) - 1) / macro_depth(index);
     slices = (WIDTH + macro_width(index) - 1) / macro_width(index);
-    return banks * slices * macro_footprint(index);
+    return banks * slices * (macro_footprint(index) + MACRO_CHARGE);
   endfunction
 
   function automatic int unsigned best_macro();
