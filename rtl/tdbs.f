@@ -8,6 +8,8 @@ rtl/common/tdbs_ram_1r1w.sv
 rtl/common/tdbs_fifo_ram.sv
 rtl/common/tdbs_cordic_stage.sv
 rtl/common/tdbs_div_iter.sv
+rtl/common/tdbs_log_lut.sv
+rtl/common/tdbs_cos_lut.sv
 rtl/macros/fakeram7_2048x39.sv
 rtl/macros/fakeram7_256x32.sv
 rtl/macros/fakeram7_128x64.sv
@@ -18,7 +20,6 @@ rtl/tdbs_dbf_pkg.sv
 rtl/tdbs_dbsm_pkg.sv
 rtl/tdbs_ego_pkg.sv
 rtl/tdbs_cfar.sv
-rtl/tdbs_cfar_log_lut.sv
 rtl/tdbs_ctl.sv
 rtl/tdbs_ctl_recq.sv
 rtl/tdbs_ctl_regs.sv
@@ -33,7 +34,6 @@ rtl/tdbs_dbf_beam.sv
 rtl/tdbs_dbf_cal.sv
 rtl/tdbs_dbf_cmw.sv
 rtl/tdbs_dbf_front.sv
-rtl/tdbs_dbf_log_lut.sv
 rtl/tdbs_dbf_merge.sv
 rtl/tdbs_dbf_pick.sv
 rtl/tdbs_dbf_quarter_rom.sv
@@ -44,6 +44,7 @@ rtl/tdbs_dbsm_classify.sv
 rtl/tdbs_dbsm_reader.sv
 rtl/tdbs_dbsm_rowbuf.sv
 rtl/tdbs_dbsm_splat.sv
+rtl/tdbs_dbsm_asin_lut.sv
 rtl/tdbs_dbsm_trig_rom.sv
 rtl/tdbs_dbsm_unwrap.sv
 rtl/tdbs_dfft.sv

@@ -264,7 +264,7 @@ module tdbs_cfar
   end
 
   for (genvar lane = 0; lane < 2; lane++) begin : g_log
-    tdbs_cfar_log_lut u_lut (
+    tdbs_log_lut u_lut (
         .i_mant(log_mant_r[lane]),
         .o_frac(log_frac[lane])
     );

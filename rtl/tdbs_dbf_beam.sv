@@ -391,7 +391,7 @@ module tdbs_dbf_beam
     for (genvar i = 0; i < GROUP_BINS; i++) begin : g_log
       assign mant_o[i] = 8'((power_n[i] << (LEAD_W'(POW_W - 1) - lead_n[i])) >> (POW_W - 9));
 
-      tdbs_dbf_log_lut u_lut (
+      tdbs_log_lut u_lut (
           .i_mant(mant_o[i]),
           .o_frac(frac_o[i])
       );

@@ -11,392 +11,684 @@ module tdbs_dbf_quarter_rom (
 );
 
   always_comb begin
-    case (i_index)
-      9'd0: o_value = 16'd32768;
-      9'd1: o_value = 16'd32768;
-      9'd2: o_value = 16'd32767;
-      9'd3: o_value = 16'd32766;
-      9'd4: o_value = 16'd32764;
-      9'd5: o_value = 16'd32761;
-      9'd6: o_value = 16'd32758;
-      9'd7: o_value = 16'd32755;
-      9'd8: o_value = 16'd32750;
-      9'd9: o_value = 16'd32746;
-      9'd10: o_value = 16'd32741;
-      9'd11: o_value = 16'd32735;
-      9'd12: o_value = 16'd32729;
-      9'd13: o_value = 16'd32722;
-      9'd14: o_value = 16'd32714;
-      9'd15: o_value = 16'd32706;
-      9'd16: o_value = 16'd32698;
-      9'd17: o_value = 16'd32689;
-      9'd18: o_value = 16'd32679;
-      9'd19: o_value = 16'd32669;
-      9'd20: o_value = 16'd32658;
-      9'd21: o_value = 16'd32647;
-      9'd22: o_value = 16'd32635;
-      9'd23: o_value = 16'd32623;
-      9'd24: o_value = 16'd32610;
-      9'd25: o_value = 16'd32597;
-      9'd26: o_value = 16'd32583;
-      9'd27: o_value = 16'd32568;
-      9'd28: o_value = 16'd32553;
-      9'd29: o_value = 16'd32538;
-      9'd30: o_value = 16'd32522;
-      9'd31: o_value = 16'd32505;
-      9'd32: o_value = 16'd32488;
-      9'd33: o_value = 16'd32470;
-      9'd34: o_value = 16'd32452;
-      9'd35: o_value = 16'd32433;
-      9'd36: o_value = 16'd32413;
-      9'd37: o_value = 16'd32393;
-      9'd38: o_value = 16'd32373;
-      9'd39: o_value = 16'd32352;
-      9'd40: o_value = 16'd32330;
-      9'd41: o_value = 16'd32308;
-      9'd42: o_value = 16'd32286;
-      9'd43: o_value = 16'd32262;
-      9'd44: o_value = 16'd32239;
-      9'd45: o_value = 16'd32214;
-      9'd46: o_value = 16'd32190;
-      9'd47: o_value = 16'd32164;
-      9'd48: o_value = 16'd32138;
-      9'd49: o_value = 16'd32112;
-      9'd50: o_value = 16'd32085;
-      9'd51: o_value = 16'd32058;
-      9'd52: o_value = 16'd32029;
-      9'd53: o_value = 16'd32001;
-      9'd54: o_value = 16'd31972;
-      9'd55: o_value = 16'd31942;
-      9'd56: o_value = 16'd31912;
-      9'd57: o_value = 16'd31881;
-      9'd58: o_value = 16'd31850;
-      9'd59: o_value = 16'd31818;
-      9'd60: o_value = 16'd31786;
-      9'd61: o_value = 16'd31753;
-      9'd62: o_value = 16'd31720;
-      9'd63: o_value = 16'd31686;
-      9'd64: o_value = 16'd31651;
-      9'd65: o_value = 16'd31617;
-      9'd66: o_value = 16'd31581;
-      9'd67: o_value = 16'd31545;
-      9'd68: o_value = 16'd31508;
-      9'd69: o_value = 16'd31471;
-      9'd70: o_value = 16'd31434;
-      9'd71: o_value = 16'd31396;
-      9'd72: o_value = 16'd31357;
-      9'd73: o_value = 16'd31318;
-      9'd74: o_value = 16'd31278;
-      9'd75: o_value = 16'd31238;
-      9'd76: o_value = 16'd31197;
-      9'd77: o_value = 16'd31156;
-      9'd78: o_value = 16'd31114;
-      9'd79: o_value = 16'd31072;
-      9'd80: o_value = 16'd31029;
-      9'd81: o_value = 16'd30986;
-      9'd82: o_value = 16'd30942;
-      9'd83: o_value = 16'd30897;
-      9'd84: o_value = 16'd30853;
-      9'd85: o_value = 16'd30807;
-      9'd86: o_value = 16'd30761;
-      9'd87: o_value = 16'd30715;
-      9'd88: o_value = 16'd30668;
-      9'd89: o_value = 16'd30620;
-      9'd90: o_value = 16'd30572;
-      9'd91: o_value = 16'd30524;
-      9'd92: o_value = 16'd30475;
-      9'd93: o_value = 16'd30425;
-      9'd94: o_value = 16'd30375;
-      9'd95: o_value = 16'd30325;
-      9'd96: o_value = 16'd30274;
-      9'd97: o_value = 16'd30222;
-      9'd98: o_value = 16'd30170;
-      9'd99: o_value = 16'd30118;
-      9'd100: o_value = 16'd30064;
-      9'd101: o_value = 16'd30011;
-      9'd102: o_value = 16'd29957;
-      9'd103: o_value = 16'd29902;
-      9'd104: o_value = 16'd29847;
-      9'd105: o_value = 16'd29792;
-      9'd106: o_value = 16'd29736;
-      9'd107: o_value = 16'd29679;
-      9'd108: o_value = 16'd29622;
-      9'd109: o_value = 16'd29564;
-      9'd110: o_value = 16'd29506;
-      9'd111: o_value = 16'd29448;
-      9'd112: o_value = 16'd29389;
-      9'd113: o_value = 16'd29329;
-      9'd114: o_value = 16'd29269;
-      9'd115: o_value = 16'd29209;
-      9'd116: o_value = 16'd29148;
-      9'd117: o_value = 16'd29086;
-      9'd118: o_value = 16'd29024;
-      9'd119: o_value = 16'd28962;
-      9'd120: o_value = 16'd28899;
-      9'd121: o_value = 16'd28835;
-      9'd122: o_value = 16'd28771;
-      9'd123: o_value = 16'd28707;
-      9'd124: o_value = 16'd28642;
-      9'd125: o_value = 16'd28577;
-      9'd126: o_value = 16'd28511;
-      9'd127: o_value = 16'd28445;
-      9'd128: o_value = 16'd28378;
-      9'd129: o_value = 16'd28311;
-      9'd130: o_value = 16'd28243;
-      9'd131: o_value = 16'd28175;
-      9'd132: o_value = 16'd28106;
-      9'd133: o_value = 16'd28037;
-      9'd134: o_value = 16'd27967;
-      9'd135: o_value = 16'd27897;
-      9'd136: o_value = 16'd27827;
-      9'd137: o_value = 16'd27756;
-      9'd138: o_value = 16'd27684;
-      9'd139: o_value = 16'd27612;
-      9'd140: o_value = 16'd27540;
-      9'd141: o_value = 16'd27467;
-      9'd142: o_value = 16'd27394;
-      9'd143: o_value = 16'd27320;
-      9'd144: o_value = 16'd27246;
-      9'd145: o_value = 16'd27171;
-      9'd146: o_value = 16'd27096;
-      9'd147: o_value = 16'd27020;
-      9'd148: o_value = 16'd26944;
-      9'd149: o_value = 16'd26868;
-      9'd150: o_value = 16'd26791;
-      9'd151: o_value = 16'd26713;
-      9'd152: o_value = 16'd26635;
-      9'd153: o_value = 16'd26557;
-      9'd154: o_value = 16'd26478;
-      9'd155: o_value = 16'd26399;
-      9'd156: o_value = 16'd26320;
-      9'd157: o_value = 16'd26239;
-      9'd158: o_value = 16'd26159;
-      9'd159: o_value = 16'd26078;
-      9'd160: o_value = 16'd25997;
-      9'd161: o_value = 16'd25915;
-      9'd162: o_value = 16'd25833;
-      9'd163: o_value = 16'd25750;
-      9'd164: o_value = 16'd25667;
-      9'd165: o_value = 16'd25583;
-      9'd166: o_value = 16'd25499;
-      9'd167: o_value = 16'd25415;
-      9'd168: o_value = 16'd25330;
-      9'd169: o_value = 16'd25245;
-      9'd170: o_value = 16'd25159;
-      9'd171: o_value = 16'd25073;
-      9'd172: o_value = 16'd24986;
-      9'd173: o_value = 16'd24900;
-      9'd174: o_value = 16'd24812;
-      9'd175: o_value = 16'd24724;
-      9'd176: o_value = 16'd24636;
-      9'd177: o_value = 16'd24548;
-      9'd178: o_value = 16'd24459;
-      9'd179: o_value = 16'd24369;
-      9'd180: o_value = 16'd24279;
-      9'd181: o_value = 16'd24189;
-      9'd182: o_value = 16'd24099;
-      9'd183: o_value = 16'd24008;
-      9'd184: o_value = 16'd23916;
-      9'd185: o_value = 16'd23824;
-      9'd186: o_value = 16'd23732;
-      9'd187: o_value = 16'd23640;
-      9'd188: o_value = 16'd23546;
-      9'd189: o_value = 16'd23453;
-      9'd190: o_value = 16'd23359;
-      9'd191: o_value = 16'd23265;
-      9'd192: o_value = 16'd23170;
-      9'd193: o_value = 16'd23075;
-      9'd194: o_value = 16'd22980;
-      9'd195: o_value = 16'd22884;
-      9'd196: o_value = 16'd22788;
-      9'd197: o_value = 16'd22692;
-      9'd198: o_value = 16'd22595;
-      9'd199: o_value = 16'd22498;
-      9'd200: o_value = 16'd22400;
-      9'd201: o_value = 16'd22302;
-      9'd202: o_value = 16'd22204;
-      9'd203: o_value = 16'd22105;
-      9'd204: o_value = 16'd22006;
-      9'd205: o_value = 16'd21906;
-      9'd206: o_value = 16'd21806;
-      9'd207: o_value = 16'd21706;
-      9'd208: o_value = 16'd21605;
-      9'd209: o_value = 16'd21504;
-      9'd210: o_value = 16'd21403;
-      9'd211: o_value = 16'd21301;
-      9'd212: o_value = 16'd21199;
-      9'd213: o_value = 16'd21097;
-      9'd214: o_value = 16'd20994;
-      9'd215: o_value = 16'd20891;
-      9'd216: o_value = 16'd20788;
-      9'd217: o_value = 16'd20684;
-      9'd218: o_value = 16'd20580;
-      9'd219: o_value = 16'd20475;
-      9'd220: o_value = 16'd20371;
-      9'd221: o_value = 16'd20265;
-      9'd222: o_value = 16'd20160;
-      9'd223: o_value = 16'd20054;
-      9'd224: o_value = 16'd19948;
-      9'd225: o_value = 16'd19841;
-      9'd226: o_value = 16'd19735;
-      9'd227: o_value = 16'd19627;
-      9'd228: o_value = 16'd19520;
-      9'd229: o_value = 16'd19412;
-      9'd230: o_value = 16'd19304;
-      9'd231: o_value = 16'd19195;
-      9'd232: o_value = 16'd19087;
-      9'd233: o_value = 16'd18978;
-      9'd234: o_value = 16'd18868;
-      9'd235: o_value = 16'd18758;
-      9'd236: o_value = 16'd18648;
-      9'd237: o_value = 16'd18538;
-      9'd238: o_value = 16'd18427;
-      9'd239: o_value = 16'd18316;
-      9'd240: o_value = 16'd18205;
-      9'd241: o_value = 16'd18093;
-      9'd242: o_value = 16'd17981;
-      9'd243: o_value = 16'd17869;
-      9'd244: o_value = 16'd17757;
-      9'd245: o_value = 16'd17644;
-      9'd246: o_value = 16'd17531;
-      9'd247: o_value = 16'd17417;
-      9'd248: o_value = 16'd17304;
-      9'd249: o_value = 16'd17190;
-      9'd250: o_value = 16'd17075;
-      9'd251: o_value = 16'd16961;
-      9'd252: o_value = 16'd16846;
-      9'd253: o_value = 16'd16731;
-      9'd254: o_value = 16'd16616;
-      9'd255: o_value = 16'd16500;
-      9'd256: o_value = 16'd16384;
-      9'd257: o_value = 16'd16268;
-      9'd258: o_value = 16'd16151;
-      9'd259: o_value = 16'd16035;
-      9'd260: o_value = 16'd15917;
-      9'd261: o_value = 16'd15800;
-      9'd262: o_value = 16'd15683;
-      9'd263: o_value = 16'd15565;
-      9'd264: o_value = 16'd15447;
-      9'd265: o_value = 16'd15328;
-      9'd266: o_value = 16'd15210;
-      9'd267: o_value = 16'd15091;
-      9'd268: o_value = 16'd14972;
-      9'd269: o_value = 16'd14852;
-      9'd270: o_value = 16'd14733;
-      9'd271: o_value = 16'd14613;
-      9'd272: o_value = 16'd14493;
-      9'd273: o_value = 16'd14373;
-      9'd274: o_value = 16'd14252;
-      9'd275: o_value = 16'd14131;
-      9'd276: o_value = 16'd14010;
-      9'd277: o_value = 16'd13889;
-      9'd278: o_value = 16'd13767;
-      9'd279: o_value = 16'd13646;
-      9'd280: o_value = 16'd13524;
-      9'd281: o_value = 16'd13401;
-      9'd282: o_value = 16'd13279;
-      9'd283: o_value = 16'd13156;
-      9'd284: o_value = 16'd13033;
-      9'd285: o_value = 16'd12910;
-      9'd286: o_value = 16'd12787;
-      9'd287: o_value = 16'd12664;
-      9'd288: o_value = 16'd12540;
-      9'd289: o_value = 16'd12416;
-      9'd290: o_value = 16'd12292;
-      9'd291: o_value = 16'd12167;
-      9'd292: o_value = 16'd12043;
-      9'd293: o_value = 16'd11918;
-      9'd294: o_value = 16'd11793;
-      9'd295: o_value = 16'd11668;
-      9'd296: o_value = 16'd11543;
-      9'd297: o_value = 16'd11417;
-      9'd298: o_value = 16'd11291;
-      9'd299: o_value = 16'd11165;
-      9'd300: o_value = 16'd11039;
-      9'd301: o_value = 16'd10913;
-      9'd302: o_value = 16'd10786;
-      9'd303: o_value = 16'd10660;
-      9'd304: o_value = 16'd10533;
-      9'd305: o_value = 16'd10406;
-      9'd306: o_value = 16'd10279;
-      9'd307: o_value = 16'd10151;
-      9'd308: o_value = 16'd10024;
-      9'd309: o_value = 16'd9896;
-      9'd310: o_value = 16'd9768;
-      9'd311: o_value = 16'd9640;
-      9'd312: o_value = 16'd9512;
-      9'd313: o_value = 16'd9384;
-      9'd314: o_value = 16'd9255;
-      9'd315: o_value = 16'd9127;
-      9'd316: o_value = 16'd8998;
-      9'd317: o_value = 16'd8869;
-      9'd318: o_value = 16'd8740;
-      9'd319: o_value = 16'd8610;
-      9'd320: o_value = 16'd8481;
-      9'd321: o_value = 16'd8351;
-      9'd322: o_value = 16'd8222;
-      9'd323: o_value = 16'd8092;
-      9'd324: o_value = 16'd7962;
-      9'd325: o_value = 16'd7832;
-      9'd326: o_value = 16'd7702;
-      9'd327: o_value = 16'd7571;
-      9'd328: o_value = 16'd7441;
-      9'd329: o_value = 16'd7310;
-      9'd330: o_value = 16'd7180;
-      9'd331: o_value = 16'd7049;
-      9'd332: o_value = 16'd6918;
-      9'd333: o_value = 16'd6787;
-      9'd334: o_value = 16'd6655;
-      9'd335: o_value = 16'd6524;
-      9'd336: o_value = 16'd6393;
-      9'd337: o_value = 16'd6261;
-      9'd338: o_value = 16'd6130;
-      9'd339: o_value = 16'd5998;
-      9'd340: o_value = 16'd5866;
-      9'd341: o_value = 16'd5734;
-      9'd342: o_value = 16'd5602;
-      9'd343: o_value = 16'd5470;
-      9'd344: o_value = 16'd5338;
-      9'd345: o_value = 16'd5205;
-      9'd346: o_value = 16'd5073;
-      9'd347: o_value = 16'd4941;
-      9'd348: o_value = 16'd4808;
-      9'd349: o_value = 16'd4675;
-      9'd350: o_value = 16'd4543;
-      9'd351: o_value = 16'd4410;
-      9'd352: o_value = 16'd4277;
-      9'd353: o_value = 16'd4144;
-      9'd354: o_value = 16'd4011;
-      9'd355: o_value = 16'd3878;
-      9'd356: o_value = 16'd3745;
-      9'd357: o_value = 16'd3612;
-      9'd358: o_value = 16'd3479;
-      9'd359: o_value = 16'd3345;
-      9'd360: o_value = 16'd3212;
-      9'd361: o_value = 16'd3078;
-      9'd362: o_value = 16'd2945;
-      9'd363: o_value = 16'd2811;
-      9'd364: o_value = 16'd2678;
-      9'd365: o_value = 16'd2544;
-      9'd366: o_value = 16'd2411;
-      9'd367: o_value = 16'd2277;
-      9'd368: o_value = 16'd2143;
-      9'd369: o_value = 16'd2009;
-      9'd370: o_value = 16'd1876;
-      9'd371: o_value = 16'd1742;
-      9'd372: o_value = 16'd1608;
-      9'd373: o_value = 16'd1474;
-      9'd374: o_value = 16'd1340;
-      9'd375: o_value = 16'd1206;
-      9'd376: o_value = 16'd1072;
-      9'd377: o_value = 16'd938;
-      9'd378: o_value = 16'd804;
-      9'd379: o_value = 16'd670;
-      9'd380: o_value = 16'd536;
-      9'd381: o_value = 16'd402;
-      9'd382: o_value = 16'd268;
-      9'd383: o_value = 16'd134;
-      9'd384: o_value = 16'd0;
+    case (i_index[8:2])
+      7'd0:
+      case (i_index[1:0])
+        2'd0: o_value = 16'd32768;
+        2'd1: o_value = 16'd32768;
+        2'd2: o_value = 16'd32767;
+        2'd3: o_value = 16'd32766;
+      endcase
+      7'd1:
+      case (i_index[1:0])
+        2'd0: o_value = 16'd32764;
+        2'd1: o_value = 16'd32761;
+        2'd2: o_value = 16'd32758;
+        2'd3: o_value = 16'd32755;
+      endcase
+      7'd2:
+      case (i_index[1:0])
+        2'd0: o_value = 16'd32750;
+        2'd1: o_value = 16'd32746;
+        2'd2: o_value = 16'd32741;
+        2'd3: o_value = 16'd32735;
+      endcase
+      7'd3:
+      case (i_index[1:0])
+        2'd0: o_value = 16'd32729;
+        2'd1: o_value = 16'd32722;
+        2'd2: o_value = 16'd32714;
+        2'd3: o_value = 16'd32706;
+      endcase
+      7'd4:
+      case (i_index[1:0])
+        2'd0: o_value = 16'd32698;
+        2'd1: o_value = 16'd32689;
+        2'd2: o_value = 16'd32679;
+        2'd3: o_value = 16'd32669;
+      endcase
+      7'd5:
+      case (i_index[1:0])
+        2'd0: o_value = 16'd32658;
+        2'd1: o_value = 16'd32647;
+        2'd2: o_value = 16'd32635;
+        2'd3: o_value = 16'd32623;
+      endcase
+      7'd6:
+      case (i_index[1:0])
+        2'd0: o_value = 16'd32610;
+        2'd1: o_value = 16'd32597;
+        2'd2: o_value = 16'd32583;
+        2'd3: o_value = 16'd32568;
+      endcase
+      7'd7:
+      case (i_index[1:0])
+        2'd0: o_value = 16'd32553;
+        2'd1: o_value = 16'd32538;
+        2'd2: o_value = 16'd32522;
+        2'd3: o_value = 16'd32505;
+      endcase
+      7'd8:
+      case (i_index[1:0])
+        2'd0: o_value = 16'd32488;
+        2'd1: o_value = 16'd32470;
+        2'd2: o_value = 16'd32452;
+        2'd3: o_value = 16'd32433;
+      endcase
+      7'd9:
+      case (i_index[1:0])
+        2'd0: o_value = 16'd32413;
+        2'd1: o_value = 16'd32393;
+        2'd2: o_value = 16'd32373;
+        2'd3: o_value = 16'd32352;
+      endcase
+      7'd10:
+      case (i_index[1:0])
+        2'd0: o_value = 16'd32330;
+        2'd1: o_value = 16'd32308;
+        2'd2: o_value = 16'd32286;
+        2'd3: o_value = 16'd32262;
+      endcase
+      7'd11:
+      case (i_index[1:0])
+        2'd0: o_value = 16'd32239;
+        2'd1: o_value = 16'd32214;
+        2'd2: o_value = 16'd32190;
+        2'd3: o_value = 16'd32164;
+      endcase
+      7'd12:
+      case (i_index[1:0])
+        2'd0: o_value = 16'd32138;
+        2'd1: o_value = 16'd32112;
+        2'd2: o_value = 16'd32085;
+        2'd3: o_value = 16'd32058;
+      endcase
+      7'd13:
+      case (i_index[1:0])
+        2'd0: o_value = 16'd32029;
+        2'd1: o_value = 16'd32001;
+        2'd2: o_value = 16'd31972;
+        2'd3: o_value = 16'd31942;
+      endcase
+      7'd14:
+      case (i_index[1:0])
+        2'd0: o_value = 16'd31912;
+        2'd1: o_value = 16'd31881;
+        2'd2: o_value = 16'd31850;
+        2'd3: o_value = 16'd31818;
+      endcase
+      7'd15:
+      case (i_index[1:0])
+        2'd0: o_value = 16'd31786;
+        2'd1: o_value = 16'd31753;
+        2'd2: o_value = 16'd31720;
+        2'd3: o_value = 16'd31686;
+      endcase
+      7'd16:
+      case (i_index[1:0])
+        2'd0: o_value = 16'd31651;
+        2'd1: o_value = 16'd31617;
+        2'd2: o_value = 16'd31581;
+        2'd3: o_value = 16'd31545;
+      endcase
+      7'd17:
+      case (i_index[1:0])
+        2'd0: o_value = 16'd31508;
+        2'd1: o_value = 16'd31471;
+        2'd2: o_value = 16'd31434;
+        2'd3: o_value = 16'd31396;
+      endcase
+      7'd18:
+      case (i_index[1:0])
+        2'd0: o_value = 16'd31357;
+        2'd1: o_value = 16'd31318;
+        2'd2: o_value = 16'd31278;
+        2'd3: o_value = 16'd31238;
+      endcase
+      7'd19:
+      case (i_index[1:0])
+        2'd0: o_value = 16'd31197;
+        2'd1: o_value = 16'd31156;
+        2'd2: o_value = 16'd31114;
+        2'd3: o_value = 16'd31072;
+      endcase
+      7'd20:
+      case (i_index[1:0])
+        2'd0: o_value = 16'd31029;
+        2'd1: o_value = 16'd30986;
+        2'd2: o_value = 16'd30942;
+        2'd3: o_value = 16'd30897;
+      endcase
+      7'd21:
+      case (i_index[1:0])
+        2'd0: o_value = 16'd30853;
+        2'd1: o_value = 16'd30807;
+        2'd2: o_value = 16'd30761;
+        2'd3: o_value = 16'd30715;
+      endcase
+      7'd22:
+      case (i_index[1:0])
+        2'd0: o_value = 16'd30668;
+        2'd1: o_value = 16'd30620;
+        2'd2: o_value = 16'd30572;
+        2'd3: o_value = 16'd30524;
+      endcase
+      7'd23:
+      case (i_index[1:0])
+        2'd0: o_value = 16'd30475;
+        2'd1: o_value = 16'd30425;
+        2'd2: o_value = 16'd30375;
+        2'd3: o_value = 16'd30325;
+      endcase
+      7'd24:
+      case (i_index[1:0])
+        2'd0: o_value = 16'd30274;
+        2'd1: o_value = 16'd30222;
+        2'd2: o_value = 16'd30170;
+        2'd3: o_value = 16'd30118;
+      endcase
+      7'd25:
+      case (i_index[1:0])
+        2'd0: o_value = 16'd30064;
+        2'd1: o_value = 16'd30011;
+        2'd2: o_value = 16'd29957;
+        2'd3: o_value = 16'd29902;
+      endcase
+      7'd26:
+      case (i_index[1:0])
+        2'd0: o_value = 16'd29847;
+        2'd1: o_value = 16'd29792;
+        2'd2: o_value = 16'd29736;
+        2'd3: o_value = 16'd29679;
+      endcase
+      7'd27:
+      case (i_index[1:0])
+        2'd0: o_value = 16'd29622;
+        2'd1: o_value = 16'd29564;
+        2'd2: o_value = 16'd29506;
+        2'd3: o_value = 16'd29448;
+      endcase
+      7'd28:
+      case (i_index[1:0])
+        2'd0: o_value = 16'd29389;
+        2'd1: o_value = 16'd29329;
+        2'd2: o_value = 16'd29269;
+        2'd3: o_value = 16'd29209;
+      endcase
+      7'd29:
+      case (i_index[1:0])
+        2'd0: o_value = 16'd29148;
+        2'd1: o_value = 16'd29086;
+        2'd2: o_value = 16'd29024;
+        2'd3: o_value = 16'd28962;
+      endcase
+      7'd30:
+      case (i_index[1:0])
+        2'd0: o_value = 16'd28899;
+        2'd1: o_value = 16'd28835;
+        2'd2: o_value = 16'd28771;
+        2'd3: o_value = 16'd28707;
+      endcase
+      7'd31:
+      case (i_index[1:0])
+        2'd0: o_value = 16'd28642;
+        2'd1: o_value = 16'd28577;
+        2'd2: o_value = 16'd28511;
+        2'd3: o_value = 16'd28445;
+      endcase
+      7'd32:
+      case (i_index[1:0])
+        2'd0: o_value = 16'd28378;
+        2'd1: o_value = 16'd28311;
+        2'd2: o_value = 16'd28243;
+        2'd3: o_value = 16'd28175;
+      endcase
+      7'd33:
+      case (i_index[1:0])
+        2'd0: o_value = 16'd28106;
+        2'd1: o_value = 16'd28037;
+        2'd2: o_value = 16'd27967;
+        2'd3: o_value = 16'd27897;
+      endcase
+      7'd34:
+      case (i_index[1:0])
+        2'd0: o_value = 16'd27827;
+        2'd1: o_value = 16'd27756;
+        2'd2: o_value = 16'd27684;
+        2'd3: o_value = 16'd27612;
+      endcase
+      7'd35:
+      case (i_index[1:0])
+        2'd0: o_value = 16'd27540;
+        2'd1: o_value = 16'd27467;
+        2'd2: o_value = 16'd27394;
+        2'd3: o_value = 16'd27320;
+      endcase
+      7'd36:
+      case (i_index[1:0])
+        2'd0: o_value = 16'd27246;
+        2'd1: o_value = 16'd27171;
+        2'd2: o_value = 16'd27096;
+        2'd3: o_value = 16'd27020;
+      endcase
+      7'd37:
+      case (i_index[1:0])
+        2'd0: o_value = 16'd26944;
+        2'd1: o_value = 16'd26868;
+        2'd2: o_value = 16'd26791;
+        2'd3: o_value = 16'd26713;
+      endcase
+      7'd38:
+      case (i_index[1:0])
+        2'd0: o_value = 16'd26635;
+        2'd1: o_value = 16'd26557;
+        2'd2: o_value = 16'd26478;
+        2'd3: o_value = 16'd26399;
+      endcase
+      7'd39:
+      case (i_index[1:0])
+        2'd0: o_value = 16'd26320;
+        2'd1: o_value = 16'd26239;
+        2'd2: o_value = 16'd26159;
+        2'd3: o_value = 16'd26078;
+      endcase
+      7'd40:
+      case (i_index[1:0])
+        2'd0: o_value = 16'd25997;
+        2'd1: o_value = 16'd25915;
+        2'd2: o_value = 16'd25833;
+        2'd3: o_value = 16'd25750;
+      endcase
+      7'd41:
+      case (i_index[1:0])
+        2'd0: o_value = 16'd25667;
+        2'd1: o_value = 16'd25583;
+        2'd2: o_value = 16'd25499;
+        2'd3: o_value = 16'd25415;
+      endcase
+      7'd42:
+      case (i_index[1:0])
+        2'd0: o_value = 16'd25330;
+        2'd1: o_value = 16'd25245;
+        2'd2: o_value = 16'd25159;
+        2'd3: o_value = 16'd25073;
+      endcase
+      7'd43:
+      case (i_index[1:0])
+        2'd0: o_value = 16'd24986;
+        2'd1: o_value = 16'd24900;
+        2'd2: o_value = 16'd24812;
+        2'd3: o_value = 16'd24724;
+      endcase
+      7'd44:
+      case (i_index[1:0])
+        2'd0: o_value = 16'd24636;
+        2'd1: o_value = 16'd24548;
+        2'd2: o_value = 16'd24459;
+        2'd3: o_value = 16'd24369;
+      endcase
+      7'd45:
+      case (i_index[1:0])
+        2'd0: o_value = 16'd24279;
+        2'd1: o_value = 16'd24189;
+        2'd2: o_value = 16'd24099;
+        2'd3: o_value = 16'd24008;
+      endcase
+      7'd46:
+      case (i_index[1:0])
+        2'd0: o_value = 16'd23916;
+        2'd1: o_value = 16'd23824;
+        2'd2: o_value = 16'd23732;
+        2'd3: o_value = 16'd23640;
+      endcase
+      7'd47:
+      case (i_index[1:0])
+        2'd0: o_value = 16'd23546;
+        2'd1: o_value = 16'd23453;
+        2'd2: o_value = 16'd23359;
+        2'd3: o_value = 16'd23265;
+      endcase
+      7'd48:
+      case (i_index[1:0])
+        2'd0: o_value = 16'd23170;
+        2'd1: o_value = 16'd23075;
+        2'd2: o_value = 16'd22980;
+        2'd3: o_value = 16'd22884;
+      endcase
+      7'd49:
+      case (i_index[1:0])
+        2'd0: o_value = 16'd22788;
+        2'd1: o_value = 16'd22692;
+        2'd2: o_value = 16'd22595;
+        2'd3: o_value = 16'd22498;
+      endcase
+      7'd50:
+      case (i_index[1:0])
+        2'd0: o_value = 16'd22400;
+        2'd1: o_value = 16'd22302;
+        2'd2: o_value = 16'd22204;
+        2'd3: o_value = 16'd22105;
+      endcase
+      7'd51:
+      case (i_index[1:0])
+        2'd0: o_value = 16'd22006;
+        2'd1: o_value = 16'd21906;
+        2'd2: o_value = 16'd21806;
+        2'd3: o_value = 16'd21706;
+      endcase
+      7'd52:
+      case (i_index[1:0])
+        2'd0: o_value = 16'd21605;
+        2'd1: o_value = 16'd21504;
+        2'd2: o_value = 16'd21403;
+        2'd3: o_value = 16'd21301;
+      endcase
+      7'd53:
+      case (i_index[1:0])
+        2'd0: o_value = 16'd21199;
+        2'd1: o_value = 16'd21097;
+        2'd2: o_value = 16'd20994;
+        2'd3: o_value = 16'd20891;
+      endcase
+      7'd54:
+      case (i_index[1:0])
+        2'd0: o_value = 16'd20788;
+        2'd1: o_value = 16'd20684;
+        2'd2: o_value = 16'd20580;
+        2'd3: o_value = 16'd20475;
+      endcase
+      7'd55:
+      case (i_index[1:0])
+        2'd0: o_value = 16'd20371;
+        2'd1: o_value = 16'd20265;
+        2'd2: o_value = 16'd20160;
+        2'd3: o_value = 16'd20054;
+      endcase
+      7'd56:
+      case (i_index[1:0])
+        2'd0: o_value = 16'd19948;
+        2'd1: o_value = 16'd19841;
+        2'd2: o_value = 16'd19735;
+        2'd3: o_value = 16'd19627;
+      endcase
+      7'd57:
+      case (i_index[1:0])
+        2'd0: o_value = 16'd19520;
+        2'd1: o_value = 16'd19412;
+        2'd2: o_value = 16'd19304;
+        2'd3: o_value = 16'd19195;
+      endcase
+      7'd58:
+      case (i_index[1:0])
+        2'd0: o_value = 16'd19087;
+        2'd1: o_value = 16'd18978;
+        2'd2: o_value = 16'd18868;
+        2'd3: o_value = 16'd18758;
+      endcase
+      7'd59:
+      case (i_index[1:0])
+        2'd0: o_value = 16'd18648;
+        2'd1: o_value = 16'd18538;
+        2'd2: o_value = 16'd18427;
+        2'd3: o_value = 16'd18316;
+      endcase
+      7'd60:
+      case (i_index[1:0])
+        2'd0: o_value = 16'd18205;
+        2'd1: o_value = 16'd18093;
+        2'd2: o_value = 16'd17981;
+        2'd3: o_value = 16'd17869;
+      endcase
+      7'd61:
+      case (i_index[1:0])
+        2'd0: o_value = 16'd17757;
+        2'd1: o_value = 16'd17644;
+        2'd2: o_value = 16'd17531;
+        2'd3: o_value = 16'd17417;
+      endcase
+      7'd62:
+      case (i_index[1:0])
+        2'd0: o_value = 16'd17304;
+        2'd1: o_value = 16'd17190;
+        2'd2: o_value = 16'd17075;
+        2'd3: o_value = 16'd16961;
+      endcase
+      7'd63:
+      case (i_index[1:0])
+        2'd0: o_value = 16'd16846;
+        2'd1: o_value = 16'd16731;
+        2'd2: o_value = 16'd16616;
+        2'd3: o_value = 16'd16500;
+      endcase
+      7'd64:
+      case (i_index[1:0])
+        2'd0: o_value = 16'd16384;
+        2'd1: o_value = 16'd16268;
+        2'd2: o_value = 16'd16151;
+        2'd3: o_value = 16'd16035;
+      endcase
+      7'd65:
+      case (i_index[1:0])
+        2'd0: o_value = 16'd15917;
+        2'd1: o_value = 16'd15800;
+        2'd2: o_value = 16'd15683;
+        2'd3: o_value = 16'd15565;
+      endcase
+      7'd66:
+      case (i_index[1:0])
+        2'd0: o_value = 16'd15447;
+        2'd1: o_value = 16'd15328;
+        2'd2: o_value = 16'd15210;
+        2'd3: o_value = 16'd15091;
+      endcase
+      7'd67:
+      case (i_index[1:0])
+        2'd0: o_value = 16'd14972;
+        2'd1: o_value = 16'd14852;
+        2'd2: o_value = 16'd14733;
+        2'd3: o_value = 16'd14613;
+      endcase
+      7'd68:
+      case (i_index[1:0])
+        2'd0: o_value = 16'd14493;
+        2'd1: o_value = 16'd14373;
+        2'd2: o_value = 16'd14252;
+        2'd3: o_value = 16'd14131;
+      endcase
+      7'd69:
+      case (i_index[1:0])
+        2'd0: o_value = 16'd14010;
+        2'd1: o_value = 16'd13889;
+        2'd2: o_value = 16'd13767;
+        2'd3: o_value = 16'd13646;
+      endcase
+      7'd70:
+      case (i_index[1:0])
+        2'd0: o_value = 16'd13524;
+        2'd1: o_value = 16'd13401;
+        2'd2: o_value = 16'd13279;
+        2'd3: o_value = 16'd13156;
+      endcase
+      7'd71:
+      case (i_index[1:0])
+        2'd0: o_value = 16'd13033;
+        2'd1: o_value = 16'd12910;
+        2'd2: o_value = 16'd12787;
+        2'd3: o_value = 16'd12664;
+      endcase
+      7'd72:
+      case (i_index[1:0])
+        2'd0: o_value = 16'd12540;
+        2'd1: o_value = 16'd12416;
+        2'd2: o_value = 16'd12292;
+        2'd3: o_value = 16'd12167;
+      endcase
+      7'd73:
+      case (i_index[1:0])
+        2'd0: o_value = 16'd12043;
+        2'd1: o_value = 16'd11918;
+        2'd2: o_value = 16'd11793;
+        2'd3: o_value = 16'd11668;
+      endcase
+      7'd74:
+      case (i_index[1:0])
+        2'd0: o_value = 16'd11543;
+        2'd1: o_value = 16'd11417;
+        2'd2: o_value = 16'd11291;
+        2'd3: o_value = 16'd11165;
+      endcase
+      7'd75:
+      case (i_index[1:0])
+        2'd0: o_value = 16'd11039;
+        2'd1: o_value = 16'd10913;
+        2'd2: o_value = 16'd10786;
+        2'd3: o_value = 16'd10660;
+      endcase
+      7'd76:
+      case (i_index[1:0])
+        2'd0: o_value = 16'd10533;
+        2'd1: o_value = 16'd10406;
+        2'd2: o_value = 16'd10279;
+        2'd3: o_value = 16'd10151;
+      endcase
+      7'd77:
+      case (i_index[1:0])
+        2'd0: o_value = 16'd10024;
+        2'd1: o_value = 16'd9896;
+        2'd2: o_value = 16'd9768;
+        2'd3: o_value = 16'd9640;
+      endcase
+      7'd78:
+      case (i_index[1:0])
+        2'd0: o_value = 16'd9512;
+        2'd1: o_value = 16'd9384;
+        2'd2: o_value = 16'd9255;
+        2'd3: o_value = 16'd9127;
+      endcase
+      7'd79:
+      case (i_index[1:0])
+        2'd0: o_value = 16'd8998;
+        2'd1: o_value = 16'd8869;
+        2'd2: o_value = 16'd8740;
+        2'd3: o_value = 16'd8610;
+      endcase
+      7'd80:
+      case (i_index[1:0])
+        2'd0: o_value = 16'd8481;
+        2'd1: o_value = 16'd8351;
+        2'd2: o_value = 16'd8222;
+        2'd3: o_value = 16'd8092;
+      endcase
+      7'd81:
+      case (i_index[1:0])
+        2'd0: o_value = 16'd7962;
+        2'd1: o_value = 16'd7832;
+        2'd2: o_value = 16'd7702;
+        2'd3: o_value = 16'd7571;
+      endcase
+      7'd82:
+      case (i_index[1:0])
+        2'd0: o_value = 16'd7441;
+        2'd1: o_value = 16'd7310;
+        2'd2: o_value = 16'd7180;
+        2'd3: o_value = 16'd7049;
+      endcase
+      7'd83:
+      case (i_index[1:0])
+        2'd0: o_value = 16'd6918;
+        2'd1: o_value = 16'd6787;
+        2'd2: o_value = 16'd6655;
+        2'd3: o_value = 16'd6524;
+      endcase
+      7'd84:
+      case (i_index[1:0])
+        2'd0: o_value = 16'd6393;
+        2'd1: o_value = 16'd6261;
+        2'd2: o_value = 16'd6130;
+        2'd3: o_value = 16'd5998;
+      endcase
+      7'd85:
+      case (i_index[1:0])
+        2'd0: o_value = 16'd5866;
+        2'd1: o_value = 16'd5734;
+        2'd2: o_value = 16'd5602;
+        2'd3: o_value = 16'd5470;
+      endcase
+      7'd86:
+      case (i_index[1:0])
+        2'd0: o_value = 16'd5338;
+        2'd1: o_value = 16'd5205;
+        2'd2: o_value = 16'd5073;
+        2'd3: o_value = 16'd4941;
+      endcase
+      7'd87:
+      case (i_index[1:0])
+        2'd0: o_value = 16'd4808;
+        2'd1: o_value = 16'd4675;
+        2'd2: o_value = 16'd4543;
+        2'd3: o_value = 16'd4410;
+      endcase
+      7'd88:
+      case (i_index[1:0])
+        2'd0: o_value = 16'd4277;
+        2'd1: o_value = 16'd4144;
+        2'd2: o_value = 16'd4011;
+        2'd3: o_value = 16'd3878;
+      endcase
+      7'd89:
+      case (i_index[1:0])
+        2'd0: o_value = 16'd3745;
+        2'd1: o_value = 16'd3612;
+        2'd2: o_value = 16'd3479;
+        2'd3: o_value = 16'd3345;
+      endcase
+      7'd90:
+      case (i_index[1:0])
+        2'd0: o_value = 16'd3212;
+        2'd1: o_value = 16'd3078;
+        2'd2: o_value = 16'd2945;
+        2'd3: o_value = 16'd2811;
+      endcase
+      7'd91:
+      case (i_index[1:0])
+        2'd0: o_value = 16'd2678;
+        2'd1: o_value = 16'd2544;
+        2'd2: o_value = 16'd2411;
+        2'd3: o_value = 16'd2277;
+      endcase
+      7'd92:
+      case (i_index[1:0])
+        2'd0: o_value = 16'd2143;
+        2'd1: o_value = 16'd2009;
+        2'd2: o_value = 16'd1876;
+        2'd3: o_value = 16'd1742;
+      endcase
+      7'd93:
+      case (i_index[1:0])
+        2'd0: o_value = 16'd1608;
+        2'd1: o_value = 16'd1474;
+        2'd2: o_value = 16'd1340;
+        2'd3: o_value = 16'd1206;
+      endcase
+      7'd94:
+      case (i_index[1:0])
+        2'd0: o_value = 16'd1072;
+        2'd1: o_value = 16'd938;
+        2'd2: o_value = 16'd804;
+        2'd3: o_value = 16'd670;
+      endcase
+      7'd95:
+      case (i_index[1:0])
+        2'd0: o_value = 16'd536;
+        2'd1: o_value = 16'd402;
+        2'd2: o_value = 16'd268;
+        2'd3: o_value = 16'd134;
+      endcase
+      7'd96:
+      case (i_index[1:0])
+        2'd0: o_value = 16'd0;
+        default: o_value = 16'd0;
+      endcase
       default: o_value = 16'd0;
     endcase
   end

@@ -2,8 +2,6 @@
 // tdbs_dbsm_trig_rom.sv : coarse arcsine and cosine of a sine
 // =============================================================================
 
-// The tables are computed at elaboration from the real math functions, so no
-// generated file is needed. int'() of a real rounds half away from zero.
 module tdbs_dbsm_trig_rom
   import tdbs_dbsm_pkg::*;
 (
@@ -14,42 +12,38 @@ module tdbs_dbsm_trig_rom
     output logic [      COS_W-1:0] o_cos
 );
 
-  localparam int ENTRIES = 1025;
-  localparam real PI = 3.14159265358979323846;
-
-  typedef logic [ASIN_W+COS_W-1:0] table_t[ENTRIES];
+  localparam int LUT_W = 15;
 
   // ===========================================================================
-  // Table
+  // Tables
   // ===========================================================================
-  function automatic table_t make_table();
-    table_t result;
-    real    ratio;
-    int     cos_value;
-    for (int s = 0; s < ENTRIES; s++) begin
-      ratio     = real'(s) / 1024.0;
-      cos_value = int'(32768.0 * $sqrt(1.0 - ratio * ratio));
-      if (cos_value > 32767) begin
-        cos_value = 32767;
-      end
-      result[s] = {ASIN_W'(int'(32768.0 * $asin(ratio) / PI)), COS_W'(cos_value)};
-    end
-    return result;
-  endfunction
+  logic [LUT_W-1:0] asin_c;
+  logic [LUT_W-1:0] cos_c;
 
-  localparam table_t TABLE = make_table();
+  tdbs_dbsm_asin_lut u_asin (
+      .i_sine(i_addr),
+      .o_asin(asin_c)
+  );
+
+  tdbs_cos_lut u_cos (
+      .i_sine(i_addr),
+      .o_cos (cos_c)
+  );
 
   // ===========================================================================
   // Registered read
   // ===========================================================================
-  logic [ASIN_W+COS_W-1:0] entry_r;
+  logic [ASIN_W-1:0] asin_r;
+  logic [ COS_W-1:0] cos_r;
 
   always_ff @(posedge i_clk) begin
     if (i_en) begin
-      entry_r <= TABLE[i_addr];
+      asin_r <= ASIN_W'(asin_c);
+      cos_r  <= COS_W'(cos_c);
     end
   end
 
-  assign {o_asin, o_cos} = entry_r;
+  assign o_asin = asin_r;
+  assign o_cos  = cos_r;
 
 endmodule

@@ -12,199 +12,343 @@ module tdbs_dfft_twiddle_rom (
 );
 
   always_comb begin
-    case (i_index)
-      8'd0: o_value = {16'h7FFF, 16'h0000};
-      8'd1: o_value = {16'h7FF6, 16'hFCDC};
-      8'd2: o_value = {16'h7FD9, 16'hF9B8};
-      8'd3: o_value = {16'h7FA7, 16'hF695};
-      8'd4: o_value = {16'h7F62, 16'hF374};
-      8'd5: o_value = {16'h7F0A, 16'hF055};
-      8'd6: o_value = {16'h7E9D, 16'hED38};
-      8'd7: o_value = {16'h7E1E, 16'hEA1E};
-      8'd8: o_value = {16'h7D8A, 16'hE707};
-      8'd9: o_value = {16'h7CE4, 16'hE3F4};
-      8'd10: o_value = {16'h7C2A, 16'hE0E6};
-      8'd11: o_value = {16'h7B5D, 16'hDDDC};
-      8'd12: o_value = {16'h7A7D, 16'hDAD8};
-      8'd13: o_value = {16'h798A, 16'hD7D9};
-      8'd14: o_value = {16'h7885, 16'hD4E1};
-      8'd15: o_value = {16'h776C, 16'hD1EF};
-      8'd16: o_value = {16'h7642, 16'hCF04};
-      8'd17: o_value = {16'h7505, 16'hCC21};
-      8'd18: o_value = {16'h73B6, 16'hC946};
-      8'd19: o_value = {16'h7255, 16'hC673};
-      8'd20: o_value = {16'h70E3, 16'hC3A9};
-      8'd21: o_value = {16'h6F5F, 16'hC0E9};
-      8'd22: o_value = {16'h6DCA, 16'hBE32};
-      8'd23: o_value = {16'h6C24, 16'hBB85};
-      8'd24: o_value = {16'h6A6E, 16'hB8E3};
-      8'd25: o_value = {16'h68A7, 16'hB64C};
-      8'd26: o_value = {16'h66D0, 16'hB3C0};
-      8'd27: o_value = {16'h64E9, 16'hB140};
-      8'd28: o_value = {16'h62F2, 16'hAECC};
-      8'd29: o_value = {16'h60EC, 16'hAC65};
-      8'd30: o_value = {16'h5ED7, 16'hAA0A};
-      8'd31: o_value = {16'h5CB4, 16'hA7BD};
-      8'd32: o_value = {16'h5A82, 16'hA57E};
-      8'd33: o_value = {16'h5843, 16'hA34C};
-      8'd34: o_value = {16'h55F6, 16'hA129};
-      8'd35: o_value = {16'h539B, 16'h9F14};
-      8'd36: o_value = {16'h5134, 16'h9D0E};
-      8'd37: o_value = {16'h4EC0, 16'h9B17};
-      8'd38: o_value = {16'h4C40, 16'h9930};
-      8'd39: o_value = {16'h49B4, 16'h9759};
-      8'd40: o_value = {16'h471D, 16'h9592};
-      8'd41: o_value = {16'h447B, 16'h93DC};
-      8'd42: o_value = {16'h41CE, 16'h9236};
-      8'd43: o_value = {16'h3F17, 16'h90A1};
-      8'd44: o_value = {16'h3C57, 16'h8F1D};
-      8'd45: o_value = {16'h398D, 16'h8DAB};
-      8'd46: o_value = {16'h36BA, 16'h8C4A};
-      8'd47: o_value = {16'h33DF, 16'h8AFB};
-      8'd48: o_value = {16'h30FC, 16'h89BE};
-      8'd49: o_value = {16'h2E11, 16'h8894};
-      8'd50: o_value = {16'h2B1F, 16'h877B};
-      8'd51: o_value = {16'h2827, 16'h8676};
-      8'd52: o_value = {16'h2528, 16'h8583};
-      8'd53: o_value = {16'h2224, 16'h84A3};
-      8'd54: o_value = {16'h1F1A, 16'h83D6};
-      8'd55: o_value = {16'h1C0C, 16'h831C};
-      8'd56: o_value = {16'h18F9, 16'h8276};
-      8'd57: o_value = {16'h15E2, 16'h81E2};
-      8'd58: o_value = {16'h12C8, 16'h8163};
-      8'd59: o_value = {16'h0FAB, 16'h80F6};
-      8'd60: o_value = {16'h0C8C, 16'h809E};
-      8'd61: o_value = {16'h096B, 16'h8059};
-      8'd62: o_value = {16'h0648, 16'h8027};
-      8'd63: o_value = {16'h0324, 16'h800A};
-      8'd64: o_value = {16'h0000, 16'h8000};
-      8'd65: o_value = {16'hFCDC, 16'h800A};
-      8'd66: o_value = {16'hF9B8, 16'h8027};
-      8'd67: o_value = {16'hF695, 16'h8059};
-      8'd68: o_value = {16'hF374, 16'h809E};
-      8'd69: o_value = {16'hF055, 16'h80F6};
-      8'd70: o_value = {16'hED38, 16'h8163};
-      8'd71: o_value = {16'hEA1E, 16'h81E2};
-      8'd72: o_value = {16'hE707, 16'h8276};
-      8'd73: o_value = {16'hE3F4, 16'h831C};
-      8'd74: o_value = {16'hE0E6, 16'h83D6};
-      8'd75: o_value = {16'hDDDC, 16'h84A3};
-      8'd76: o_value = {16'hDAD8, 16'h8583};
-      8'd77: o_value = {16'hD7D9, 16'h8676};
-      8'd78: o_value = {16'hD4E1, 16'h877B};
-      8'd79: o_value = {16'hD1EF, 16'h8894};
-      8'd80: o_value = {16'hCF04, 16'h89BE};
-      8'd81: o_value = {16'hCC21, 16'h8AFB};
-      8'd82: o_value = {16'hC946, 16'h8C4A};
-      8'd83: o_value = {16'hC673, 16'h8DAB};
-      8'd84: o_value = {16'hC3A9, 16'h8F1D};
-      8'd85: o_value = {16'hC0E9, 16'h90A1};
-      8'd86: o_value = {16'hBE32, 16'h9236};
-      8'd87: o_value = {16'hBB85, 16'h93DC};
-      8'd88: o_value = {16'hB8E3, 16'h9592};
-      8'd89: o_value = {16'hB64C, 16'h9759};
-      8'd90: o_value = {16'hB3C0, 16'h9930};
-      8'd91: o_value = {16'hB140, 16'h9B17};
-      8'd92: o_value = {16'hAECC, 16'h9D0E};
-      8'd93: o_value = {16'hAC65, 16'h9F14};
-      8'd94: o_value = {16'hAA0A, 16'hA129};
-      8'd95: o_value = {16'hA7BD, 16'hA34C};
-      8'd96: o_value = {16'hA57E, 16'hA57E};
-      8'd97: o_value = {16'hA34C, 16'hA7BD};
-      8'd98: o_value = {16'hA129, 16'hAA0A};
-      8'd99: o_value = {16'h9F14, 16'hAC65};
-      8'd100: o_value = {16'h9D0E, 16'hAECC};
-      8'd101: o_value = {16'h9B17, 16'hB140};
-      8'd102: o_value = {16'h9930, 16'hB3C0};
-      8'd103: o_value = {16'h9759, 16'hB64C};
-      8'd104: o_value = {16'h9592, 16'hB8E3};
-      8'd105: o_value = {16'h93DC, 16'hBB85};
-      8'd106: o_value = {16'h9236, 16'hBE32};
-      8'd107: o_value = {16'h90A1, 16'hC0E9};
-      8'd108: o_value = {16'h8F1D, 16'hC3A9};
-      8'd109: o_value = {16'h8DAB, 16'hC673};
-      8'd110: o_value = {16'h8C4A, 16'hC946};
-      8'd111: o_value = {16'h8AFB, 16'hCC21};
-      8'd112: o_value = {16'h89BE, 16'hCF04};
-      8'd113: o_value = {16'h8894, 16'hD1EF};
-      8'd114: o_value = {16'h877B, 16'hD4E1};
-      8'd115: o_value = {16'h8676, 16'hD7D9};
-      8'd116: o_value = {16'h8583, 16'hDAD8};
-      8'd117: o_value = {16'h84A3, 16'hDDDC};
-      8'd118: o_value = {16'h83D6, 16'hE0E6};
-      8'd119: o_value = {16'h831C, 16'hE3F4};
-      8'd120: o_value = {16'h8276, 16'hE707};
-      8'd121: o_value = {16'h81E2, 16'hEA1E};
-      8'd122: o_value = {16'h8163, 16'hED38};
-      8'd123: o_value = {16'h80F6, 16'hF055};
-      8'd124: o_value = {16'h809E, 16'hF374};
-      8'd125: o_value = {16'h8059, 16'hF695};
-      8'd126: o_value = {16'h8027, 16'hF9B8};
-      8'd127: o_value = {16'h800A, 16'hFCDC};
-      8'd128: o_value = {16'h8000, 16'h0000};
-      8'd129: o_value = {16'h800A, 16'h0324};
-      8'd130: o_value = {16'h8027, 16'h0648};
-      8'd131: o_value = {16'h8059, 16'h096B};
-      8'd132: o_value = {16'h809E, 16'h0C8C};
-      8'd133: o_value = {16'h80F6, 16'h0FAB};
-      8'd134: o_value = {16'h8163, 16'h12C8};
-      8'd135: o_value = {16'h81E2, 16'h15E2};
-      8'd136: o_value = {16'h8276, 16'h18F9};
-      8'd137: o_value = {16'h831C, 16'h1C0C};
-      8'd138: o_value = {16'h83D6, 16'h1F1A};
-      8'd139: o_value = {16'h84A3, 16'h2224};
-      8'd140: o_value = {16'h8583, 16'h2528};
-      8'd141: o_value = {16'h8676, 16'h2827};
-      8'd142: o_value = {16'h877B, 16'h2B1F};
-      8'd143: o_value = {16'h8894, 16'h2E11};
-      8'd144: o_value = {16'h89BE, 16'h30FC};
-      8'd145: o_value = {16'h8AFB, 16'h33DF};
-      8'd146: o_value = {16'h8C4A, 16'h36BA};
-      8'd147: o_value = {16'h8DAB, 16'h398D};
-      8'd148: o_value = {16'h8F1D, 16'h3C57};
-      8'd149: o_value = {16'h90A1, 16'h3F17};
-      8'd150: o_value = {16'h9236, 16'h41CE};
-      8'd151: o_value = {16'h93DC, 16'h447B};
-      8'd152: o_value = {16'h9592, 16'h471D};
-      8'd153: o_value = {16'h9759, 16'h49B4};
-      8'd154: o_value = {16'h9930, 16'h4C40};
-      8'd155: o_value = {16'h9B17, 16'h4EC0};
-      8'd156: o_value = {16'h9D0E, 16'h5134};
-      8'd157: o_value = {16'h9F14, 16'h539B};
-      8'd158: o_value = {16'hA129, 16'h55F6};
-      8'd159: o_value = {16'hA34C, 16'h5843};
-      8'd160: o_value = {16'hA57E, 16'h5A82};
-      8'd161: o_value = {16'hA7BD, 16'h5CB4};
-      8'd162: o_value = {16'hAA0A, 16'h5ED7};
-      8'd163: o_value = {16'hAC65, 16'h60EC};
-      8'd164: o_value = {16'hAECC, 16'h62F2};
-      8'd165: o_value = {16'hB140, 16'h64E9};
-      8'd166: o_value = {16'hB3C0, 16'h66D0};
-      8'd167: o_value = {16'hB64C, 16'h68A7};
-      8'd168: o_value = {16'hB8E3, 16'h6A6E};
-      8'd169: o_value = {16'hBB85, 16'h6C24};
-      8'd170: o_value = {16'hBE32, 16'h6DCA};
-      8'd171: o_value = {16'hC0E9, 16'h6F5F};
-      8'd172: o_value = {16'hC3A9, 16'h70E3};
-      8'd173: o_value = {16'hC673, 16'h7255};
-      8'd174: o_value = {16'hC946, 16'h73B6};
-      8'd175: o_value = {16'hCC21, 16'h7505};
-      8'd176: o_value = {16'hCF04, 16'h7642};
-      8'd177: o_value = {16'hD1EF, 16'h776C};
-      8'd178: o_value = {16'hD4E1, 16'h7885};
-      8'd179: o_value = {16'hD7D9, 16'h798A};
-      8'd180: o_value = {16'hDAD8, 16'h7A7D};
-      8'd181: o_value = {16'hDDDC, 16'h7B5D};
-      8'd182: o_value = {16'hE0E6, 16'h7C2A};
-      8'd183: o_value = {16'hE3F4, 16'h7CE4};
-      8'd184: o_value = {16'hE707, 16'h7D8A};
-      8'd185: o_value = {16'hEA1E, 16'h7E1E};
-      8'd186: o_value = {16'hED38, 16'h7E9D};
-      8'd187: o_value = {16'hF055, 16'h7F0A};
-      8'd188: o_value = {16'hF374, 16'h7F62};
-      8'd189: o_value = {16'hF695, 16'h7FA7};
-      8'd190: o_value = {16'hF9B8, 16'h7FD9};
-      8'd191: o_value = {16'hFCDC, 16'h7FF6};
+    case (i_index[7:2])
+      6'd0:
+      case (i_index[1:0])
+        2'd0: o_value = {16'h7FFF, 16'h0000};
+        2'd1: o_value = {16'h7FF6, 16'hFCDC};
+        2'd2: o_value = {16'h7FD9, 16'hF9B8};
+        2'd3: o_value = {16'h7FA7, 16'hF695};
+      endcase
+      6'd1:
+      case (i_index[1:0])
+        2'd0: o_value = {16'h7F62, 16'hF374};
+        2'd1: o_value = {16'h7F0A, 16'hF055};
+        2'd2: o_value = {16'h7E9D, 16'hED38};
+        2'd3: o_value = {16'h7E1E, 16'hEA1E};
+      endcase
+      6'd2:
+      case (i_index[1:0])
+        2'd0: o_value = {16'h7D8A, 16'hE707};
+        2'd1: o_value = {16'h7CE4, 16'hE3F4};
+        2'd2: o_value = {16'h7C2A, 16'hE0E6};
+        2'd3: o_value = {16'h7B5D, 16'hDDDC};
+      endcase
+      6'd3:
+      case (i_index[1:0])
+        2'd0: o_value = {16'h7A7D, 16'hDAD8};
+        2'd1: o_value = {16'h798A, 16'hD7D9};
+        2'd2: o_value = {16'h7885, 16'hD4E1};
+        2'd3: o_value = {16'h776C, 16'hD1EF};
+      endcase
+      6'd4:
+      case (i_index[1:0])
+        2'd0: o_value = {16'h7642, 16'hCF04};
+        2'd1: o_value = {16'h7505, 16'hCC21};
+        2'd2: o_value = {16'h73B6, 16'hC946};
+        2'd3: o_value = {16'h7255, 16'hC673};
+      endcase
+      6'd5:
+      case (i_index[1:0])
+        2'd0: o_value = {16'h70E3, 16'hC3A9};
+        2'd1: o_value = {16'h6F5F, 16'hC0E9};
+        2'd2: o_value = {16'h6DCA, 16'hBE32};
+        2'd3: o_value = {16'h6C24, 16'hBB85};
+      endcase
+      6'd6:
+      case (i_index[1:0])
+        2'd0: o_value = {16'h6A6E, 16'hB8E3};
+        2'd1: o_value = {16'h68A7, 16'hB64C};
+        2'd2: o_value = {16'h66D0, 16'hB3C0};
+        2'd3: o_value = {16'h64E9, 16'hB140};
+      endcase
+      6'd7:
+      case (i_index[1:0])
+        2'd0: o_value = {16'h62F2, 16'hAECC};
+        2'd1: o_value = {16'h60EC, 16'hAC65};
+        2'd2: o_value = {16'h5ED7, 16'hAA0A};
+        2'd3: o_value = {16'h5CB4, 16'hA7BD};
+      endcase
+      6'd8:
+      case (i_index[1:0])
+        2'd0: o_value = {16'h5A82, 16'hA57E};
+        2'd1: o_value = {16'h5843, 16'hA34C};
+        2'd2: o_value = {16'h55F6, 16'hA129};
+        2'd3: o_value = {16'h539B, 16'h9F14};
+      endcase
+      6'd9:
+      case (i_index[1:0])
+        2'd0: o_value = {16'h5134, 16'h9D0E};
+        2'd1: o_value = {16'h4EC0, 16'h9B17};
+        2'd2: o_value = {16'h4C40, 16'h9930};
+        2'd3: o_value = {16'h49B4, 16'h9759};
+      endcase
+      6'd10:
+      case (i_index[1:0])
+        2'd0: o_value = {16'h471D, 16'h9592};
+        2'd1: o_value = {16'h447B, 16'h93DC};
+        2'd2: o_value = {16'h41CE, 16'h9236};
+        2'd3: o_value = {16'h3F17, 16'h90A1};
+      endcase
+      6'd11:
+      case (i_index[1:0])
+        2'd0: o_value = {16'h3C57, 16'h8F1D};
+        2'd1: o_value = {16'h398D, 16'h8DAB};
+        2'd2: o_value = {16'h36BA, 16'h8C4A};
+        2'd3: o_value = {16'h33DF, 16'h8AFB};
+      endcase
+      6'd12:
+      case (i_index[1:0])
+        2'd0: o_value = {16'h30FC, 16'h89BE};
+        2'd1: o_value = {16'h2E11, 16'h8894};
+        2'd2: o_value = {16'h2B1F, 16'h877B};
+        2'd3: o_value = {16'h2827, 16'h8676};
+      endcase
+      6'd13:
+      case (i_index[1:0])
+        2'd0: o_value = {16'h2528, 16'h8583};
+        2'd1: o_value = {16'h2224, 16'h84A3};
+        2'd2: o_value = {16'h1F1A, 16'h83D6};
+        2'd3: o_value = {16'h1C0C, 16'h831C};
+      endcase
+      6'd14:
+      case (i_index[1:0])
+        2'd0: o_value = {16'h18F9, 16'h8276};
+        2'd1: o_value = {16'h15E2, 16'h81E2};
+        2'd2: o_value = {16'h12C8, 16'h8163};
+        2'd3: o_value = {16'h0FAB, 16'h80F6};
+      endcase
+      6'd15:
+      case (i_index[1:0])
+        2'd0: o_value = {16'h0C8C, 16'h809E};
+        2'd1: o_value = {16'h096B, 16'h8059};
+        2'd2: o_value = {16'h0648, 16'h8027};
+        2'd3: o_value = {16'h0324, 16'h800A};
+      endcase
+      6'd16:
+      case (i_index[1:0])
+        2'd0: o_value = {16'h0000, 16'h8000};
+        2'd1: o_value = {16'hFCDC, 16'h800A};
+        2'd2: o_value = {16'hF9B8, 16'h8027};
+        2'd3: o_value = {16'hF695, 16'h8059};
+      endcase
+      6'd17:
+      case (i_index[1:0])
+        2'd0: o_value = {16'hF374, 16'h809E};
+        2'd1: o_value = {16'hF055, 16'h80F6};
+        2'd2: o_value = {16'hED38, 16'h8163};
+        2'd3: o_value = {16'hEA1E, 16'h81E2};
+      endcase
+      6'd18:
+      case (i_index[1:0])
+        2'd0: o_value = {16'hE707, 16'h8276};
+        2'd1: o_value = {16'hE3F4, 16'h831C};
+        2'd2: o_value = {16'hE0E6, 16'h83D6};
+        2'd3: o_value = {16'hDDDC, 16'h84A3};
+      endcase
+      6'd19:
+      case (i_index[1:0])
+        2'd0: o_value = {16'hDAD8, 16'h8583};
+        2'd1: o_value = {16'hD7D9, 16'h8676};
+        2'd2: o_value = {16'hD4E1, 16'h877B};
+        2'd3: o_value = {16'hD1EF, 16'h8894};
+      endcase
+      6'd20:
+      case (i_index[1:0])
+        2'd0: o_value = {16'hCF04, 16'h89BE};
+        2'd1: o_value = {16'hCC21, 16'h8AFB};
+        2'd2: o_value = {16'hC946, 16'h8C4A};
+        2'd3: o_value = {16'hC673, 16'h8DAB};
+      endcase
+      6'd21:
+      case (i_index[1:0])
+        2'd0: o_value = {16'hC3A9, 16'h8F1D};
+        2'd1: o_value = {16'hC0E9, 16'h90A1};
+        2'd2: o_value = {16'hBE32, 16'h9236};
+        2'd3: o_value = {16'hBB85, 16'h93DC};
+      endcase
+      6'd22:
+      case (i_index[1:0])
+        2'd0: o_value = {16'hB8E3, 16'h9592};
+        2'd1: o_value = {16'hB64C, 16'h9759};
+        2'd2: o_value = {16'hB3C0, 16'h9930};
+        2'd3: o_value = {16'hB140, 16'h9B17};
+      endcase
+      6'd23:
+      case (i_index[1:0])
+        2'd0: o_value = {16'hAECC, 16'h9D0E};
+        2'd1: o_value = {16'hAC65, 16'h9F14};
+        2'd2: o_value = {16'hAA0A, 16'hA129};
+        2'd3: o_value = {16'hA7BD, 16'hA34C};
+      endcase
+      6'd24:
+      case (i_index[1:0])
+        2'd0: o_value = {16'hA57E, 16'hA57E};
+        2'd1: o_value = {16'hA34C, 16'hA7BD};
+        2'd2: o_value = {16'hA129, 16'hAA0A};
+        2'd3: o_value = {16'h9F14, 16'hAC65};
+      endcase
+      6'd25:
+      case (i_index[1:0])
+        2'd0: o_value = {16'h9D0E, 16'hAECC};
+        2'd1: o_value = {16'h9B17, 16'hB140};
+        2'd2: o_value = {16'h9930, 16'hB3C0};
+        2'd3: o_value = {16'h9759, 16'hB64C};
+      endcase
+      6'd26:
+      case (i_index[1:0])
+        2'd0: o_value = {16'h9592, 16'hB8E3};
+        2'd1: o_value = {16'h93DC, 16'hBB85};
+        2'd2: o_value = {16'h9236, 16'hBE32};
+        2'd3: o_value = {16'h90A1, 16'hC0E9};
+      endcase
+      6'd27:
+      case (i_index[1:0])
+        2'd0: o_value = {16'h8F1D, 16'hC3A9};
+        2'd1: o_value = {16'h8DAB, 16'hC673};
+        2'd2: o_value = {16'h8C4A, 16'hC946};
+        2'd3: o_value = {16'h8AFB, 16'hCC21};
+      endcase
+      6'd28:
+      case (i_index[1:0])
+        2'd0: o_value = {16'h89BE, 16'hCF04};
+        2'd1: o_value = {16'h8894, 16'hD1EF};
+        2'd2: o_value = {16'h877B, 16'hD4E1};
+        2'd3: o_value = {16'h8676, 16'hD7D9};
+      endcase
+      6'd29:
+      case (i_index[1:0])
+        2'd0: o_value = {16'h8583, 16'hDAD8};
+        2'd1: o_value = {16'h84A3, 16'hDDDC};
+        2'd2: o_value = {16'h83D6, 16'hE0E6};
+        2'd3: o_value = {16'h831C, 16'hE3F4};
+      endcase
+      6'd30:
+      case (i_index[1:0])
+        2'd0: o_value = {16'h8276, 16'hE707};
+        2'd1: o_value = {16'h81E2, 16'hEA1E};
+        2'd2: o_value = {16'h8163, 16'hED38};
+        2'd3: o_value = {16'h80F6, 16'hF055};
+      endcase
+      6'd31:
+      case (i_index[1:0])
+        2'd0: o_value = {16'h809E, 16'hF374};
+        2'd1: o_value = {16'h8059, 16'hF695};
+        2'd2: o_value = {16'h8027, 16'hF9B8};
+        2'd3: o_value = {16'h800A, 16'hFCDC};
+      endcase
+      6'd32:
+      case (i_index[1:0])
+        2'd0: o_value = {16'h8000, 16'h0000};
+        2'd1: o_value = {16'h800A, 16'h0324};
+        2'd2: o_value = {16'h8027, 16'h0648};
+        2'd3: o_value = {16'h8059, 16'h096B};
+      endcase
+      6'd33:
+      case (i_index[1:0])
+        2'd0: o_value = {16'h809E, 16'h0C8C};
+        2'd1: o_value = {16'h80F6, 16'h0FAB};
+        2'd2: o_value = {16'h8163, 16'h12C8};
+        2'd3: o_value = {16'h81E2, 16'h15E2};
+      endcase
+      6'd34:
+      case (i_index[1:0])
+        2'd0: o_value = {16'h8276, 16'h18F9};
+        2'd1: o_value = {16'h831C, 16'h1C0C};
+        2'd2: o_value = {16'h83D6, 16'h1F1A};
+        2'd3: o_value = {16'h84A3, 16'h2224};
+      endcase
+      6'd35:
+      case (i_index[1:0])
+        2'd0: o_value = {16'h8583, 16'h2528};
+        2'd1: o_value = {16'h8676, 16'h2827};
+        2'd2: o_value = {16'h877B, 16'h2B1F};
+        2'd3: o_value = {16'h8894, 16'h2E11};
+      endcase
+      6'd36:
+      case (i_index[1:0])
+        2'd0: o_value = {16'h89BE, 16'h30FC};
+        2'd1: o_value = {16'h8AFB, 16'h33DF};
+        2'd2: o_value = {16'h8C4A, 16'h36BA};
+        2'd3: o_value = {16'h8DAB, 16'h398D};
+      endcase
+      6'd37:
+      case (i_index[1:0])
+        2'd0: o_value = {16'h8F1D, 16'h3C57};
+        2'd1: o_value = {16'h90A1, 16'h3F17};
+        2'd2: o_value = {16'h9236, 16'h41CE};
+        2'd3: o_value = {16'h93DC, 16'h447B};
+      endcase
+      6'd38:
+      case (i_index[1:0])
+        2'd0: o_value = {16'h9592, 16'h471D};
+        2'd1: o_value = {16'h9759, 16'h49B4};
+        2'd2: o_value = {16'h9930, 16'h4C40};
+        2'd3: o_value = {16'h9B17, 16'h4EC0};
+      endcase
+      6'd39:
+      case (i_index[1:0])
+        2'd0: o_value = {16'h9D0E, 16'h5134};
+        2'd1: o_value = {16'h9F14, 16'h539B};
+        2'd2: o_value = {16'hA129, 16'h55F6};
+        2'd3: o_value = {16'hA34C, 16'h5843};
+      endcase
+      6'd40:
+      case (i_index[1:0])
+        2'd0: o_value = {16'hA57E, 16'h5A82};
+        2'd1: o_value = {16'hA7BD, 16'h5CB4};
+        2'd2: o_value = {16'hAA0A, 16'h5ED7};
+        2'd3: o_value = {16'hAC65, 16'h60EC};
+      endcase
+      6'd41:
+      case (i_index[1:0])
+        2'd0: o_value = {16'hAECC, 16'h62F2};
+        2'd1: o_value = {16'hB140, 16'h64E9};
+        2'd2: o_value = {16'hB3C0, 16'h66D0};
+        2'd3: o_value = {16'hB64C, 16'h68A7};
+      endcase
+      6'd42:
+      case (i_index[1:0])
+        2'd0: o_value = {16'hB8E3, 16'h6A6E};
+        2'd1: o_value = {16'hBB85, 16'h6C24};
+        2'd2: o_value = {16'hBE32, 16'h6DCA};
+        2'd3: o_value = {16'hC0E9, 16'h6F5F};
+      endcase
+      6'd43:
+      case (i_index[1:0])
+        2'd0: o_value = {16'hC3A9, 16'h70E3};
+        2'd1: o_value = {16'hC673, 16'h7255};
+        2'd2: o_value = {16'hC946, 16'h73B6};
+        2'd3: o_value = {16'hCC21, 16'h7505};
+      endcase
+      6'd44:
+      case (i_index[1:0])
+        2'd0: o_value = {16'hCF04, 16'h7642};
+        2'd1: o_value = {16'hD1EF, 16'h776C};
+        2'd2: o_value = {16'hD4E1, 16'h7885};
+        2'd3: o_value = {16'hD7D9, 16'h798A};
+      endcase
+      6'd45:
+      case (i_index[1:0])
+        2'd0: o_value = {16'hDAD8, 16'h7A7D};
+        2'd1: o_value = {16'hDDDC, 16'h7B5D};
+        2'd2: o_value = {16'hE0E6, 16'h7C2A};
+        2'd3: o_value = {16'hE3F4, 16'h7CE4};
+      endcase
+      6'd46:
+      case (i_index[1:0])
+        2'd0: o_value = {16'hE707, 16'h7D8A};
+        2'd1: o_value = {16'hEA1E, 16'h7E1E};
+        2'd2: o_value = {16'hED38, 16'h7E9D};
+        2'd3: o_value = {16'hF055, 16'h7F0A};
+      endcase
+      6'd47:
+      case (i_index[1:0])
+        2'd0: o_value = {16'hF374, 16'h7F62};
+        2'd1: o_value = {16'hF695, 16'h7FA7};
+        2'd2: o_value = {16'hF9B8, 16'h7FD9};
+        2'd3: o_value = {16'hFCDC, 16'h7FF6};
+      endcase
       default: o_value = 32'h0000_0000;
     endcase
   end

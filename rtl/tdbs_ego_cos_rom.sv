@@ -2,12 +2,9 @@
 // tdbs_ego_cos_rom.sv : cosine of a coarse sine, two read ports
 // =============================================================================
 
-// The table is computed at elaboration from the real square root. int'() of a
-// real rounds half away from zero, as COS_T requires.
 module tdbs_ego_cos_rom #(
-    parameter  int unsigned ADDR_W  = 11,
-    parameter  int unsigned COS_W   = 15,
-    localparam int unsigned ENTRIES = 1025
+    parameter int unsigned ADDR_W = 11,
+    parameter int unsigned COS_W  = 15
 ) (
     input  logic              i_clk,
     input  logic              i_en_a,
@@ -18,24 +15,24 @@ module tdbs_ego_cos_rom #(
     output logic [ COS_W-1:0] o_cos_b
 );
 
-  typedef logic [COS_W-1:0] table_t[ENTRIES];
+  localparam int unsigned LUT_ADDR_W = 11;
+  localparam int unsigned LUT_W = 15;
 
-  function automatic table_t make_table();
-    table_t result;
-    real    ratio;
-    int     value;
-    for (int s = 0; s < ENTRIES; s++) begin
-      ratio = real'(s) / 1024.0;
-      value = int'(32768.0 * $sqrt(1.0 - ratio * ratio));
-      if (value > 32767) begin
-        value = 32767;
-      end
-      result[s] = COS_W'(value);
-    end
-    return result;
-  endfunction
+  // ===========================================================================
+  // Tables
+  // ===========================================================================
+  logic [LUT_W-1:0] cos_a_c;
+  logic [LUT_W-1:0] cos_b_c;
 
-  localparam table_t TABLE = make_table();
+  tdbs_cos_lut u_cos_a (
+      .i_sine(LUT_ADDR_W'(i_addr_a)),
+      .o_cos (cos_a_c)
+  );
+
+  tdbs_cos_lut u_cos_b (
+      .i_sine(LUT_ADDR_W'(i_addr_b)),
+      .o_cos (cos_b_c)
+  );
 
   // ===========================================================================
   // Registered reads
@@ -45,10 +42,10 @@ module tdbs_ego_cos_rom #(
 
   always_ff @(posedge i_clk) begin
     if (i_en_a) begin
-      cos_a_r <= (i_addr_a < ADDR_W'(ENTRIES)) ? TABLE[i_addr_a] : '0;
+      cos_a_r <= COS_W'(cos_a_c);
     end
     if (i_en_b) begin
-      cos_b_r <= (i_addr_b < ADDR_W'(ENTRIES)) ? TABLE[i_addr_b] : '0;
+      cos_b_r <= COS_W'(cos_b_c);
     end
   end
 

@@ -12,391 +12,679 @@ module tdbs_rfft_twiddle_rom (
 );
 
   always_comb begin
-    case (i_index)
-      9'd0: o_value = {16'h7FFF, 16'h0000};
-      9'd1: o_value = {16'h7FFE, 16'hFE6E};
-      9'd2: o_value = {16'h7FF6, 16'hFCDC};
-      9'd3: o_value = {16'h7FEA, 16'hFB4A};
-      9'd4: o_value = {16'h7FD9, 16'hF9B8};
-      9'd5: o_value = {16'h7FC2, 16'hF827};
-      9'd6: o_value = {16'h7FA7, 16'hF695};
-      9'd7: o_value = {16'h7F87, 16'hF505};
-      9'd8: o_value = {16'h7F62, 16'hF374};
-      9'd9: o_value = {16'h7F38, 16'hF1E4};
-      9'd10: o_value = {16'h7F0A, 16'hF055};
-      9'd11: o_value = {16'h7ED6, 16'hEEC6};
-      9'd12: o_value = {16'h7E9D, 16'hED38};
-      9'd13: o_value = {16'h7E60, 16'hEBAB};
-      9'd14: o_value = {16'h7E1E, 16'hEA1E};
-      9'd15: o_value = {16'h7DD6, 16'hE892};
-      9'd16: o_value = {16'h7D8A, 16'hE707};
-      9'd17: o_value = {16'h7D3A, 16'hE57D};
-      9'd18: o_value = {16'h7CE4, 16'hE3F4};
-      9'd19: o_value = {16'h7C89, 16'hE26D};
-      9'd20: o_value = {16'h7C2A, 16'hE0E6};
-      9'd21: o_value = {16'h7BC6, 16'hDF61};
-      9'd22: o_value = {16'h7B5D, 16'hDDDC};
-      9'd23: o_value = {16'h7AEF, 16'hDC59};
-      9'd24: o_value = {16'h7A7D, 16'hDAD8};
-      9'd25: o_value = {16'h7A06, 16'hD958};
-      9'd26: o_value = {16'h798A, 16'hD7D9};
-      9'd27: o_value = {16'h790A, 16'hD65C};
-      9'd28: o_value = {16'h7885, 16'hD4E1};
-      9'd29: o_value = {16'h77FB, 16'hD367};
-      9'd30: o_value = {16'h776C, 16'hD1EF};
-      9'd31: o_value = {16'h76D9, 16'hD079};
-      9'd32: o_value = {16'h7642, 16'hCF04};
-      9'd33: o_value = {16'h75A6, 16'hCD92};
-      9'd34: o_value = {16'h7505, 16'hCC21};
-      9'd35: o_value = {16'h7460, 16'hCAB2};
-      9'd36: o_value = {16'h73B6, 16'hC946};
-      9'd37: o_value = {16'h7308, 16'hC7DB};
-      9'd38: o_value = {16'h7255, 16'hC673};
-      9'd39: o_value = {16'h719E, 16'hC50D};
-      9'd40: o_value = {16'h70E3, 16'hC3A9};
-      9'd41: o_value = {16'h7023, 16'hC248};
-      9'd42: o_value = {16'h6F5F, 16'hC0E9};
-      9'd43: o_value = {16'h6E97, 16'hBF8C};
-      9'd44: o_value = {16'h6DCA, 16'hBE32};
-      9'd45: o_value = {16'h6CF9, 16'hBCDA};
-      9'd46: o_value = {16'h6C24, 16'hBB85};
-      9'd47: o_value = {16'h6B4B, 16'hBA33};
-      9'd48: o_value = {16'h6A6E, 16'hB8E3};
-      9'd49: o_value = {16'h698C, 16'hB796};
-      9'd50: o_value = {16'h68A7, 16'hB64C};
-      9'd51: o_value = {16'h67BD, 16'hB505};
-      9'd52: o_value = {16'h66D0, 16'hB3C0};
-      9'd53: o_value = {16'h65DE, 16'hB27F};
-      9'd54: o_value = {16'h64E9, 16'hB140};
-      9'd55: o_value = {16'h63EF, 16'hB005};
-      9'd56: o_value = {16'h62F2, 16'hAECC};
-      9'd57: o_value = {16'h61F1, 16'hAD97};
-      9'd58: o_value = {16'h60EC, 16'hAC65};
-      9'd59: o_value = {16'h5FE4, 16'hAB36};
-      9'd60: o_value = {16'h5ED7, 16'hAA0A};
-      9'd61: o_value = {16'h5DC8, 16'hA8E2};
-      9'd62: o_value = {16'h5CB4, 16'hA7BD};
-      9'd63: o_value = {16'h5B9D, 16'hA69C};
-      9'd64: o_value = {16'h5A82, 16'hA57E};
-      9'd65: o_value = {16'h5964, 16'hA463};
-      9'd66: o_value = {16'h5843, 16'hA34C};
-      9'd67: o_value = {16'h571E, 16'hA238};
-      9'd68: o_value = {16'h55F6, 16'hA129};
-      9'd69: o_value = {16'h54CA, 16'hA01C};
-      9'd70: o_value = {16'h539B, 16'h9F14};
-      9'd71: o_value = {16'h5269, 16'h9E0F};
-      9'd72: o_value = {16'h5134, 16'h9D0E};
-      9'd73: o_value = {16'h4FFB, 16'h9C11};
-      9'd74: o_value = {16'h4EC0, 16'h9B17};
-      9'd75: o_value = {16'h4D81, 16'h9A22};
-      9'd76: o_value = {16'h4C40, 16'h9930};
-      9'd77: o_value = {16'h4AFB, 16'h9843};
-      9'd78: o_value = {16'h49B4, 16'h9759};
-      9'd79: o_value = {16'h486A, 16'h9674};
-      9'd80: o_value = {16'h471D, 16'h9592};
-      9'd81: o_value = {16'h45CD, 16'h94B5};
-      9'd82: o_value = {16'h447B, 16'h93DC};
-      9'd83: o_value = {16'h4326, 16'h9307};
-      9'd84: o_value = {16'h41CE, 16'h9236};
-      9'd85: o_value = {16'h4074, 16'h9169};
-      9'd86: o_value = {16'h3F17, 16'h90A1};
-      9'd87: o_value = {16'h3DB8, 16'h8FDD};
-      9'd88: o_value = {16'h3C57, 16'h8F1D};
-      9'd89: o_value = {16'h3AF3, 16'h8E62};
-      9'd90: o_value = {16'h398D, 16'h8DAB};
-      9'd91: o_value = {16'h3825, 16'h8CF8};
-      9'd92: o_value = {16'h36BA, 16'h8C4A};
-      9'd93: o_value = {16'h354E, 16'h8BA0};
-      9'd94: o_value = {16'h33DF, 16'h8AFB};
-      9'd95: o_value = {16'h326E, 16'h8A5A};
-      9'd96: o_value = {16'h30FC, 16'h89BE};
-      9'd97: o_value = {16'h2F87, 16'h8927};
-      9'd98: o_value = {16'h2E11, 16'h8894};
-      9'd99: o_value = {16'h2C99, 16'h8805};
-      9'd100: o_value = {16'h2B1F, 16'h877B};
-      9'd101: o_value = {16'h29A4, 16'h86F6};
-      9'd102: o_value = {16'h2827, 16'h8676};
-      9'd103: o_value = {16'h26A8, 16'h85FA};
-      9'd104: o_value = {16'h2528, 16'h8583};
-      9'd105: o_value = {16'h23A7, 16'h8511};
-      9'd106: o_value = {16'h2224, 16'h84A3};
-      9'd107: o_value = {16'h209F, 16'h843A};
-      9'd108: o_value = {16'h1F1A, 16'h83D6};
-      9'd109: o_value = {16'h1D93, 16'h8377};
-      9'd110: o_value = {16'h1C0C, 16'h831C};
-      9'd111: o_value = {16'h1A83, 16'h82C6};
-      9'd112: o_value = {16'h18F9, 16'h8276};
-      9'd113: o_value = {16'h176E, 16'h822A};
-      9'd114: o_value = {16'h15E2, 16'h81E2};
-      9'd115: o_value = {16'h1455, 16'h81A0};
-      9'd116: o_value = {16'h12C8, 16'h8163};
-      9'd117: o_value = {16'h113A, 16'h812A};
-      9'd118: o_value = {16'h0FAB, 16'h80F6};
-      9'd119: o_value = {16'h0E1C, 16'h80C8};
-      9'd120: o_value = {16'h0C8C, 16'h809E};
-      9'd121: o_value = {16'h0AFB, 16'h8079};
-      9'd122: o_value = {16'h096B, 16'h8059};
-      9'd123: o_value = {16'h07D9, 16'h803E};
-      9'd124: o_value = {16'h0648, 16'h8027};
-      9'd125: o_value = {16'h04B6, 16'h8016};
-      9'd126: o_value = {16'h0324, 16'h800A};
-      9'd127: o_value = {16'h0192, 16'h8002};
-      9'd128: o_value = {16'h0000, 16'h8000};
-      9'd129: o_value = {16'hFE6E, 16'h8002};
-      9'd130: o_value = {16'hFCDC, 16'h800A};
-      9'd131: o_value = {16'hFB4A, 16'h8016};
-      9'd132: o_value = {16'hF9B8, 16'h8027};
-      9'd133: o_value = {16'hF827, 16'h803E};
-      9'd134: o_value = {16'hF695, 16'h8059};
-      9'd135: o_value = {16'hF505, 16'h8079};
-      9'd136: o_value = {16'hF374, 16'h809E};
-      9'd137: o_value = {16'hF1E4, 16'h80C8};
-      9'd138: o_value = {16'hF055, 16'h80F6};
-      9'd139: o_value = {16'hEEC6, 16'h812A};
-      9'd140: o_value = {16'hED38, 16'h8163};
-      9'd141: o_value = {16'hEBAB, 16'h81A0};
-      9'd142: o_value = {16'hEA1E, 16'h81E2};
-      9'd143: o_value = {16'hE892, 16'h822A};
-      9'd144: o_value = {16'hE707, 16'h8276};
-      9'd145: o_value = {16'hE57D, 16'h82C6};
-      9'd146: o_value = {16'hE3F4, 16'h831C};
-      9'd147: o_value = {16'hE26D, 16'h8377};
-      9'd148: o_value = {16'hE0E6, 16'h83D6};
-      9'd149: o_value = {16'hDF61, 16'h843A};
-      9'd150: o_value = {16'hDDDC, 16'h84A3};
-      9'd151: o_value = {16'hDC59, 16'h8511};
-      9'd152: o_value = {16'hDAD8, 16'h8583};
-      9'd153: o_value = {16'hD958, 16'h85FA};
-      9'd154: o_value = {16'hD7D9, 16'h8676};
-      9'd155: o_value = {16'hD65C, 16'h86F6};
-      9'd156: o_value = {16'hD4E1, 16'h877B};
-      9'd157: o_value = {16'hD367, 16'h8805};
-      9'd158: o_value = {16'hD1EF, 16'h8894};
-      9'd159: o_value = {16'hD079, 16'h8927};
-      9'd160: o_value = {16'hCF04, 16'h89BE};
-      9'd161: o_value = {16'hCD92, 16'h8A5A};
-      9'd162: o_value = {16'hCC21, 16'h8AFB};
-      9'd163: o_value = {16'hCAB2, 16'h8BA0};
-      9'd164: o_value = {16'hC946, 16'h8C4A};
-      9'd165: o_value = {16'hC7DB, 16'h8CF8};
-      9'd166: o_value = {16'hC673, 16'h8DAB};
-      9'd167: o_value = {16'hC50D, 16'h8E62};
-      9'd168: o_value = {16'hC3A9, 16'h8F1D};
-      9'd169: o_value = {16'hC248, 16'h8FDD};
-      9'd170: o_value = {16'hC0E9, 16'h90A1};
-      9'd171: o_value = {16'hBF8C, 16'h9169};
-      9'd172: o_value = {16'hBE32, 16'h9236};
-      9'd173: o_value = {16'hBCDA, 16'h9307};
-      9'd174: o_value = {16'hBB85, 16'h93DC};
-      9'd175: o_value = {16'hBA33, 16'h94B5};
-      9'd176: o_value = {16'hB8E3, 16'h9592};
-      9'd177: o_value = {16'hB796, 16'h9674};
-      9'd178: o_value = {16'hB64C, 16'h9759};
-      9'd179: o_value = {16'hB505, 16'h9843};
-      9'd180: o_value = {16'hB3C0, 16'h9930};
-      9'd181: o_value = {16'hB27F, 16'h9A22};
-      9'd182: o_value = {16'hB140, 16'h9B17};
-      9'd183: o_value = {16'hB005, 16'h9C11};
-      9'd184: o_value = {16'hAECC, 16'h9D0E};
-      9'd185: o_value = {16'hAD97, 16'h9E0F};
-      9'd186: o_value = {16'hAC65, 16'h9F14};
-      9'd187: o_value = {16'hAB36, 16'hA01C};
-      9'd188: o_value = {16'hAA0A, 16'hA129};
-      9'd189: o_value = {16'hA8E2, 16'hA238};
-      9'd190: o_value = {16'hA7BD, 16'hA34C};
-      9'd191: o_value = {16'hA69C, 16'hA463};
-      9'd192: o_value = {16'hA57E, 16'hA57E};
-      9'd193: o_value = {16'hA463, 16'hA69C};
-      9'd194: o_value = {16'hA34C, 16'hA7BD};
-      9'd195: o_value = {16'hA238, 16'hA8E2};
-      9'd196: o_value = {16'hA129, 16'hAA0A};
-      9'd197: o_value = {16'hA01C, 16'hAB36};
-      9'd198: o_value = {16'h9F14, 16'hAC65};
-      9'd199: o_value = {16'h9E0F, 16'hAD97};
-      9'd200: o_value = {16'h9D0E, 16'hAECC};
-      9'd201: o_value = {16'h9C11, 16'hB005};
-      9'd202: o_value = {16'h9B17, 16'hB140};
-      9'd203: o_value = {16'h9A22, 16'hB27F};
-      9'd204: o_value = {16'h9930, 16'hB3C0};
-      9'd205: o_value = {16'h9843, 16'hB505};
-      9'd206: o_value = {16'h9759, 16'hB64C};
-      9'd207: o_value = {16'h9674, 16'hB796};
-      9'd208: o_value = {16'h9592, 16'hB8E3};
-      9'd209: o_value = {16'h94B5, 16'hBA33};
-      9'd210: o_value = {16'h93DC, 16'hBB85};
-      9'd211: o_value = {16'h9307, 16'hBCDA};
-      9'd212: o_value = {16'h9236, 16'hBE32};
-      9'd213: o_value = {16'h9169, 16'hBF8C};
-      9'd214: o_value = {16'h90A1, 16'hC0E9};
-      9'd215: o_value = {16'h8FDD, 16'hC248};
-      9'd216: o_value = {16'h8F1D, 16'hC3A9};
-      9'd217: o_value = {16'h8E62, 16'hC50D};
-      9'd218: o_value = {16'h8DAB, 16'hC673};
-      9'd219: o_value = {16'h8CF8, 16'hC7DB};
-      9'd220: o_value = {16'h8C4A, 16'hC946};
-      9'd221: o_value = {16'h8BA0, 16'hCAB2};
-      9'd222: o_value = {16'h8AFB, 16'hCC21};
-      9'd223: o_value = {16'h8A5A, 16'hCD92};
-      9'd224: o_value = {16'h89BE, 16'hCF04};
-      9'd225: o_value = {16'h8927, 16'hD079};
-      9'd226: o_value = {16'h8894, 16'hD1EF};
-      9'd227: o_value = {16'h8805, 16'hD367};
-      9'd228: o_value = {16'h877B, 16'hD4E1};
-      9'd229: o_value = {16'h86F6, 16'hD65C};
-      9'd230: o_value = {16'h8676, 16'hD7D9};
-      9'd231: o_value = {16'h85FA, 16'hD958};
-      9'd232: o_value = {16'h8583, 16'hDAD8};
-      9'd233: o_value = {16'h8511, 16'hDC59};
-      9'd234: o_value = {16'h84A3, 16'hDDDC};
-      9'd235: o_value = {16'h843A, 16'hDF61};
-      9'd236: o_value = {16'h83D6, 16'hE0E6};
-      9'd237: o_value = {16'h8377, 16'hE26D};
-      9'd238: o_value = {16'h831C, 16'hE3F4};
-      9'd239: o_value = {16'h82C6, 16'hE57D};
-      9'd240: o_value = {16'h8276, 16'hE707};
-      9'd241: o_value = {16'h822A, 16'hE892};
-      9'd242: o_value = {16'h81E2, 16'hEA1E};
-      9'd243: o_value = {16'h81A0, 16'hEBAB};
-      9'd244: o_value = {16'h8163, 16'hED38};
-      9'd245: o_value = {16'h812A, 16'hEEC6};
-      9'd246: o_value = {16'h80F6, 16'hF055};
-      9'd247: o_value = {16'h80C8, 16'hF1E4};
-      9'd248: o_value = {16'h809E, 16'hF374};
-      9'd249: o_value = {16'h8079, 16'hF505};
-      9'd250: o_value = {16'h8059, 16'hF695};
-      9'd251: o_value = {16'h803E, 16'hF827};
-      9'd252: o_value = {16'h8027, 16'hF9B8};
-      9'd253: o_value = {16'h8016, 16'hFB4A};
-      9'd254: o_value = {16'h800A, 16'hFCDC};
-      9'd255: o_value = {16'h8002, 16'hFE6E};
-      9'd256: o_value = {16'h8000, 16'h0000};
-      9'd257: o_value = {16'h8002, 16'h0192};
-      9'd258: o_value = {16'h800A, 16'h0324};
-      9'd259: o_value = {16'h8016, 16'h04B6};
-      9'd260: o_value = {16'h8027, 16'h0648};
-      9'd261: o_value = {16'h803E, 16'h07D9};
-      9'd262: o_value = {16'h8059, 16'h096B};
-      9'd263: o_value = {16'h8079, 16'h0AFB};
-      9'd264: o_value = {16'h809E, 16'h0C8C};
-      9'd265: o_value = {16'h80C8, 16'h0E1C};
-      9'd266: o_value = {16'h80F6, 16'h0FAB};
-      9'd267: o_value = {16'h812A, 16'h113A};
-      9'd268: o_value = {16'h8163, 16'h12C8};
-      9'd269: o_value = {16'h81A0, 16'h1455};
-      9'd270: o_value = {16'h81E2, 16'h15E2};
-      9'd271: o_value = {16'h822A, 16'h176E};
-      9'd272: o_value = {16'h8276, 16'h18F9};
-      9'd273: o_value = {16'h82C6, 16'h1A83};
-      9'd274: o_value = {16'h831C, 16'h1C0C};
-      9'd275: o_value = {16'h8377, 16'h1D93};
-      9'd276: o_value = {16'h83D6, 16'h1F1A};
-      9'd277: o_value = {16'h843A, 16'h209F};
-      9'd278: o_value = {16'h84A3, 16'h2224};
-      9'd279: o_value = {16'h8511, 16'h23A7};
-      9'd280: o_value = {16'h8583, 16'h2528};
-      9'd281: o_value = {16'h85FA, 16'h26A8};
-      9'd282: o_value = {16'h8676, 16'h2827};
-      9'd283: o_value = {16'h86F6, 16'h29A4};
-      9'd284: o_value = {16'h877B, 16'h2B1F};
-      9'd285: o_value = {16'h8805, 16'h2C99};
-      9'd286: o_value = {16'h8894, 16'h2E11};
-      9'd287: o_value = {16'h8927, 16'h2F87};
-      9'd288: o_value = {16'h89BE, 16'h30FC};
-      9'd289: o_value = {16'h8A5A, 16'h326E};
-      9'd290: o_value = {16'h8AFB, 16'h33DF};
-      9'd291: o_value = {16'h8BA0, 16'h354E};
-      9'd292: o_value = {16'h8C4A, 16'h36BA};
-      9'd293: o_value = {16'h8CF8, 16'h3825};
-      9'd294: o_value = {16'h8DAB, 16'h398D};
-      9'd295: o_value = {16'h8E62, 16'h3AF3};
-      9'd296: o_value = {16'h8F1D, 16'h3C57};
-      9'd297: o_value = {16'h8FDD, 16'h3DB8};
-      9'd298: o_value = {16'h90A1, 16'h3F17};
-      9'd299: o_value = {16'h9169, 16'h4074};
-      9'd300: o_value = {16'h9236, 16'h41CE};
-      9'd301: o_value = {16'h9307, 16'h4326};
-      9'd302: o_value = {16'h93DC, 16'h447B};
-      9'd303: o_value = {16'h94B5, 16'h45CD};
-      9'd304: o_value = {16'h9592, 16'h471D};
-      9'd305: o_value = {16'h9674, 16'h486A};
-      9'd306: o_value = {16'h9759, 16'h49B4};
-      9'd307: o_value = {16'h9843, 16'h4AFB};
-      9'd308: o_value = {16'h9930, 16'h4C40};
-      9'd309: o_value = {16'h9A22, 16'h4D81};
-      9'd310: o_value = {16'h9B17, 16'h4EC0};
-      9'd311: o_value = {16'h9C11, 16'h4FFB};
-      9'd312: o_value = {16'h9D0E, 16'h5134};
-      9'd313: o_value = {16'h9E0F, 16'h5269};
-      9'd314: o_value = {16'h9F14, 16'h539B};
-      9'd315: o_value = {16'hA01C, 16'h54CA};
-      9'd316: o_value = {16'hA129, 16'h55F6};
-      9'd317: o_value = {16'hA238, 16'h571E};
-      9'd318: o_value = {16'hA34C, 16'h5843};
-      9'd319: o_value = {16'hA463, 16'h5964};
-      9'd320: o_value = {16'hA57E, 16'h5A82};
-      9'd321: o_value = {16'hA69C, 16'h5B9D};
-      9'd322: o_value = {16'hA7BD, 16'h5CB4};
-      9'd323: o_value = {16'hA8E2, 16'h5DC8};
-      9'd324: o_value = {16'hAA0A, 16'h5ED7};
-      9'd325: o_value = {16'hAB36, 16'h5FE4};
-      9'd326: o_value = {16'hAC65, 16'h60EC};
-      9'd327: o_value = {16'hAD97, 16'h61F1};
-      9'd328: o_value = {16'hAECC, 16'h62F2};
-      9'd329: o_value = {16'hB005, 16'h63EF};
-      9'd330: o_value = {16'hB140, 16'h64E9};
-      9'd331: o_value = {16'hB27F, 16'h65DE};
-      9'd332: o_value = {16'hB3C0, 16'h66D0};
-      9'd333: o_value = {16'hB505, 16'h67BD};
-      9'd334: o_value = {16'hB64C, 16'h68A7};
-      9'd335: o_value = {16'hB796, 16'h698C};
-      9'd336: o_value = {16'hB8E3, 16'h6A6E};
-      9'd337: o_value = {16'hBA33, 16'h6B4B};
-      9'd338: o_value = {16'hBB85, 16'h6C24};
-      9'd339: o_value = {16'hBCDA, 16'h6CF9};
-      9'd340: o_value = {16'hBE32, 16'h6DCA};
-      9'd341: o_value = {16'hBF8C, 16'h6E97};
-      9'd342: o_value = {16'hC0E9, 16'h6F5F};
-      9'd343: o_value = {16'hC248, 16'h7023};
-      9'd344: o_value = {16'hC3A9, 16'h70E3};
-      9'd345: o_value = {16'hC50D, 16'h719E};
-      9'd346: o_value = {16'hC673, 16'h7255};
-      9'd347: o_value = {16'hC7DB, 16'h7308};
-      9'd348: o_value = {16'hC946, 16'h73B6};
-      9'd349: o_value = {16'hCAB2, 16'h7460};
-      9'd350: o_value = {16'hCC21, 16'h7505};
-      9'd351: o_value = {16'hCD92, 16'h75A6};
-      9'd352: o_value = {16'hCF04, 16'h7642};
-      9'd353: o_value = {16'hD079, 16'h76D9};
-      9'd354: o_value = {16'hD1EF, 16'h776C};
-      9'd355: o_value = {16'hD367, 16'h77FB};
-      9'd356: o_value = {16'hD4E1, 16'h7885};
-      9'd357: o_value = {16'hD65C, 16'h790A};
-      9'd358: o_value = {16'hD7D9, 16'h798A};
-      9'd359: o_value = {16'hD958, 16'h7A06};
-      9'd360: o_value = {16'hDAD8, 16'h7A7D};
-      9'd361: o_value = {16'hDC59, 16'h7AEF};
-      9'd362: o_value = {16'hDDDC, 16'h7B5D};
-      9'd363: o_value = {16'hDF61, 16'h7BC6};
-      9'd364: o_value = {16'hE0E6, 16'h7C2A};
-      9'd365: o_value = {16'hE26D, 16'h7C89};
-      9'd366: o_value = {16'hE3F4, 16'h7CE4};
-      9'd367: o_value = {16'hE57D, 16'h7D3A};
-      9'd368: o_value = {16'hE707, 16'h7D8A};
-      9'd369: o_value = {16'hE892, 16'h7DD6};
-      9'd370: o_value = {16'hEA1E, 16'h7E1E};
-      9'd371: o_value = {16'hEBAB, 16'h7E60};
-      9'd372: o_value = {16'hED38, 16'h7E9D};
-      9'd373: o_value = {16'hEEC6, 16'h7ED6};
-      9'd374: o_value = {16'hF055, 16'h7F0A};
-      9'd375: o_value = {16'hF1E4, 16'h7F38};
-      9'd376: o_value = {16'hF374, 16'h7F62};
-      9'd377: o_value = {16'hF505, 16'h7F87};
-      9'd378: o_value = {16'hF695, 16'h7FA7};
-      9'd379: o_value = {16'hF827, 16'h7FC2};
-      9'd380: o_value = {16'hF9B8, 16'h7FD9};
-      9'd381: o_value = {16'hFB4A, 16'h7FEA};
-      9'd382: o_value = {16'hFCDC, 16'h7FF6};
-      9'd383: o_value = {16'hFE6E, 16'h7FFE};
+    case (i_index[8:2])
+      7'd0:
+      case (i_index[1:0])
+        2'd0: o_value = {16'h7FFF, 16'h0000};
+        2'd1: o_value = {16'h7FFE, 16'hFE6E};
+        2'd2: o_value = {16'h7FF6, 16'hFCDC};
+        2'd3: o_value = {16'h7FEA, 16'hFB4A};
+      endcase
+      7'd1:
+      case (i_index[1:0])
+        2'd0: o_value = {16'h7FD9, 16'hF9B8};
+        2'd1: o_value = {16'h7FC2, 16'hF827};
+        2'd2: o_value = {16'h7FA7, 16'hF695};
+        2'd3: o_value = {16'h7F87, 16'hF505};
+      endcase
+      7'd2:
+      case (i_index[1:0])
+        2'd0: o_value = {16'h7F62, 16'hF374};
+        2'd1: o_value = {16'h7F38, 16'hF1E4};
+        2'd2: o_value = {16'h7F0A, 16'hF055};
+        2'd3: o_value = {16'h7ED6, 16'hEEC6};
+      endcase
+      7'd3:
+      case (i_index[1:0])
+        2'd0: o_value = {16'h7E9D, 16'hED38};
+        2'd1: o_value = {16'h7E60, 16'hEBAB};
+        2'd2: o_value = {16'h7E1E, 16'hEA1E};
+        2'd3: o_value = {16'h7DD6, 16'hE892};
+      endcase
+      7'd4:
+      case (i_index[1:0])
+        2'd0: o_value = {16'h7D8A, 16'hE707};
+        2'd1: o_value = {16'h7D3A, 16'hE57D};
+        2'd2: o_value = {16'h7CE4, 16'hE3F4};
+        2'd3: o_value = {16'h7C89, 16'hE26D};
+      endcase
+      7'd5:
+      case (i_index[1:0])
+        2'd0: o_value = {16'h7C2A, 16'hE0E6};
+        2'd1: o_value = {16'h7BC6, 16'hDF61};
+        2'd2: o_value = {16'h7B5D, 16'hDDDC};
+        2'd3: o_value = {16'h7AEF, 16'hDC59};
+      endcase
+      7'd6:
+      case (i_index[1:0])
+        2'd0: o_value = {16'h7A7D, 16'hDAD8};
+        2'd1: o_value = {16'h7A06, 16'hD958};
+        2'd2: o_value = {16'h798A, 16'hD7D9};
+        2'd3: o_value = {16'h790A, 16'hD65C};
+      endcase
+      7'd7:
+      case (i_index[1:0])
+        2'd0: o_value = {16'h7885, 16'hD4E1};
+        2'd1: o_value = {16'h77FB, 16'hD367};
+        2'd2: o_value = {16'h776C, 16'hD1EF};
+        2'd3: o_value = {16'h76D9, 16'hD079};
+      endcase
+      7'd8:
+      case (i_index[1:0])
+        2'd0: o_value = {16'h7642, 16'hCF04};
+        2'd1: o_value = {16'h75A6, 16'hCD92};
+        2'd2: o_value = {16'h7505, 16'hCC21};
+        2'd3: o_value = {16'h7460, 16'hCAB2};
+      endcase
+      7'd9:
+      case (i_index[1:0])
+        2'd0: o_value = {16'h73B6, 16'hC946};
+        2'd1: o_value = {16'h7308, 16'hC7DB};
+        2'd2: o_value = {16'h7255, 16'hC673};
+        2'd3: o_value = {16'h719E, 16'hC50D};
+      endcase
+      7'd10:
+      case (i_index[1:0])
+        2'd0: o_value = {16'h70E3, 16'hC3A9};
+        2'd1: o_value = {16'h7023, 16'hC248};
+        2'd2: o_value = {16'h6F5F, 16'hC0E9};
+        2'd3: o_value = {16'h6E97, 16'hBF8C};
+      endcase
+      7'd11:
+      case (i_index[1:0])
+        2'd0: o_value = {16'h6DCA, 16'hBE32};
+        2'd1: o_value = {16'h6CF9, 16'hBCDA};
+        2'd2: o_value = {16'h6C24, 16'hBB85};
+        2'd3: o_value = {16'h6B4B, 16'hBA33};
+      endcase
+      7'd12:
+      case (i_index[1:0])
+        2'd0: o_value = {16'h6A6E, 16'hB8E3};
+        2'd1: o_value = {16'h698C, 16'hB796};
+        2'd2: o_value = {16'h68A7, 16'hB64C};
+        2'd3: o_value = {16'h67BD, 16'hB505};
+      endcase
+      7'd13:
+      case (i_index[1:0])
+        2'd0: o_value = {16'h66D0, 16'hB3C0};
+        2'd1: o_value = {16'h65DE, 16'hB27F};
+        2'd2: o_value = {16'h64E9, 16'hB140};
+        2'd3: o_value = {16'h63EF, 16'hB005};
+      endcase
+      7'd14:
+      case (i_index[1:0])
+        2'd0: o_value = {16'h62F2, 16'hAECC};
+        2'd1: o_value = {16'h61F1, 16'hAD97};
+        2'd2: o_value = {16'h60EC, 16'hAC65};
+        2'd3: o_value = {16'h5FE4, 16'hAB36};
+      endcase
+      7'd15:
+      case (i_index[1:0])
+        2'd0: o_value = {16'h5ED7, 16'hAA0A};
+        2'd1: o_value = {16'h5DC8, 16'hA8E2};
+        2'd2: o_value = {16'h5CB4, 16'hA7BD};
+        2'd3: o_value = {16'h5B9D, 16'hA69C};
+      endcase
+      7'd16:
+      case (i_index[1:0])
+        2'd0: o_value = {16'h5A82, 16'hA57E};
+        2'd1: o_value = {16'h5964, 16'hA463};
+        2'd2: o_value = {16'h5843, 16'hA34C};
+        2'd3: o_value = {16'h571E, 16'hA238};
+      endcase
+      7'd17:
+      case (i_index[1:0])
+        2'd0: o_value = {16'h55F6, 16'hA129};
+        2'd1: o_value = {16'h54CA, 16'hA01C};
+        2'd2: o_value = {16'h539B, 16'h9F14};
+        2'd3: o_value = {16'h5269, 16'h9E0F};
+      endcase
+      7'd18:
+      case (i_index[1:0])
+        2'd0: o_value = {16'h5134, 16'h9D0E};
+        2'd1: o_value = {16'h4FFB, 16'h9C11};
+        2'd2: o_value = {16'h4EC0, 16'h9B17};
+        2'd3: o_value = {16'h4D81, 16'h9A22};
+      endcase
+      7'd19:
+      case (i_index[1:0])
+        2'd0: o_value = {16'h4C40, 16'h9930};
+        2'd1: o_value = {16'h4AFB, 16'h9843};
+        2'd2: o_value = {16'h49B4, 16'h9759};
+        2'd3: o_value = {16'h486A, 16'h9674};
+      endcase
+      7'd20:
+      case (i_index[1:0])
+        2'd0: o_value = {16'h471D, 16'h9592};
+        2'd1: o_value = {16'h45CD, 16'h94B5};
+        2'd2: o_value = {16'h447B, 16'h93DC};
+        2'd3: o_value = {16'h4326, 16'h9307};
+      endcase
+      7'd21:
+      case (i_index[1:0])
+        2'd0: o_value = {16'h41CE, 16'h9236};
+        2'd1: o_value = {16'h4074, 16'h9169};
+        2'd2: o_value = {16'h3F17, 16'h90A1};
+        2'd3: o_value = {16'h3DB8, 16'h8FDD};
+      endcase
+      7'd22:
+      case (i_index[1:0])
+        2'd0: o_value = {16'h3C57, 16'h8F1D};
+        2'd1: o_value = {16'h3AF3, 16'h8E62};
+        2'd2: o_value = {16'h398D, 16'h8DAB};
+        2'd3: o_value = {16'h3825, 16'h8CF8};
+      endcase
+      7'd23:
+      case (i_index[1:0])
+        2'd0: o_value = {16'h36BA, 16'h8C4A};
+        2'd1: o_value = {16'h354E, 16'h8BA0};
+        2'd2: o_value = {16'h33DF, 16'h8AFB};
+        2'd3: o_value = {16'h326E, 16'h8A5A};
+      endcase
+      7'd24:
+      case (i_index[1:0])
+        2'd0: o_value = {16'h30FC, 16'h89BE};
+        2'd1: o_value = {16'h2F87, 16'h8927};
+        2'd2: o_value = {16'h2E11, 16'h8894};
+        2'd3: o_value = {16'h2C99, 16'h8805};
+      endcase
+      7'd25:
+      case (i_index[1:0])
+        2'd0: o_value = {16'h2B1F, 16'h877B};
+        2'd1: o_value = {16'h29A4, 16'h86F6};
+        2'd2: o_value = {16'h2827, 16'h8676};
+        2'd3: o_value = {16'h26A8, 16'h85FA};
+      endcase
+      7'd26:
+      case (i_index[1:0])
+        2'd0: o_value = {16'h2528, 16'h8583};
+        2'd1: o_value = {16'h23A7, 16'h8511};
+        2'd2: o_value = {16'h2224, 16'h84A3};
+        2'd3: o_value = {16'h209F, 16'h843A};
+      endcase
+      7'd27:
+      case (i_index[1:0])
+        2'd0: o_value = {16'h1F1A, 16'h83D6};
+        2'd1: o_value = {16'h1D93, 16'h8377};
+        2'd2: o_value = {16'h1C0C, 16'h831C};
+        2'd3: o_value = {16'h1A83, 16'h82C6};
+      endcase
+      7'd28:
+      case (i_index[1:0])
+        2'd0: o_value = {16'h18F9, 16'h8276};
+        2'd1: o_value = {16'h176E, 16'h822A};
+        2'd2: o_value = {16'h15E2, 16'h81E2};
+        2'd3: o_value = {16'h1455, 16'h81A0};
+      endcase
+      7'd29:
+      case (i_index[1:0])
+        2'd0: o_value = {16'h12C8, 16'h8163};
+        2'd1: o_value = {16'h113A, 16'h812A};
+        2'd2: o_value = {16'h0FAB, 16'h80F6};
+        2'd3: o_value = {16'h0E1C, 16'h80C8};
+      endcase
+      7'd30:
+      case (i_index[1:0])
+        2'd0: o_value = {16'h0C8C, 16'h809E};
+        2'd1: o_value = {16'h0AFB, 16'h8079};
+        2'd2: o_value = {16'h096B, 16'h8059};
+        2'd3: o_value = {16'h07D9, 16'h803E};
+      endcase
+      7'd31:
+      case (i_index[1:0])
+        2'd0: o_value = {16'h0648, 16'h8027};
+        2'd1: o_value = {16'h04B6, 16'h8016};
+        2'd2: o_value = {16'h0324, 16'h800A};
+        2'd3: o_value = {16'h0192, 16'h8002};
+      endcase
+      7'd32:
+      case (i_index[1:0])
+        2'd0: o_value = {16'h0000, 16'h8000};
+        2'd1: o_value = {16'hFE6E, 16'h8002};
+        2'd2: o_value = {16'hFCDC, 16'h800A};
+        2'd3: o_value = {16'hFB4A, 16'h8016};
+      endcase
+      7'd33:
+      case (i_index[1:0])
+        2'd0: o_value = {16'hF9B8, 16'h8027};
+        2'd1: o_value = {16'hF827, 16'h803E};
+        2'd2: o_value = {16'hF695, 16'h8059};
+        2'd3: o_value = {16'hF505, 16'h8079};
+      endcase
+      7'd34:
+      case (i_index[1:0])
+        2'd0: o_value = {16'hF374, 16'h809E};
+        2'd1: o_value = {16'hF1E4, 16'h80C8};
+        2'd2: o_value = {16'hF055, 16'h80F6};
+        2'd3: o_value = {16'hEEC6, 16'h812A};
+      endcase
+      7'd35:
+      case (i_index[1:0])
+        2'd0: o_value = {16'hED38, 16'h8163};
+        2'd1: o_value = {16'hEBAB, 16'h81A0};
+        2'd2: o_value = {16'hEA1E, 16'h81E2};
+        2'd3: o_value = {16'hE892, 16'h822A};
+      endcase
+      7'd36:
+      case (i_index[1:0])
+        2'd0: o_value = {16'hE707, 16'h8276};
+        2'd1: o_value = {16'hE57D, 16'h82C6};
+        2'd2: o_value = {16'hE3F4, 16'h831C};
+        2'd3: o_value = {16'hE26D, 16'h8377};
+      endcase
+      7'd37:
+      case (i_index[1:0])
+        2'd0: o_value = {16'hE0E6, 16'h83D6};
+        2'd1: o_value = {16'hDF61, 16'h843A};
+        2'd2: o_value = {16'hDDDC, 16'h84A3};
+        2'd3: o_value = {16'hDC59, 16'h8511};
+      endcase
+      7'd38:
+      case (i_index[1:0])
+        2'd0: o_value = {16'hDAD8, 16'h8583};
+        2'd1: o_value = {16'hD958, 16'h85FA};
+        2'd2: o_value = {16'hD7D9, 16'h8676};
+        2'd3: o_value = {16'hD65C, 16'h86F6};
+      endcase
+      7'd39:
+      case (i_index[1:0])
+        2'd0: o_value = {16'hD4E1, 16'h877B};
+        2'd1: o_value = {16'hD367, 16'h8805};
+        2'd2: o_value = {16'hD1EF, 16'h8894};
+        2'd3: o_value = {16'hD079, 16'h8927};
+      endcase
+      7'd40:
+      case (i_index[1:0])
+        2'd0: o_value = {16'hCF04, 16'h89BE};
+        2'd1: o_value = {16'hCD92, 16'h8A5A};
+        2'd2: o_value = {16'hCC21, 16'h8AFB};
+        2'd3: o_value = {16'hCAB2, 16'h8BA0};
+      endcase
+      7'd41:
+      case (i_index[1:0])
+        2'd0: o_value = {16'hC946, 16'h8C4A};
+        2'd1: o_value = {16'hC7DB, 16'h8CF8};
+        2'd2: o_value = {16'hC673, 16'h8DAB};
+        2'd3: o_value = {16'hC50D, 16'h8E62};
+      endcase
+      7'd42:
+      case (i_index[1:0])
+        2'd0: o_value = {16'hC3A9, 16'h8F1D};
+        2'd1: o_value = {16'hC248, 16'h8FDD};
+        2'd2: o_value = {16'hC0E9, 16'h90A1};
+        2'd3: o_value = {16'hBF8C, 16'h9169};
+      endcase
+      7'd43:
+      case (i_index[1:0])
+        2'd0: o_value = {16'hBE32, 16'h9236};
+        2'd1: o_value = {16'hBCDA, 16'h9307};
+        2'd2: o_value = {16'hBB85, 16'h93DC};
+        2'd3: o_value = {16'hBA33, 16'h94B5};
+      endcase
+      7'd44:
+      case (i_index[1:0])
+        2'd0: o_value = {16'hB8E3, 16'h9592};
+        2'd1: o_value = {16'hB796, 16'h9674};
+        2'd2: o_value = {16'hB64C, 16'h9759};
+        2'd3: o_value = {16'hB505, 16'h9843};
+      endcase
+      7'd45:
+      case (i_index[1:0])
+        2'd0: o_value = {16'hB3C0, 16'h9930};
+        2'd1: o_value = {16'hB27F, 16'h9A22};
+        2'd2: o_value = {16'hB140, 16'h9B17};
+        2'd3: o_value = {16'hB005, 16'h9C11};
+      endcase
+      7'd46:
+      case (i_index[1:0])
+        2'd0: o_value = {16'hAECC, 16'h9D0E};
+        2'd1: o_value = {16'hAD97, 16'h9E0F};
+        2'd2: o_value = {16'hAC65, 16'h9F14};
+        2'd3: o_value = {16'hAB36, 16'hA01C};
+      endcase
+      7'd47:
+      case (i_index[1:0])
+        2'd0: o_value = {16'hAA0A, 16'hA129};
+        2'd1: o_value = {16'hA8E2, 16'hA238};
+        2'd2: o_value = {16'hA7BD, 16'hA34C};
+        2'd3: o_value = {16'hA69C, 16'hA463};
+      endcase
+      7'd48:
+      case (i_index[1:0])
+        2'd0: o_value = {16'hA57E, 16'hA57E};
+        2'd1: o_value = {16'hA463, 16'hA69C};
+        2'd2: o_value = {16'hA34C, 16'hA7BD};
+        2'd3: o_value = {16'hA238, 16'hA8E2};
+      endcase
+      7'd49:
+      case (i_index[1:0])
+        2'd0: o_value = {16'hA129, 16'hAA0A};
+        2'd1: o_value = {16'hA01C, 16'hAB36};
+        2'd2: o_value = {16'h9F14, 16'hAC65};
+        2'd3: o_value = {16'h9E0F, 16'hAD97};
+      endcase
+      7'd50:
+      case (i_index[1:0])
+        2'd0: o_value = {16'h9D0E, 16'hAECC};
+        2'd1: o_value = {16'h9C11, 16'hB005};
+        2'd2: o_value = {16'h9B17, 16'hB140};
+        2'd3: o_value = {16'h9A22, 16'hB27F};
+      endcase
+      7'd51:
+      case (i_index[1:0])
+        2'd0: o_value = {16'h9930, 16'hB3C0};
+        2'd1: o_value = {16'h9843, 16'hB505};
+        2'd2: o_value = {16'h9759, 16'hB64C};
+        2'd3: o_value = {16'h9674, 16'hB796};
+      endcase
+      7'd52:
+      case (i_index[1:0])
+        2'd0: o_value = {16'h9592, 16'hB8E3};
+        2'd1: o_value = {16'h94B5, 16'hBA33};
+        2'd2: o_value = {16'h93DC, 16'hBB85};
+        2'd3: o_value = {16'h9307, 16'hBCDA};
+      endcase
+      7'd53:
+      case (i_index[1:0])
+        2'd0: o_value = {16'h9236, 16'hBE32};
+        2'd1: o_value = {16'h9169, 16'hBF8C};
+        2'd2: o_value = {16'h90A1, 16'hC0E9};
+        2'd3: o_value = {16'h8FDD, 16'hC248};
+      endcase
+      7'd54:
+      case (i_index[1:0])
+        2'd0: o_value = {16'h8F1D, 16'hC3A9};
+        2'd1: o_value = {16'h8E62, 16'hC50D};
+        2'd2: o_value = {16'h8DAB, 16'hC673};
+        2'd3: o_value = {16'h8CF8, 16'hC7DB};
+      endcase
+      7'd55:
+      case (i_index[1:0])
+        2'd0: o_value = {16'h8C4A, 16'hC946};
+        2'd1: o_value = {16'h8BA0, 16'hCAB2};
+        2'd2: o_value = {16'h8AFB, 16'hCC21};
+        2'd3: o_value = {16'h8A5A, 16'hCD92};
+      endcase
+      7'd56:
+      case (i_index[1:0])
+        2'd0: o_value = {16'h89BE, 16'hCF04};
+        2'd1: o_value = {16'h8927, 16'hD079};
+        2'd2: o_value = {16'h8894, 16'hD1EF};
+        2'd3: o_value = {16'h8805, 16'hD367};
+      endcase
+      7'd57:
+      case (i_index[1:0])
+        2'd0: o_value = {16'h877B, 16'hD4E1};
+        2'd1: o_value = {16'h86F6, 16'hD65C};
+        2'd2: o_value = {16'h8676, 16'hD7D9};
+        2'd3: o_value = {16'h85FA, 16'hD958};
+      endcase
+      7'd58:
+      case (i_index[1:0])
+        2'd0: o_value = {16'h8583, 16'hDAD8};
+        2'd1: o_value = {16'h8511, 16'hDC59};
+        2'd2: o_value = {16'h84A3, 16'hDDDC};
+        2'd3: o_value = {16'h843A, 16'hDF61};
+      endcase
+      7'd59:
+      case (i_index[1:0])
+        2'd0: o_value = {16'h83D6, 16'hE0E6};
+        2'd1: o_value = {16'h8377, 16'hE26D};
+        2'd2: o_value = {16'h831C, 16'hE3F4};
+        2'd3: o_value = {16'h82C6, 16'hE57D};
+      endcase
+      7'd60:
+      case (i_index[1:0])
+        2'd0: o_value = {16'h8276, 16'hE707};
+        2'd1: o_value = {16'h822A, 16'hE892};
+        2'd2: o_value = {16'h81E2, 16'hEA1E};
+        2'd3: o_value = {16'h81A0, 16'hEBAB};
+      endcase
+      7'd61:
+      case (i_index[1:0])
+        2'd0: o_value = {16'h8163, 16'hED38};
+        2'd1: o_value = {16'h812A, 16'hEEC6};
+        2'd2: o_value = {16'h80F6, 16'hF055};
+        2'd3: o_value = {16'h80C8, 16'hF1E4};
+      endcase
+      7'd62:
+      case (i_index[1:0])
+        2'd0: o_value = {16'h809E, 16'hF374};
+        2'd1: o_value = {16'h8079, 16'hF505};
+        2'd2: o_value = {16'h8059, 16'hF695};
+        2'd3: o_value = {16'h803E, 16'hF827};
+      endcase
+      7'd63:
+      case (i_index[1:0])
+        2'd0: o_value = {16'h8027, 16'hF9B8};
+        2'd1: o_value = {16'h8016, 16'hFB4A};
+        2'd2: o_value = {16'h800A, 16'hFCDC};
+        2'd3: o_value = {16'h8002, 16'hFE6E};
+      endcase
+      7'd64:
+      case (i_index[1:0])
+        2'd0: o_value = {16'h8000, 16'h0000};
+        2'd1: o_value = {16'h8002, 16'h0192};
+        2'd2: o_value = {16'h800A, 16'h0324};
+        2'd3: o_value = {16'h8016, 16'h04B6};
+      endcase
+      7'd65:
+      case (i_index[1:0])
+        2'd0: o_value = {16'h8027, 16'h0648};
+        2'd1: o_value = {16'h803E, 16'h07D9};
+        2'd2: o_value = {16'h8059, 16'h096B};
+        2'd3: o_value = {16'h8079, 16'h0AFB};
+      endcase
+      7'd66:
+      case (i_index[1:0])
+        2'd0: o_value = {16'h809E, 16'h0C8C};
+        2'd1: o_value = {16'h80C8, 16'h0E1C};
+        2'd2: o_value = {16'h80F6, 16'h0FAB};
+        2'd3: o_value = {16'h812A, 16'h113A};
+      endcase
+      7'd67:
+      case (i_index[1:0])
+        2'd0: o_value = {16'h8163, 16'h12C8};
+        2'd1: o_value = {16'h81A0, 16'h1455};
+        2'd2: o_value = {16'h81E2, 16'h15E2};
+        2'd3: o_value = {16'h822A, 16'h176E};
+      endcase
+      7'd68:
+      case (i_index[1:0])
+        2'd0: o_value = {16'h8276, 16'h18F9};
+        2'd1: o_value = {16'h82C6, 16'h1A83};
+        2'd2: o_value = {16'h831C, 16'h1C0C};
+        2'd3: o_value = {16'h8377, 16'h1D93};
+      endcase
+      7'd69:
+      case (i_index[1:0])
+        2'd0: o_value = {16'h83D6, 16'h1F1A};
+        2'd1: o_value = {16'h843A, 16'h209F};
+        2'd2: o_value = {16'h84A3, 16'h2224};
+        2'd3: o_value = {16'h8511, 16'h23A7};
+      endcase
+      7'd70:
+      case (i_index[1:0])
+        2'd0: o_value = {16'h8583, 16'h2528};
+        2'd1: o_value = {16'h85FA, 16'h26A8};
+        2'd2: o_value = {16'h8676, 16'h2827};
+        2'd3: o_value = {16'h86F6, 16'h29A4};
+      endcase
+      7'd71:
+      case (i_index[1:0])
+        2'd0: o_value = {16'h877B, 16'h2B1F};
+        2'd1: o_value = {16'h8805, 16'h2C99};
+        2'd2: o_value = {16'h8894, 16'h2E11};
+        2'd3: o_value = {16'h8927, 16'h2F87};
+      endcase
+      7'd72:
+      case (i_index[1:0])
+        2'd0: o_value = {16'h89BE, 16'h30FC};
+        2'd1: o_value = {16'h8A5A, 16'h326E};
+        2'd2: o_value = {16'h8AFB, 16'h33DF};
+        2'd3: o_value = {16'h8BA0, 16'h354E};
+      endcase
+      7'd73:
+      case (i_index[1:0])
+        2'd0: o_value = {16'h8C4A, 16'h36BA};
+        2'd1: o_value = {16'h8CF8, 16'h3825};
+        2'd2: o_value = {16'h8DAB, 16'h398D};
+        2'd3: o_value = {16'h8E62, 16'h3AF3};
+      endcase
+      7'd74:
+      case (i_index[1:0])
+        2'd0: o_value = {16'h8F1D, 16'h3C57};
+        2'd1: o_value = {16'h8FDD, 16'h3DB8};
+        2'd2: o_value = {16'h90A1, 16'h3F17};
+        2'd3: o_value = {16'h9169, 16'h4074};
+      endcase
+      7'd75:
+      case (i_index[1:0])
+        2'd0: o_value = {16'h9236, 16'h41CE};
+        2'd1: o_value = {16'h9307, 16'h4326};
+        2'd2: o_value = {16'h93DC, 16'h447B};
+        2'd3: o_value = {16'h94B5, 16'h45CD};
+      endcase
+      7'd76:
+      case (i_index[1:0])
+        2'd0: o_value = {16'h9592, 16'h471D};
+        2'd1: o_value = {16'h9674, 16'h486A};
+        2'd2: o_value = {16'h9759, 16'h49B4};
+        2'd3: o_value = {16'h9843, 16'h4AFB};
+      endcase
+      7'd77:
+      case (i_index[1:0])
+        2'd0: o_value = {16'h9930, 16'h4C40};
+        2'd1: o_value = {16'h9A22, 16'h4D81};
+        2'd2: o_value = {16'h9B17, 16'h4EC0};
+        2'd3: o_value = {16'h9C11, 16'h4FFB};
+      endcase
+      7'd78:
+      case (i_index[1:0])
+        2'd0: o_value = {16'h9D0E, 16'h5134};
+        2'd1: o_value = {16'h9E0F, 16'h5269};
+        2'd2: o_value = {16'h9F14, 16'h539B};
+        2'd3: o_value = {16'hA01C, 16'h54CA};
+      endcase
+      7'd79:
+      case (i_index[1:0])
+        2'd0: o_value = {16'hA129, 16'h55F6};
+        2'd1: o_value = {16'hA238, 16'h571E};
+        2'd2: o_value = {16'hA34C, 16'h5843};
+        2'd3: o_value = {16'hA463, 16'h5964};
+      endcase
+      7'd80:
+      case (i_index[1:0])
+        2'd0: o_value = {16'hA57E, 16'h5A82};
+        2'd1: o_value = {16'hA69C, 16'h5B9D};
+        2'd2: o_value = {16'hA7BD, 16'h5CB4};
+        2'd3: o_value = {16'hA8E2, 16'h5DC8};
+      endcase
+      7'd81:
+      case (i_index[1:0])
+        2'd0: o_value = {16'hAA0A, 16'h5ED7};
+        2'd1: o_value = {16'hAB36, 16'h5FE4};
+        2'd2: o_value = {16'hAC65, 16'h60EC};
+        2'd3: o_value = {16'hAD97, 16'h61F1};
+      endcase
+      7'd82:
+      case (i_index[1:0])
+        2'd0: o_value = {16'hAECC, 16'h62F2};
+        2'd1: o_value = {16'hB005, 16'h63EF};
+        2'd2: o_value = {16'hB140, 16'h64E9};
+        2'd3: o_value = {16'hB27F, 16'h65DE};
+      endcase
+      7'd83:
+      case (i_index[1:0])
+        2'd0: o_value = {16'hB3C0, 16'h66D0};
+        2'd1: o_value = {16'hB505, 16'h67BD};
+        2'd2: o_value = {16'hB64C, 16'h68A7};
+        2'd3: o_value = {16'hB796, 16'h698C};
+      endcase
+      7'd84:
+      case (i_index[1:0])
+        2'd0: o_value = {16'hB8E3, 16'h6A6E};
+        2'd1: o_value = {16'hBA33, 16'h6B4B};
+        2'd2: o_value = {16'hBB85, 16'h6C24};
+        2'd3: o_value = {16'hBCDA, 16'h6CF9};
+      endcase
+      7'd85:
+      case (i_index[1:0])
+        2'd0: o_value = {16'hBE32, 16'h6DCA};
+        2'd1: o_value = {16'hBF8C, 16'h6E97};
+        2'd2: o_value = {16'hC0E9, 16'h6F5F};
+        2'd3: o_value = {16'hC248, 16'h7023};
+      endcase
+      7'd86:
+      case (i_index[1:0])
+        2'd0: o_value = {16'hC3A9, 16'h70E3};
+        2'd1: o_value = {16'hC50D, 16'h719E};
+        2'd2: o_value = {16'hC673, 16'h7255};
+        2'd3: o_value = {16'hC7DB, 16'h7308};
+      endcase
+      7'd87:
+      case (i_index[1:0])
+        2'd0: o_value = {16'hC946, 16'h73B6};
+        2'd1: o_value = {16'hCAB2, 16'h7460};
+        2'd2: o_value = {16'hCC21, 16'h7505};
+        2'd3: o_value = {16'hCD92, 16'h75A6};
+      endcase
+      7'd88:
+      case (i_index[1:0])
+        2'd0: o_value = {16'hCF04, 16'h7642};
+        2'd1: o_value = {16'hD079, 16'h76D9};
+        2'd2: o_value = {16'hD1EF, 16'h776C};
+        2'd3: o_value = {16'hD367, 16'h77FB};
+      endcase
+      7'd89:
+      case (i_index[1:0])
+        2'd0: o_value = {16'hD4E1, 16'h7885};
+        2'd1: o_value = {16'hD65C, 16'h790A};
+        2'd2: o_value = {16'hD7D9, 16'h798A};
+        2'd3: o_value = {16'hD958, 16'h7A06};
+      endcase
+      7'd90:
+      case (i_index[1:0])
+        2'd0: o_value = {16'hDAD8, 16'h7A7D};
+        2'd1: o_value = {16'hDC59, 16'h7AEF};
+        2'd2: o_value = {16'hDDDC, 16'h7B5D};
+        2'd3: o_value = {16'hDF61, 16'h7BC6};
+      endcase
+      7'd91:
+      case (i_index[1:0])
+        2'd0: o_value = {16'hE0E6, 16'h7C2A};
+        2'd1: o_value = {16'hE26D, 16'h7C89};
+        2'd2: o_value = {16'hE3F4, 16'h7CE4};
+        2'd3: o_value = {16'hE57D, 16'h7D3A};
+      endcase
+      7'd92:
+      case (i_index[1:0])
+        2'd0: o_value = {16'hE707, 16'h7D8A};
+        2'd1: o_value = {16'hE892, 16'h7DD6};
+        2'd2: o_value = {16'hEA1E, 16'h7E1E};
+        2'd3: o_value = {16'hEBAB, 16'h7E60};
+      endcase
+      7'd93:
+      case (i_index[1:0])
+        2'd0: o_value = {16'hED38, 16'h7E9D};
+        2'd1: o_value = {16'hEEC6, 16'h7ED6};
+        2'd2: o_value = {16'hF055, 16'h7F0A};
+        2'd3: o_value = {16'hF1E4, 16'h7F38};
+      endcase
+      7'd94:
+      case (i_index[1:0])
+        2'd0: o_value = {16'hF374, 16'h7F62};
+        2'd1: o_value = {16'hF505, 16'h7F87};
+        2'd2: o_value = {16'hF695, 16'h7FA7};
+        2'd3: o_value = {16'hF827, 16'h7FC2};
+      endcase
+      7'd95:
+      case (i_index[1:0])
+        2'd0: o_value = {16'hF9B8, 16'h7FD9};
+        2'd1: o_value = {16'hFB4A, 16'h7FEA};
+        2'd2: o_value = {16'hFCDC, 16'h7FF6};
+        2'd3: o_value = {16'hFE6E, 16'h7FFE};
+      endcase
       default: o_value = 32'h0000_0000;
     endcase
   end

@@ -16,6 +16,7 @@ from dv.model.config import Config
 
 RTL = [
     "rtl/tdbs_dbsm_pkg.sv",
+    "rtl/tdbs_dbsm_asin_lut.sv",
     "rtl/tdbs_dbsm_trig_rom.sv",
     "rtl/tdbs_dbsm_reader.sv",
     "rtl/tdbs_dbsm_unwrap.sv",
