@@ -37,10 +37,16 @@ PRIM_TOPS := tdbs_skid \
 PIP_PACKAGES := cocotb==2.1.0 cocotbext-axi==0.1.28 numpy scipy pytest pytest-xdist
 TEST_JOBS    ?= 4
 
-ORFS_MAKE  = $(MAKE) -C $(BUILD)/syn -f $(FLOW_HOME)/Makefile \
-             DESIGN_CONFIG=$(ROOT)/syn/config.mk WORK_HOME=$(BUILD)/syn
+DESIGN_NAME ?= tdbs_top
+export DESIGN_NAME
 
-.PHONY: all lint elab test formal latency test-long mutants venv format format-check synth pnr clean
+ORFS_MAKE   = $(MAKE) -C $(BUILD)/syn -f $(FLOW_HOME)/Makefile \
+              DESIGN_CONFIG=$(ROOT)/syn/config.mk WORK_HOME=$(BUILD)/syn
+ORFS_QUERY  = $(ORFS_MAKE) -s --no-print-directory
+STA_NETLIST = $(BUILD)/syn/results/asap7/$(DESIGN_NAME)/base/1_2_yosys.v
+STA_DIR     = $(BUILD)/syn/sta/$(DESIGN_NAME)
+
+.PHONY: all lint elab test formal latency test-long mutants venv format format-check synth sta pnr clean
 
 all: lint elab test
 
@@ -124,11 +130,25 @@ format-check:
 # =============================================================================
 synth:
 	mkdir -p $(BUILD)/syn
-	$(ORFS_MAKE) synth
+	TMPDIR=/tmp $(ORFS_MAKE) synth
 
+# Slow-corner timing of the synthesized netlist, before placement
+sta:
+	rm -rf $(STA_DIR)
+	mkdir -p $(STA_DIR)
+	test -s $(STA_NETLIST)
+	STA_LIBS="$$($(ORFS_QUERY) print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')" \
+	STA_SDC="$$($(ORFS_QUERY) print-SDC_FILE | sed -n 's/^SDC_FILE: //p')" \
+	STA_NETLIST=$(STA_NETLIST) STA_TOP=$(DESIGN_NAME) STA_REPORT_DIR=$(STA_DIR) \
+	  sta -no_init -exit syn/sta.tcl > $(STA_DIR)/sta.log 2>&1
+	! grep -q '^Error' $(STA_DIR)/sta.log
+	python3 syn/sta_report.py $(STA_DIR) | tee $(STA_DIR)/sta_report.txt
+
+# One layout at a time: the whole block needs more memory than the machine has
 pnr:
 	mkdir -p $(BUILD)/syn
-	$(ORFS_MAKE) route
+	TMPDIR=/tmp $(ORFS_MAKE) route
+	TMPDIR=/tmp $(ORFS_MAKE) finish
 
 clean:
 	rm -rf $(BUILD)/sim $(BUILD)/lint $(BUILD)/elab $(BUILD)/syn $(BUILD)/mutants $(BUILD)/formal

@@ -13,13 +13,25 @@ export DESIGN_NAME    ?= tdbs_top
 export DESIGN_NICKNAME ?= $(DESIGN_NAME)
 
 export VERILOG_FILES  ?= $(addprefix $(REPO_DIR)/,$(shell grep -v '^\s*$$' $(REPO_DIR)/rtl/tdbs_syn.f))
+
+# A unit run (DESIGN_NAME=tdbs_rfft and the like) takes the unit budget
+ifeq ($(DESIGN_NAME),tdbs_top)
 export SDC_FILE        = $(SYN_DIR)/constraint.sdc
+else
+export SDC_FILE        = $(SYN_DIR)/unit.sdc
+endif
+
+export NUM_CORES      ?= $(shell nproc)
 
 # =============================================================================
 # Synthesis
 # =============================================================================
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc
+
+# Flat ABC mapping of the whole block did not finish in 50 minutes, so every
+# module above the platform's keep size is mapped on its own
+export SYNTH_HIERARCHICAL = 1
 
 # The adder map is left empty so that Yosys keeps its own adder mapping
 export ADDER_MAP_FILE :=
