@@ -11,6 +11,7 @@ module tdbs_dbf_quarter_rom (
 );
 
   always_comb begin
+    // Nested on the two low bits, so Yosys keeps the table as logic
     case (i_index[8:2])
       7'd0:
       case (i_index[1:0])

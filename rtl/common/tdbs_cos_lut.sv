@@ -11,6 +11,7 @@ module tdbs_cos_lut (
 );
 
   always_comb begin
+    // Nested on the two low bits, so Yosys keeps the table as logic
     case (i_sine[10:2])
       9'd0:
       case (i_sine[1:0])

@@ -10,6 +10,7 @@ module tdbs_log_lut (
 );
 
   always_comb begin
+    // Nested on the two low bits, so Yosys keeps the table as logic
     case (i_mant[7:2])
       6'd0:
       case (i_mant[1:0])

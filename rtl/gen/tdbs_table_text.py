@@ -40,7 +40,8 @@ def case_table(index, index_width, output, values, default, indent="    "):
     every index past the end of values.
     """
     high_width = index_width - GROUP_BITS
-    lines = [f"{indent}case ({index}[{index_width - 1}:{GROUP_BITS}])\n"]
+    lines = [f"{indent}// Nested on the two low bits, so Yosys keeps the table as logic\n",
+             f"{indent}case ({index}[{index_width - 1}:{GROUP_BITS}])\n"]
     for high in range((len(values) + GROUP - 1) // GROUP):
         lines.append(f"{indent}  {high_width}'d{high}:\n")
         lines.append(f"{indent}  case ({index}[{GROUP_BITS - 1}:0])\n")
