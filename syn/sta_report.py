@@ -27,10 +27,12 @@ def read(path):
     return path.read_text().splitlines()
 
 
-def unit_of(name, kind):
+def unit_of(pin, kind):
+    """Child instance of the top that holds a path's start or end pin."""
     if kind in ("input", "output"):
         return "port"
-    return name.split("/")[0] if "/" in name else "top"
+    parts = pin.split("/")
+    return parts[0] if len(parts) > 2 else "top"
 
 
 def parse_summary(lines):
@@ -102,9 +104,10 @@ def main():
     if not macros:
         print("  none")
     print()
-    print(f"{'Unit':<12} {'Cells':>9} {'Flops':>8} {'Area (um2)':>12}")
+    width = max(len(unit) for unit in units)
+    print(f"{'Unit':<{width}} {'Cells':>9} {'Flops':>8} {'Area (um2)':>12}")
     for unit, (count, flops, area) in sorted(units.items(), key=lambda item: -item[1][2]):
-        print(f"{unit:<12} {count:9d} {flops:8d} {area:12.1f}")
+        print(f"{unit:<{width}} {count:9d} {flops:8d} {area:12.1f}")
     print()
     print(f"{PATH_COUNT} worst paths")
     print(f"{'Slack (ps)':>10}  {'From':<10} {'To':<10} Startpoint -> Endpoint")
