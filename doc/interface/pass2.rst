@@ -93,7 +93,7 @@ Speed and heading follow by vectoring:
    SPEED = min(2^24 − 1, comp_22(x_V))          (unsigned Q8.16 m/s)
    HEADING = rnd_8(z_V) mod 2^16                 (16-bit angle ψ_v)
 
-The CORDIC registers are 30 bits wide. The yaw rate of the result is ω.
+The CORDIC registers are 30 bits wide.
 
 9.4 Ego health
 --------------
@@ -116,7 +116,8 @@ Bit    Name          Meaning
 3      YAW_FRESH     CAN_YAW fresh
 4      SRC_CAN       The result uses the CAN velocity (the radar fit is not valid)
 5      SRC_RADAR     The result uses the radar fit
-7:6    reserved      0
+6      YAW_HELD      CAN_YAW is stale, so the yaw rate of the result is 0
+7      reserved      0
 15:8   FIT           Radar-fit status (section 9.5.6)
 =====  ============  ==============================================================
 
@@ -125,16 +126,22 @@ GOOD, SPEED_RANGE is NOT IN_RANGE, and CAN_STALE is set when SPEED_FRESH or
 YAW_FRESH is 0. ``EGO_SPEED`` and ``EGO_HEADING`` are SPEED and HEADING.
 
 The ego result passed to pass 2 and the grid holds v_x, v_y (signed Q8.16),
-SPEED, HEADING, the health word, GOOD, IN_RANGE and the yaw rate ω.
+SPEED, HEADING, the health word, GOOD, IN_RANGE and the yaw rate. The yaw
+rate is ω when YAW_FRESH = 1 and 0 otherwise, so a stale yaw rate never
+turns the grid pose. The pose rotation is held instead, and YAW_HELD and
+CAN_STALE report it.
 
 9.5 Radar fit
 -------------
 
 The radar fit estimates the sensor velocity from the frame's detections with
-64 hypotheses, each solved from a pair of detections, and a least-squares
-refit on the inliers of the best one. It follows the CAN velocity of section
-9.3, and the two are fused and gated before the vectoring. The table lists the
-constants of the fit.
+64 hypotheses, each solved from a pair of detections, and two least-squares
+refits, the first on the inliers of the best hypothesis and the second on a
+narrower band around the first refit. With fresh CAN the consensus is held to
+the CAN velocity, so a group of movers travelling together (a traffic jam)
+cannot outvote the stationary world. The fit follows the CAN velocity of
+section 9.3, and the two are fused and gated before the vectoring. The table
+lists the constants of the fit.
 
 ============  =========  ============================================================
 Constant      Value      Meaning
@@ -144,7 +151,11 @@ DET_MIN       4,194,304  Smallest |D| of a hypothesis pair, 2^22 (|sin Δθ| of 
 TOL           96         Inlier tolerance at standstill, Q.8 m/s (0.375 m/s)
 TOL_SHIFT     6          Growth of the tolerance, 2^−6 of |u_x| + |u_y|
 MIN_INLIERS   16         Smallest refit inlier count of a valid fit
-JUMP_GATE     131,072    Largest change from the previous good result, Q8.16 (2 m/s)
+NARROW        1          Tolerance shift of the second refit (half the first tolerance)
+JUMP_GATE     131,072    Change from the previous good result allowed at age 0, Q8.16 (2 m/s)
+ACC_STEP      825        Growth of the jump gate, Q8.16 per 2^20 ns (about 12 m/s²)
+AGE_SHIFT     20         Age unit of the jump gate, 2^20 ns (about 1.05 ms)
+AGE_MAX       65,535     Largest age in units of 2^AGE_SHIFT ns
 ============  =========  ============================================================
 
 9.5.1 Prediction
@@ -152,13 +163,21 @@ JUMP_GATE     131,072    Largest change from the previous good result, Q8.16 (2 
 
 The unit keeps the last result it delivered with GOOD = 1, its v_x^P and
 v_y^P and the time T^P of that frame. A hardware or soft reset clears it, and
-a flushed frame leaves it unchanged. The previous result is usable (P = 1)
-when one is kept, T^P ≤ T and T − T^P ≤ ``CAN_MAX_AGE``. CAN is fresh (C = 1)
-when SPEED_FRESH and YAW_FRESH are both 1.
+a flushed frame leaves it unchanged. H = 1 when a result is kept. The
+previous result is usable for prediction (P = 1) when H = 1, T^P ≤ T and
+T − T^P ≤ ``CAN_MAX_AGE``. CAN is fresh (C = 1) when SPEED_FRESH and
+YAW_FRESH are both 1.
 
 The predicted velocity is (v_x, v_y) of section 9.3 when C = 1, otherwise
 (v_x^P, v_y^P) when P = 1. Neither gives no prediction. With a prediction,
 vx10 and vy10 are rnd_6 of its two components.
+
+When C = 1 the consensus also uses the reference velocity (Q8.8 m/s)
+
+   r_x = clamp(rnd_8(v_x^C), −32,767, 32,767),  r_y = clamp(rnd_8(v_y^C), −32,767, 32,767)
+
+with (v_x^C, v_y^C) the CAN velocity of section 9.3. When C = 0 there is no
+reference.
 
 9.5.2 Fit list
 ~~~~~~~~~~~~~~
@@ -199,6 +218,17 @@ u_x is negative when N_x and D have opposite signs, and u_y likewise. The
 hypothesis is rejected when |D| < DET_MIN or when |u_x| or |u_y| is 32,767
 or more.
 
+With a reference and M ≥ 2, hypothesis 0 is the reference itself,
+u = (r_x, r_y), and is never rejected. Its two draws are still made, so
+every other hypothesis keeps its pair. Every hypothesis j ≥ 1 that is not
+rejected by the tests above is rejected when
+
+   |u_x − r_x| + |u_y − r_y| > ``EGO_GATE``       (Q8.8 m/s)
+
+because its refit would disagree with CAN. A jam hypothesis is then never
+counted, and the reference keeps one hypothesis on the stationary band even
+when no drawn pair lies on it.
+
 9.5.4 Consensus
 ~~~~~~~~~~~~~~~
 
@@ -215,7 +245,8 @@ There is none when every n_j is 0.
 9.5.5 Refit
 ~~~~~~~~~~~
 
-The inliers of u_{j*}, by the same test, give the exact sums
+The refit runs twice. The first pass takes the inliers of u_{j*}, by the
+test of section 9.5.4. Each pass gives the exact sums over its inliers
 
    K = number of inliers,  S_cc = Σ c²,  S_ss = Σ s²,  S_cs = Σ c·s,
    S_wc = Σ w·c,  S_ws = Σ w·s
@@ -230,13 +261,34 @@ The normal equations are solved by Cramer's rule:
    |v_x^F| = floor(65,536·|X| / Δ),  |v_y^F| = floor(65,536·|Y| / Δ)   (Q8.16 m/s)
 
 v_x^F is negative when X is positive and v_y^F is negative when Y is
-positive. The fit is valid (F = 1) when a best hypothesis exists and
+positive. A pass is solvable when
 
-   K ≥ MIN_INLIERS,  4·K ≥ M,  Δ > 0,  16·Δ ≥ A·B
+   K ≥ MIN_INLIERS,  Δ > 0,  16·Δ ≥ A·B
 
 and both magnitudes are below 2^23 − 1. The test on Δ rejects inlier sets
-whose azimuths lie too close together to separate v_x from v_y. K is 0 when
-there is no best hypothesis. With N ≤ 1,024 the values stay within these
+whose azimuths lie too close together to separate v_x from v_y.
+
+The first pass runs when a best hypothesis exists. It is valid when it is
+solvable and 4·K ≥ M. Its result (v_x^1, v_y^1) gives the centre and the
+tolerance of the second pass:
+
+   u'_x = clamp(rnd_8(v_x^1), −32,767, 32,767),  u'_y = clamp(rnd_8(v_y^1), −32,767, 32,767)
+   τ' = (TOL + ((|u'_x| + |u'_y|) >> TOL_SHIFT)) >> NARROW
+
+An entry is an inlier of the second pass when
+
+   |32,768·w + u'_x·c + 32·u'_y·s| ≤ 32,768·τ'
+
+The second pass runs only when the first is valid, and it is valid when it is
+solvable. Its count need not reach M/4, because the narrow band drops part of
+the stationary entries. The fit is valid (F = 1) when both passes are valid,
+and (v_x^F, v_y^F) is the result of the second pass. The narrow band leaves
+out movers about 1 m/s from the stationary band, which the first tolerance
+admits at speed.
+
+K_F, reported in the health word, is K of the second pass when it runs, K of
+the first pass when only the first runs, and 0 when there is no best
+hypothesis. With N ≤ 1,024 the values of either pass stay within these
 bounds: |D| < 2^26, |N_x| and |N_y| < 2^31, A and B < 2^24, |E| < 2^24,
 |U| and |V| < 2^31, Δ < 2^48, |X| and |Y| < 2^56.
 
@@ -248,15 +300,25 @@ the gates are
 
    (v_x, v_y) = (v_x^F, v_y^F) when F = 1, otherwise (v_x^C, v_y^C)
    DISAGREE = F ∧ C ∧ (|v_x^F − v_x^C| + |v_y^F − v_y^C| > 256·EGO_GATE)
-   JUMP = P ∧ (|v_x − v_x^P| + |v_y − v_y^P| > JUMP_GATE)
+   JUMP = ¬C ∧ H ∧ (|v_x − v_x^P| + |v_y − v_y^P| > J)
    GOOD = (F ∨ C) ∧ ¬DISAGREE ∧ ¬JUMP
+
+The jump gate J grows with the age a of the kept result:
+
+   a = T − T^P when T^P ≤ T, otherwise 0     (64-bit unsigned, ns)
+   J = JUMP_GATE + ACC_STEP·min(a >> AGE_SHIFT, AGE_MAX)     (Q8.16 m/s)
+
+J never lapses, so a radar-only result is never good when it has moved from
+the last good result by more than the acceleration limit allows for the time
+between them. With fresh CAN the jump gate does not apply, because the
+disagreement gate already holds the result to CAN. J is below 2^26.
 
 The sum of the component differences is never below the difference of the
 two speeds, so GOOD is 0 whenever both sources are valid and their speeds
 differ by more than ``EGO_GATE``. SPEED and HEADING follow from (v_x, v_y) by
 the vectoring of section 9.3, IN_RANGE is defined in section 9.4, and the
-yaw rate is ω. A result with GOOD = 1 becomes the kept previous result, with
-T^P = T.
+yaw rate is given in section 9.4. A result with GOOD = 1 becomes the kept
+previous result, with T^P = T.
 
 The table gives the FIT field, bits 15:8 of the health word.
 
@@ -265,10 +327,10 @@ Bit    Name        Meaning
 =====  ==========  ===============================================================
 8      FIT_VALID   F, the radar fit is valid
 9      DISAGREE    Fit and fresh CAN differ beyond ``EGO_GATE``
-10     JUMP        The result differs from the previous good result beyond JUMP_GATE
+10     JUMP        The result differs from the previous good result beyond J
 11     PRED_CAN    The unwrap was predicted from CAN (C)
 12     PRED_PREV   The unwrap was predicted from the previous good result (¬C ∧ P)
-15:13  INLIERS     min(7, K >> 4)
+15:13  INLIERS     min(7, K_F >> 4)
 =====  ==========  ===============================================================
 
 9.5.7 Schedule
@@ -278,8 +340,8 @@ The result is delivered at most 40,000 cycles after the ego start with 1,024
 detections. The fit list is built at one detection a cycle. Each hypothesis
 is solved by iterative division and then tested against two fit entries a
 cycle, so the consensus at M = 1,024 takes 64 × 512 = 32,768 cycles plus
-about 40 a hypothesis. The refit reads two entries a cycle, and the normal
-equations are solved by iterative multiplication and division.
+about 40 a hypothesis. Each refit pass reads two entries a cycle, and its
+normal equations are solved by iterative multiplication and division.
 
 9.6 Pass-2 frame constants
 --------------------------
@@ -476,7 +538,8 @@ T_prev that of the previous frame whose grid pass began (T_prev > T gives
    D = rnd_24(5·SPEED·τ)                  (Q.16 cells)
    Δφ = rnd_24(rnd_16(ω·τ) · 2670177)     (24-bit angle)
 
-with D = 0 and Δφ = 0 when GOOD = 0. The position moves along the velocity
+with ω the yaw rate of the ego result (section 9.4), and D = 0 and Δφ = 0
+when GOOD = 0. The position moves along the velocity
 direction at the old heading, then the heading turns:
 
    (X, Y, ·) = ROT(D, 0, φ + 256·ψ_v, 16)
