@@ -50,6 +50,7 @@ module tdbs_ego
   localparam int H_YAW_FRESH = 3;
   localparam int H_SRC_CAN = 4;
   localparam int H_SRC_RADAR = 5;
+  localparam int H_YAW_HELD = 6;
   localparam int H_FIT_VALID = 8;
   localparam int H_DISAGREE = 9;
   localparam int H_JUMP = 10;
@@ -57,6 +58,8 @@ module tdbs_ego
   localparam int H_PRED_PREV = 12;
   localparam int H_INLIERS = 13;
   localparam int DIFF_W = VEL_W + 2;
+  localparam int AGE_TOP = AGE_SHIFT + AGE_UNITS_W;
+  localparam int STEP_W = LIMIT_W - 1;
 
   typedef enum logic [4:0] {
     ST_IDLE,
@@ -148,92 +151,97 @@ module tdbs_ego
   // ===========================================================================
   // Sequencer state
   // ===========================================================================
-  state_e                     state_r;
-  state_e                     state_nxt;
-  logic        [   TAG_W-1:0] tag_r;
-  logic        [  TIME_W-1:0] time_r;
-  logic        [  TIME_W-1:0] speed_ts_r;
-  logic        [  TIME_W-1:0] yaw_ts_r;
-  logic        [        31:0] max_age_r;
-  logic signed [   VEL_W-1:0] can_speed_r;
-  logic signed [   VEL_W-1:0] yaw_r;
-  logic signed [        15:0] mount_x_r;
-  logic signed [        15:0] mount_y_r;
-  logic        [        15:0] mount_yaw_r;
-  logic        [   AGE_W-1:0] speed_age_r;
-  logic        [   AGE_W-1:0] yaw_age_r;
-  logic                       speed_fresh_r;
-  logic                       yaw_fresh_r;
-  logic signed [  PROD_W-1:0] lever_y_r;
-  logic signed [   VEL_W-1:0] can_vx_r;
-  logic signed [   VEL_W-1:0] can_vy_r;
-  logic signed [   VEL_W-1:0] vx_r;
-  logic signed [   VEL_W-1:0] vy_r;
-  logic        [   VEL_W-1:0] speed_r;
-  logic        [ LOG2N_W-1:0] log2_nd_r;
-  logic        [   NTX_W-1:0] n_tx_r;
-  logic        [   VEL_W-1:0] span_r;
-  logic        [        15:0] gate_r;
-  logic        [        15:0] seq_r;
-  logic        [   AGE_W-1:0] prev_age_r;
-  logic                       prev_ok_r;
-  logic                       pred_r;
-  logic signed [   V10_W-1:0] vx10_r;
-  logic signed [   V10_W-1:0] vy10_r;
-  logic        [  DIFF_W-1:0] can_diff_x_r;
-  logic        [  DIFF_W-1:0] can_diff_y_r;
-  logic        [  DIFF_W-1:0] prev_diff_x_r;
-  logic        [  DIFF_W-1:0] prev_diff_y_r;
-  logic                       disagree_r;
-  logic                       jump_r;
+  state_e                        state_r;
+  state_e                        state_nxt;
+  logic        [      TAG_W-1:0] tag_r;
+  logic        [     TIME_W-1:0] time_r;
+  logic        [     TIME_W-1:0] speed_ts_r;
+  logic        [     TIME_W-1:0] yaw_ts_r;
+  logic        [           31:0] max_age_r;
+  logic signed [      VEL_W-1:0] can_speed_r;
+  logic signed [      VEL_W-1:0] yaw_r;
+  logic signed [           15:0] mount_x_r;
+  logic signed [           15:0] mount_y_r;
+  logic        [           15:0] mount_yaw_r;
+  logic        [      AGE_W-1:0] speed_age_r;
+  logic        [      AGE_W-1:0] yaw_age_r;
+  logic                          speed_fresh_r;
+  logic                          yaw_fresh_r;
+  logic signed [     PROD_W-1:0] lever_y_r;
+  logic signed [      VEL_W-1:0] can_vx_r;
+  logic signed [      VEL_W-1:0] can_vy_r;
+  logic signed [      VEL_W-1:0] vx_r;
+  logic signed [      VEL_W-1:0] vy_r;
+  logic        [      VEL_W-1:0] speed_r;
+  logic        [    LOG2N_W-1:0] log2_nd_r;
+  logic        [      NTX_W-1:0] n_tx_r;
+  logic        [      VEL_W-1:0] span_r;
+  logic        [           15:0] gate_r;
+  logic        [           15:0] seq_r;
+  logic        [      AGE_W-1:0] prev_age_r;
+  logic                          prev_ok_r;
+  logic                          pred_r;
+  logic signed [      V10_W-1:0] vx10_r;
+  logic signed [      V10_W-1:0] vy10_r;
+  logic        [     DIFF_W-1:0] can_diff_x_r;
+  logic        [     DIFF_W-1:0] can_diff_y_r;
+  logic        [     DIFF_W-1:0] prev_diff_x_r;
+  logic        [     DIFF_W-1:0] prev_diff_y_r;
+  logic                          disagree_r;
+  logic                          jump_r;
+  logic        [AGE_UNITS_W-1:0] age_units_r;
+  logic        [     STEP_W-1:0] jump_step_r;
+  logic        [    LIMIT_W-1:0] jump_limit_r;
+  logic signed [        U_W-1:0] ref_x_r;
+  logic signed [        U_W-1:0] ref_y_r;
 
   // radar fit
-  logic                       can_fresh;
-  logic                       fit_start;
-  logic                       entry_valid;
-  fit_entry_t                 entry;
-  logic                       prep_done;
-  logic                       prep_idle;
-  logic                       fit_done;
-  logic                       fit_valid;
-  logic signed [   VEL_W-1:0] fit_vx;
-  logic signed [   VEL_W-1:0] fit_vy;
-  logic        [   CNT_W-1:0] fit_inliers;
-  logic        [   CNT_W-1:0] fit_usable;
-  logic                       fit_idle;
+  logic                          can_fresh;
+  logic                          fit_start;
+  logic                          entry_valid;
+  fit_entry_t                    entry;
+  logic                          prep_done;
+  logic                          prep_idle;
+  logic                          fit_done;
+  logic                          fit_valid;
+  logic signed [      VEL_W-1:0] fit_vx;
+  logic signed [      VEL_W-1:0] fit_vy;
+  logic        [      CNT_W-1:0] fit_inliers;
+  logic        [      CNT_W-1:0] fit_usable;
+  logic                          fit_idle;
 
   // last good result
-  logic                       prev_valid_r;
-  logic signed [   VEL_W-1:0] prev_vx_r;
-  logic signed [   VEL_W-1:0] prev_vy_r;
-  logic        [  TIME_W-1:0] prev_time_r;
+  logic                          prev_valid_r;
+  logic signed [      VEL_W-1:0] prev_vx_r;
+  logic signed [      VEL_W-1:0] prev_vy_r;
+  logic        [     TIME_W-1:0] prev_time_r;
 
   // multiplier
-  logic                       mul_start;
-  logic signed [ MUL_A_W-1:0] mul_a_in;
-  logic        [ MUL_B_W-1:0] mul_b_in;
-  logic                       mul_neg_in;
-  logic signed [  PROD_W-1:0] mul_a_r;
-  logic        [ MUL_B_W-1:0] mul_b_r;
-  logic                       mul_neg_r;
-  logic signed [  PROD_W-1:0] mul_acc_r;
-  logic                       mul_busy_r;
-  logic signed [  PROD_W-1:0] product;
-  logic                       mul_done;
+  logic                          mul_start;
+  logic signed [    MUL_A_W-1:0] mul_a_in;
+  logic        [    MUL_B_W-1:0] mul_b_in;
+  logic                          mul_neg_in;
+  logic signed [     PROD_W-1:0] mul_a_r;
+  logic        [    MUL_B_W-1:0] mul_b_r;
+  logic                          mul_neg_r;
+  logic signed [     PROD_W-1:0] mul_acc_r;
+  logic                          mul_busy_r;
+  logic signed [     PROD_W-1:0] product;
+  logic                          mul_done;
 
   // CORDIC
-  logic                       cordic_start;
-  logic                       cordic_vector;
-  logic signed [CORDIC_W-1:0] cordic_x_in;
-  logic signed [CORDIC_W-1:0] cordic_y_in;
-  logic signed [     Z_W-1:0] cordic_z_in;
-  logic signed [CORDIC_W-1:0] x_r;
-  logic signed [CORDIC_W-1:0] y_r;
-  logic signed [     Z_W-1:0] z_r;
-  logic        [  ITER_W-1:0] iter_r;
-  logic                       cordic_busy_r;
-  logic                       vector_r;
-  logic                       cordic_done;
+  logic                          cordic_start;
+  logic                          cordic_vector;
+  logic signed [   CORDIC_W-1:0] cordic_x_in;
+  logic signed [   CORDIC_W-1:0] cordic_y_in;
+  logic signed [        Z_W-1:0] cordic_z_in;
+  logic signed [   CORDIC_W-1:0] x_r;
+  logic signed [   CORDIC_W-1:0] y_r;
+  logic signed [        Z_W-1:0] z_r;
+  logic        [     ITER_W-1:0] iter_r;
+  logic                          cordic_busy_r;
+  logic                          vector_r;
+  logic                          cordic_done;
 
   // ===========================================================================
   // Shift-add multiplier, one multiplier bit a cycle
@@ -537,6 +545,27 @@ module tdbs_ego
           prev_age_r[TIME_W-1:0] <= TIME_W'(max_age_r);
     end
 
+    // age of the kept result in 2^20 ns units, 0 when it lies in the future
+    if (state_r == ST_FRESH) begin
+      if (prev_age_r[AGE_W-1]) begin
+        age_units_r <= '0;
+      end else if (|prev_age_r[TIME_W-1:AGE_TOP]) begin
+        age_units_r <= '1;
+      end else begin
+        age_units_r <= prev_age_r[AGE_TOP-1:AGE_SHIFT];
+      end
+    end
+
+    // jump gate grows at the acceleration limit
+    if (state_r == ST_PREDICT) begin
+      jump_step_r <= STEP_W'(age_units_r) * STEP_W'(ACC_STEP);
+      ref_x_r     <= round_to_q8(can_vx_r);
+      ref_y_r     <= round_to_q8(can_vy_r);
+    end
+    if (state_r == ST_FIT_START) begin
+      jump_limit_r <= LIMIT_W'(JUMP_GATE) + LIMIT_W'(jump_step_r);
+    end
+
     // prediction from CAN, else from the last good result
     if (state_r == ST_PREDICT) begin
       pred_r <= can_fresh || prev_ok_r;
@@ -564,7 +593,7 @@ module tdbs_ego
     end
 
     if (state_r == ST_JUDGE) begin
-      jump_r <= prev_ok_r && prev_diff_x_r + prev_diff_y_r > DIFF_W'(JUMP_GATE);
+      jump_r <= !can_fresh && prev_valid_r && prev_diff_x_r + prev_diff_y_r > jump_limit_r;
     end
 
     if (state_r == ST_LEVER_Y && mul_done) begin
@@ -618,6 +647,10 @@ module tdbs_ego
       .i_flush      (flush),
       .i_start      (fit_start),
       .i_seq        (seq_r),
+      .i_ref_valid  (can_fresh),
+      .i_ref_x      (ref_x_r),
+      .i_ref_y      (ref_y_r),
+      .i_gate       (gate_r),
       .i_entry_valid(entry_valid),
       .i_entry      (entry),
       .i_fill_done  (prep_done),
@@ -660,7 +693,7 @@ module tdbs_ego
         ego_r.vy                    <= vy_r;
         ego_r.speed                 <= speed_r;
         ego_r.heading               <= heading_rounded[15:0];
-        ego_r.yaw                   <= yaw_r;
+        ego_r.yaw                   <= yaw_fresh_r ? yaw_r : '0;
         ego_r.health                <= '0;
         ego_r.health[H_GOOD]        <= good;
         ego_r.health[H_IN_RANGE]    <= in_range;
@@ -668,6 +701,7 @@ module tdbs_ego
         ego_r.health[H_YAW_FRESH]   <= yaw_fresh_r;
         ego_r.health[H_SRC_CAN]     <= !fit_valid;
         ego_r.health[H_SRC_RADAR]   <= fit_valid;
+        ego_r.health[H_YAW_HELD]    <= !yaw_fresh_r;
         ego_r.health[H_FIT_VALID]   <= fit_valid;
         ego_r.health[H_DISAGREE]    <= disagree_r;
         ego_r.health[H_JUMP]        <= jump_r;
@@ -740,14 +774,19 @@ module tdbs_ego
       fit_vy, can_vy_r
   ) <= DIFF_W'({gate_r, 8'b0}));
 
+  // a radar-only result never jumps beyond the acceleration limit
   a_good_no_jump :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   state_r == ST_DONE && good && prev_ok_r |->
+                   state_r == ST_DONE && good && !can_fresh && prev_valid_r |->
                    abs_diff(
       vx_r, prev_vx_r
   ) + abs_diff(
       vy_r, prev_vy_r
-  ) <= DIFF_W'(JUMP_GATE));
+  ) <= jump_limit_r);
+
+  a_stale_yaw_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_ego_valid && !o_ego.health[H_YAW_FRESH] |-> o_ego.yaw == '0);
 
   a_no_lost_detection :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -10,6 +10,10 @@ module tdbs_ego_fit
     input  logic                    i_flush,
     input  logic                    i_start,
     input  logic        [     15:0] i_seq,
+    input  logic                    i_ref_valid,
+    input  logic signed [  U_W-1:0] i_ref_x,
+    input  logic signed [  U_W-1:0] i_ref_y,
+    input  logic        [     15:0] i_gate,
     input  logic                    i_entry_valid,
     input  fit_entry_t              i_entry,
     input  logic                    i_fill_done,
@@ -37,6 +41,7 @@ module tdbs_ego_fit
   localparam int QUO_W = 15;
   localparam int DRAIN = 7;
   localparam int DRAIN_W = 4;
+  localparam int GAP_W = U_W + 2;
 
   typedef enum logic [4:0] {
     ST_IDLE,
@@ -54,6 +59,7 @@ module tdbs_ego_fit
     ST_DIVIDE,
     ST_DIVIDE_WAIT,
     ST_HYPOTHESIS,
+    ST_DISTANCE,
     ST_TOLERANCE,
     ST_EVAL,
     ST_DRAIN,
@@ -61,8 +67,16 @@ module tdbs_ego_fit
     ST_REFIT,
     ST_SOLVE,
     ST_SOLVE_WAIT,
+    ST_RECENTRE,
     ST_FINISH
   } state_e;
+
+  // consensus, first refit, narrow second refit
+  typedef enum logic [1:0] {
+    PASS_CONSENSUS,
+    PASS_FIRST,
+    PASS_SECOND
+  } pass_e;
 
   function automatic logic [31:0] lfsr_draw(input logic [31:0] value);
     logic [31:0] state;
@@ -73,24 +87,28 @@ module tdbs_ego_fit
     return state;
   endfunction
 
-  state_e                     state_r;
-  state_e                     state_nxt;
+  state_e                      state_r;
+  state_e                      state_nxt;
+  logic                        fit_valid_r;
+  logic signed [    VEL_W-1:0] fit_vx_r;
+  logic signed [    VEL_W-1:0] fit_vy_r;
+  logic        [    CNT_W-1:0] inliers_r;
 
   // ===========================================================================
   // Fit list
   // ===========================================================================
   // Two entries a word, written as pairs because the macro has no write mask.
-  logic       [    CNT_W-1:0] usable_r;
-  fit_entry_t                 pending_r;
-  logic                       ram_en;
-  logic                       ram_we;
-  logic       [   ADDR_W-1:0] ram_addr;
-  logic       [2*ENTRY_W-1:0] ram_wdata;
-  logic       [2*ENTRY_W-1:0] ram_rdata;
-  logic       [   ADDR_W-1:0] eval_addr_r;
-  logic       [   ADDR_W-1:0] last_word;
-  logic       [    CNT_W-1:0] pick_a_r;
-  logic       [    CNT_W-1:0] pick_b_r;
+  logic        [    CNT_W-1:0] usable_r;
+  fit_entry_t                  pending_r;
+  logic                        ram_en;
+  logic                        ram_we;
+  logic        [   ADDR_W-1:0] ram_addr;
+  logic        [2*ENTRY_W-1:0] ram_wdata;
+  logic        [2*ENTRY_W-1:0] ram_rdata;
+  logic        [   ADDR_W-1:0] eval_addr_r;
+  logic        [   ADDR_W-1:0] last_word;
+  logic        [    CNT_W-1:0] pick_a_r;
+  logic        [    CNT_W-1:0] pick_b_r;
 
   assign last_word = ADDR_W'((usable_r - 1'b1) >> 1);
 
@@ -303,22 +321,49 @@ module tdbs_ego_fit
   logic        [CNT_W-1:0] best_count_r;
   logic        [CNT_W-1:0] count_r;
   logic                    hyp_ok;
-  logic                    refit_r;
   logic        [  U_W-1:0] ux_mag;
   logic        [  U_W-1:0] uy_mag;
+  logic                    use_ref;
+  pass_e                   pass_r;
+  logic        [GAP_W-1:0] gap_x_r;
+  logic        [GAP_W-1:0] gap_y_r;
+  logic                    far;
+  logic        [  TAU_W:0] tau_wide;
+
+  // With fresh CAN the first hypothesis is the CAN velocity itself and every
+  // other one must lie within the gate of it.
+  assign use_ref = i_ref_valid && hyp_r == '0;
 
   // a quotient of all ones is the divider's overflow and the first rejected value
-  assign hyp_ok = !(&quo_r[0]) && !(&quo_r[1]);
+  assign hyp_ok = use_ref || (!(&quo_r[0]) && !(&quo_r[1]));
   assign ux_mag = ux_r[U_W-1] ? U_W'(-ux_r) : U_W'(ux_r);
   assign uy_mag = uy_r[U_W-1] ? U_W'(-uy_r) : U_W'(uy_r);
+  assign far = i_ref_valid && hyp_r != '0 && pass_r == PASS_CONSENSUS &&
+      gap_x_r + gap_y_r > GAP_W'(i_gate);
+  assign tau_wide = (TAU_W + 1)'(TOL) + (TAU_W + 1)'((U_W + 1)'(ux_mag) + (U_W + 1)'(uy_mag) >>
+                                                     TOL_SHIFT);
 
   always_ff @(posedge i_clk) begin
+    logic signed [GAP_W-1:0] gap_x;
+    logic signed [GAP_W-1:0] gap_y;
+    gap_x = GAP_W'(ux_r) - GAP_W'(i_ref_x);
+    gap_y = GAP_W'(uy_r) - GAP_W'(i_ref_y);
+
     if (state_r == ST_HYPOTHESIS) begin
-      ux_r <= (num_x_r[N_W-1] != det_r[D_W-1]) ? -U_W'(quo_r[0]) : U_W'(quo_r[0]);
-      uy_r <= (num_y_r[N_W-1] != det_r[D_W-1]) ? -U_W'(quo_r[1]) : U_W'(quo_r[1]);
+      if (use_ref) begin
+        ux_r <= i_ref_x;
+        uy_r <= i_ref_y;
+      end else begin
+        ux_r <= (num_x_r[N_W-1] != det_r[D_W-1]) ? -U_W'(quo_r[0]) : U_W'(quo_r[0]);
+        uy_r <= (num_y_r[N_W-1] != det_r[D_W-1]) ? -U_W'(quo_r[1]) : U_W'(quo_r[1]);
+      end
+    end
+    if (state_r == ST_DISTANCE) begin
+      gap_x_r <= gap_x[GAP_W-1] ? -gap_x : gap_x;
+      gap_y_r <= gap_y[GAP_W-1] ? -gap_y : gap_y;
     end
     if (state_r == ST_TOLERANCE) begin
-      tau_r <= TAU_W'(TOL) + TAU_W'((U_W + 1)'(ux_mag) + (U_W + 1)'(uy_mag) >> TOL_SHIFT);
+      tau_r <= (pass_r == PASS_SECOND) ? TAU_W'(tau_wide >> NARROW) : TAU_W'(tau_wide);
     end
     if (state_r == ST_NEXT && count_r > best_count_r) begin
       best_ux_r <= ux_r;
@@ -328,18 +373,22 @@ module tdbs_ego_fit
       ux_r <= best_ux_r;
       uy_r <= best_uy_r;
     end
+    if (state_r == ST_RECENTRE) begin
+      ux_r <= round_to_q8(fit_vx_r);
+      uy_r <= round_to_q8(fit_vy_r);
+    end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       hyp_r        <= '0;
       best_count_r <= '0;
-      refit_r      <= 1'b0;
+      pass_r       <= PASS_CONSENSUS;
     end else begin
       if (state_r == ST_TAIL) begin
         hyp_r        <= '0;
         best_count_r <= '0;
-        refit_r      <= 1'b0;
+        pass_r       <= PASS_CONSENSUS;
       end
       if (state_r == ST_NEXT) begin
         hyp_r <= hyp_r + 1'b1;
@@ -348,7 +397,10 @@ module tdbs_ego_fit
         end
       end
       if (state_r == ST_REFIT) begin
-        refit_r <= 1'b1;
+        pass_r <= PASS_FIRST;
+      end
+      if (state_r == ST_RECENTRE) begin
+        pass_r <= PASS_SECOND;
       end
     end
   end
@@ -411,7 +463,7 @@ module tdbs_ego_fit
   fit_sums_t                     sums_r;
   logic                          clear_sums;
 
-  assign clear_sums = state_r == ST_DRAW1 || state_r == ST_REFIT;
+  assign clear_sums = state_r == ST_DRAW1 || state_r == ST_REFIT || state_r == ST_RECENTRE;
 
   always_ff @(posedge i_clk) begin
     pair_count_r <= 2'(lane_inlier[0]) + 2'(lane_inlier[1]);
@@ -468,7 +520,7 @@ module tdbs_ego_fit
       .i_flush (i_flush),
       .i_start (state_r == ST_SOLVE),
       .i_sums  (sums_r),
-      .i_usable(usable_r),
+      .i_usable(pass_r == PASS_FIRST ? usable_r : '0),
       .o_done  (solve_done),
       .o_valid (solve_valid),
       .o_vx    (solve_vx),
@@ -493,7 +545,7 @@ module tdbs_ego_fit
       end
       ST_DRAW1:      state_nxt = ST_DRAW2;
       ST_DRAW2:      state_nxt = ST_PICK;
-      ST_PICK:       state_nxt = ST_PAIR;
+      ST_PICK:       state_nxt = use_ref ? ST_HYPOTHESIS : ST_PAIR;
       ST_PAIR:       state_nxt = ST_READ_A;
       ST_READ_A:     state_nxt = ST_READ_B;
       ST_READ_B:     state_nxt = ST_CAPTURE;
@@ -507,14 +559,15 @@ module tdbs_ego_fit
         if (&div_seen_r) state_nxt = ST_HYPOTHESIS;
       end
       ST_HYPOTHESIS: begin
-        state_nxt = hyp_ok ? ST_TOLERANCE : ST_NEXT;
+        state_nxt = hyp_ok ? ST_DISTANCE : ST_NEXT;
       end
-      ST_TOLERANCE:  state_nxt = ST_EVAL;
+      ST_DISTANCE:   state_nxt = ST_TOLERANCE;
+      ST_TOLERANCE:  state_nxt = far ? ST_NEXT : ST_EVAL;
       ST_EVAL: begin
         if (eval_addr_r == last_word) state_nxt = ST_DRAIN;
       end
       ST_DRAIN: begin
-        if (drain_r == '0) state_nxt = refit_r ? ST_SOLVE : ST_NEXT;
+        if (drain_r == '0) state_nxt = (pass_r == PASS_CONSENSUS) ? ST_NEXT : ST_SOLVE;
       end
       ST_NEXT: begin
         if (hyp_r == HYP_IDX_W'(HYPOTHESES - 1)) begin
@@ -526,8 +579,11 @@ module tdbs_ego_fit
       ST_REFIT:      state_nxt = ST_TOLERANCE;
       ST_SOLVE:      state_nxt = ST_SOLVE_WAIT;
       ST_SOLVE_WAIT: begin
-        if (solve_done) state_nxt = ST_FINISH;
+        if (solve_done) begin
+          state_nxt = (pass_r == PASS_FIRST && solve_valid) ? ST_RECENTRE : ST_FINISH;
+        end
       end
+      ST_RECENTRE:   state_nxt = ST_TOLERANCE;
       default:       state_nxt = ST_IDLE;
     endcase
     if (i_flush) begin
@@ -546,11 +602,6 @@ module tdbs_ego_fit
   // ===========================================================================
   // Result
   // ===========================================================================
-  logic                    fit_valid_r;
-  logic signed [VEL_W-1:0] fit_vx_r;
-  logic signed [VEL_W-1:0] fit_vy_r;
-  logic        [CNT_W-1:0] inliers_r;
-
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       fit_valid_r <= 1'b0;

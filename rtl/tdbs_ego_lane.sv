@@ -132,13 +132,21 @@ module tdbs_ego_lane
 
   assign take = valid_r[4] && inlier_4;
 
+  // the inlier flag is cleared with the valid chain so that no count follows a flush
   always_ff @(posedge i_clk) begin
-    inlier_5 <= take;
-    cc_5     <= take ? cc_4 : '0;
-    ss_5     <= take ? ss_4 : '0;
-    cs_5     <= take ? cs_4 : '0;
-    wc_5     <= take ? wc_4 : '0;
-    ws_5     <= take ? ws_4 : '0;
+    if (!i_rst_n || i_flush) begin
+      inlier_5 <= 1'b0;
+    end else begin
+      inlier_5 <= take;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    cc_5 <= take ? cc_4 : '0;
+    ss_5 <= take ? ss_4 : '0;
+    cs_5 <= take ? cs_4 : '0;
+    wc_5 <= take ? wc_4 : '0;
+    ws_5 <= take ? ws_4 : '0;
   end
 
   assign o_valid  = valid_r[5];

@@ -33,7 +33,12 @@ package tdbs_ego_pkg;
   localparam int TOL = 96;
   localparam int TOL_SHIFT = 6;
   localparam int MIN_INLIERS = 16;
+  localparam int NARROW = 1;
   localparam int JUMP_GATE = 131_072;
+  localparam int ACC_STEP = 825;
+  localparam int AGE_SHIFT = 20;
+  localparam int AGE_UNITS_W = 16;
+  localparam int LIMIT_W = 26;
   localparam logic [31:0] LFSR_TAPS = 32'h8020_0003;
 
   // ===========================================================================
@@ -53,5 +58,23 @@ package tdbs_ego_pkg;
     logic signed [SWC_W-1:0] wc;
     logic signed [SWS_W-1:0] ws;
   } fit_sums_t;
+
+  // ===========================================================================
+  // Functions
+  // ===========================================================================
+  // rnd_8 of a Q8.16 velocity, clamped to a symmetric 16-bit range
+  function automatic logic signed [U_W-1:0] round_to_q8(input logic signed [VEL_W-1:0] value);
+    localparam int ROUNDED_W = VEL_W - 7;
+    localparam logic signed [U_W-1:0] LIMIT = U_W'((1 << (U_W - 1)) - 1);
+    logic signed [ROUNDED_W-1:0] rounded;
+    rounded = ROUNDED_W'((VEL_W + 1)'(value) + (VEL_W + 1)'(128) >>> 8);
+    if (rounded > ROUNDED_W'(LIMIT)) begin
+      return LIMIT;
+    end
+    if (rounded < -ROUNDED_W'(LIMIT)) begin
+      return -LIMIT;
+    end
+    return U_W'(rounded);
+  endfunction
 
 endpackage
