@@ -137,9 +137,9 @@ CAN_STALE report it.
 The radar fit estimates the sensor velocity from the frame's detections with
 64 hypotheses, each solved from a pair of detections, and two least-squares
 refits, the first on the inliers of the best hypothesis and the second on a
-narrower band around the first refit. With fresh CAN the consensus is held to
-the CAN velocity, so a group of movers travelling together (a traffic jam)
-cannot outvote the stationary world. The fit follows the CAN velocity of
+narrower band around the first refit. With fresh CAN the consensus prefers
+hypotheses near the CAN velocity, so a group of movers travelling together
+(a traffic jam) cannot outvote the stationary world. The fit follows the CAN velocity of
 section 9.3, and the two are fused and gated before the vectoring. The table
 lists the constants of the fit.
 
@@ -220,14 +220,13 @@ or more.
 
 With a reference and M ≥ 2, hypothesis 0 is the reference itself,
 u = (r_x, r_y), and is never rejected. Its two draws are still made, so
-every other hypothesis keeps its pair. Every hypothesis j ≥ 1 that is not
-rejected by the tests above is rejected when
+every other hypothesis keeps its pair. The reference keeps one hypothesis on
+the stationary band even when no drawn pair lies on it. A hypothesis that is
+not rejected is near (G_j = 1) when j = 0 or
 
-   |u_x − r_x| + |u_y − r_y| > ``EGO_GATE``       (Q8.8 m/s)
+   |u_x − r_x| + |u_y − r_y| ≤ ``EGO_GATE``       (Q8.8 m/s)
 
-because its refit would disagree with CAN. A jam hypothesis is then never
-counted, and the reference keeps one hypothesis on the stationary band even
-when no drawn pair lies on it.
+Without a reference every hypothesis that is not rejected is near.
 
 9.5.4 Consensus
 ~~~~~~~~~~~~~~~
@@ -239,8 +238,20 @@ An entry is an inlier of u when its residual (Q.23 m/s) satisfies
 The tolerance grows with speed because the error of the coarse sine moves
 v_r in proportion to v_s. The count n_j is the number of inliers of
 hypothesis j among all M entries, and 0 when the hypothesis is rejected or
-was not made. The best hypothesis j* is the smallest j with the largest n_j.
-There is none when every n_j is 0.
+was not made.
+
+j_A is the smallest j with the largest n_j over all 64 hypotheses, and j_G
+the smallest j with the largest n_j among the near hypotheses (j_G is
+undefined when no hypothesis is near). The best hypothesis is
+
+   j* = j_G  when j_G is defined, n_{j_G} ≥ MIN_INLIERS and 4·n_{j_G} ≥ M
+   j* = j_A  otherwise
+
+There is no best hypothesis when every n_j is 0. A traffic jam that
+outnumbers the stationary detections is passed over in this way, while the
+band near CAN still holds enough inliers for a valid refit. When it does not,
+CAN itself is in doubt, and the refit of j_A lets the disagreement gate of
+section 9.5.6 report it. Without a reference j* = j_A.
 
 9.5.5 Refit
 ~~~~~~~~~~~
