@@ -319,6 +319,11 @@ module tdbs_ego_fit
   logic signed [  U_W-1:0] best_ux_r;
   logic signed [  U_W-1:0] best_uy_r;
   logic        [CNT_W-1:0] best_count_r;
+  logic signed [  U_W-1:0] near_ux_r;
+  logic signed [  U_W-1:0] near_uy_r;
+  logic        [CNT_W-1:0] near_count_r;
+  logic                    near_r;
+  logic                    take_near;
   logic        [CNT_W-1:0] count_r;
   logic                    hyp_ok;
   logic        [  U_W-1:0] ux_mag;
@@ -327,19 +332,19 @@ module tdbs_ego_fit
   pass_e                   pass_r;
   logic        [GAP_W-1:0] gap_x_r;
   logic        [GAP_W-1:0] gap_y_r;
-  logic                    far;
   logic        [  TAU_W:0] tau_wide;
 
-  // With fresh CAN the first hypothesis is the CAN velocity itself and every
-  // other one must lie within the gate of it.
+  // With fresh CAN the first hypothesis is the CAN velocity itself. The best
+  // hypothesis near it is refitted when it holds enough inliers for a valid
+  // refit, so that a traffic jam cannot outvote the stationary band.
   assign use_ref = i_ref_valid && hyp_r == '0;
+  assign take_near = near_count_r >= CNT_W'(MIN_INLIERS) &&
+      {near_count_r, 2'b0} >= (CNT_W + 2)'(usable_r);
 
   // a quotient of all ones is the divider's overflow and the first rejected value
   assign hyp_ok = use_ref || (!(&quo_r[0]) && !(&quo_r[1]));
   assign ux_mag = ux_r[U_W-1] ? U_W'(-ux_r) : U_W'(ux_r);
   assign uy_mag = uy_r[U_W-1] ? U_W'(-uy_r) : U_W'(uy_r);
-  assign far = i_ref_valid && hyp_r != '0 && pass_r == PASS_CONSENSUS &&
-      gap_x_r + gap_y_r > GAP_W'(i_gate);
   assign tau_wide = (TAU_W + 1)'(TOL) + (TAU_W + 1)'((U_W + 1)'(ux_mag) + (U_W + 1)'(uy_mag) >>
                                                      TOL_SHIFT);
 
@@ -363,15 +368,20 @@ module tdbs_ego_fit
       gap_y_r <= gap_y[GAP_W-1] ? -gap_y : gap_y;
     end
     if (state_r == ST_TOLERANCE) begin
-      tau_r <= (pass_r == PASS_SECOND) ? TAU_W'(tau_wide >> NARROW) : TAU_W'(tau_wide);
+      tau_r  <= (pass_r == PASS_SECOND) ? TAU_W'(tau_wide >> NARROW) : TAU_W'(tau_wide);
+      near_r <= !i_ref_valid || hyp_r == '0 || gap_x_r + gap_y_r <= GAP_W'(i_gate);
     end
     if (state_r == ST_NEXT && count_r > best_count_r) begin
       best_ux_r <= ux_r;
       best_uy_r <= uy_r;
     end
+    if (state_r == ST_NEXT && near_r && count_r > near_count_r) begin
+      near_ux_r <= ux_r;
+      near_uy_r <= uy_r;
+    end
     if (state_r == ST_REFIT) begin
-      ux_r <= best_ux_r;
-      uy_r <= best_uy_r;
+      ux_r <= take_near ? near_ux_r : best_ux_r;
+      uy_r <= take_near ? near_uy_r : best_uy_r;
     end
     if (state_r == ST_RECENTRE) begin
       ux_r <= round_to_q8(fit_vx_r);
@@ -383,17 +393,22 @@ module tdbs_ego_fit
     if (!i_rst_n) begin
       hyp_r        <= '0;
       best_count_r <= '0;
+      near_count_r <= '0;
       pass_r       <= PASS_CONSENSUS;
     end else begin
       if (state_r == ST_TAIL) begin
         hyp_r        <= '0;
         best_count_r <= '0;
+        near_count_r <= '0;
         pass_r       <= PASS_CONSENSUS;
       end
       if (state_r == ST_NEXT) begin
         hyp_r <= hyp_r + 1'b1;
         if (count_r > best_count_r) begin
           best_count_r <= count_r;
+        end
+        if (near_r && count_r > near_count_r) begin
+          near_count_r <= count_r;
         end
       end
       if (state_r == ST_REFIT) begin
@@ -562,7 +577,7 @@ module tdbs_ego_fit
         state_nxt = hyp_ok ? ST_DISTANCE : ST_NEXT;
       end
       ST_DISTANCE:   state_nxt = ST_TOLERANCE;
-      ST_TOLERANCE:  state_nxt = far ? ST_NEXT : ST_EVAL;
+      ST_TOLERANCE:  state_nxt = ST_EVAL;
       ST_EVAL: begin
         if (eval_addr_r == last_word) state_nxt = ST_DRAIN;
       end
