@@ -67,6 +67,7 @@ module tdbs_ego
     ST_FRESH,
     ST_LEVER_Y,
     ST_LEVER_X,
+    ST_LEVER,
     ST_ROTATE,
     ST_COMP_X,
     ST_COMP_Y,
@@ -168,6 +169,8 @@ module tdbs_ego
   logic                          speed_fresh_r;
   logic                          yaw_fresh_r;
   logic signed [     PROD_W-1:0] lever_y_r;
+  logic signed [      VEL_W-1:0] mount_vx_r;
+  logic signed [      VEL_W-1:0] mount_vy_r;
   logic signed [      VEL_W-1:0] can_vx_r;
   logic signed [      VEL_W-1:0] can_vy_r;
   logic signed [      VEL_W-1:0] vx_r;
@@ -393,16 +396,20 @@ module tdbs_ego
         end
       end
 
-      // u = (v_c - omega m_y, omega m_x), turned by -gamma
       ST_LEVER_X: begin
         if (mul_done) begin
-          cordic_start  = 1'b1;
-          cordic_vector = 1'b0;
-          cordic_x_in   = CORDIC_W'(sat_vel(lever_sum)) <<< GUARD;
-          cordic_y_in   = CORDIC_W'(sat_vel(rounded8)) <<< GUARD;
-          cordic_z_in   = -Z_W'({mount_yaw_r, 8'b0});
-          state_nxt     = ST_ROTATE;
+          state_nxt = ST_LEVER;
         end
+      end
+
+      // u = (v_c - omega m_y, omega m_x), turned by -gamma
+      ST_LEVER: begin
+        cordic_start  = 1'b1;
+        cordic_vector = 1'b0;
+        cordic_x_in   = CORDIC_W'(mount_vx_r) <<< GUARD;
+        cordic_y_in   = CORDIC_W'(mount_vy_r) <<< GUARD;
+        cordic_z_in   = -Z_W'({mount_yaw_r, 8'b0});
+        state_nxt     = ST_ROTATE;
       end
 
       ST_ROTATE: begin
@@ -598,6 +605,12 @@ module tdbs_ego
 
     if (state_r == ST_LEVER_Y && mul_done) begin
       lever_y_r <= rounded8;
+    end
+
+    // saturated lever-arm velocity, registered ahead of the CORDIC
+    if (state_r == ST_LEVER_X && mul_done) begin
+      mount_vx_r <= sat_vel(lever_sum);
+      mount_vy_r <= sat_vel(rounded8);
     end
 
     if (state_r == ST_COMP_Y && mul_done) begin

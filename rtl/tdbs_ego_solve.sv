@@ -127,11 +127,15 @@ module tdbs_ego_solve
   // ===========================================================================
   // Determinant and numerators
   // ===========================================================================
-  logic signed [P_W-1:0] ab_r;
-  logic signed [P_W-1:0] delta_r;
-  logic signed [P_W-1:0] x_r;
-  logic signed [P_W-1:0] y_r;
-  logic                  solvable_r;
+  logic signed [  P_W-1:0] ab_r;
+  logic signed [  P_W-1:0] delta_r;
+  logic signed [  P_W-1:0] x_r;
+  logic signed [  P_W-1:0] y_r;
+  logic                    solvable_r;
+  logic        [NUM_W-1:0] x_mag_r;
+  logic        [NUM_W-1:0] y_mag_r;
+  logic                    x_positive_r;
+  logic                    y_positive_r;
 
   always_ff @(posedge i_clk) begin
     if (state_r == ST_DET_WAIT && mul_done[0]) begin
@@ -144,8 +148,13 @@ module tdbs_ego_solve
     if (state_r == ST_NUM_Y_WAIT && mul_done[0]) begin
       y_r <= product[0] - product[1];
     end
+    // magnitudes and signs registered ahead of the dividers
     if (state_r == ST_CHECK) begin
-      solvable_r <= count_ok_r && delta_r > 0 && (delta_r <<< 4) >= ab_r;
+      solvable_r   <= count_ok_r && delta_r > 0 && (delta_r <<< 4) >= ab_r;
+      x_mag_r      <= x_r[P_W-1] ? NUM_W'(-x_r) : NUM_W'(x_r);
+      y_mag_r      <= y_r[P_W-1] ? NUM_W'(-y_r) : NUM_W'(y_r);
+      x_positive_r <= x_r > 0;
+      y_positive_r <= y_r > 0;
     end
   end
 
@@ -156,14 +165,11 @@ module tdbs_ego_solve
   logic [      1:0] div_ready;
   logic [      1:0] div_valid;
   logic [QUO_W-1:0] quotient   [2];
-  logic [NUM_W-1:0] numerator  [2];
   logic [      1:0] div_zero;
   logic [      1:0] div_seen_r;
   logic [QUO_W-1:0] quo_r      [2];
 
-  assign div_start    = state_r == ST_DIVIDE && solvable_r;
-  assign numerator[0] = x_r[P_W-1] ? NUM_W'(-x_r) : NUM_W'(x_r);
-  assign numerator[1] = y_r[P_W-1] ? NUM_W'(-y_r) : NUM_W'(y_r);
+  assign div_start = state_r == ST_DIVIDE && solvable_r;
 
   for (genvar d = 0; d < 2; d++) begin : g_div
     tdbs_div_iter #(
@@ -176,7 +182,7 @@ module tdbs_ego_solve
         .i_rst_n   (i_rst_n),
         .i_valid   (div_start),
         .o_ready   (div_ready[d]),
-        .i_num     (numerator[d]),
+        .i_num     (d == 0 ? x_mag_r : y_mag_r),
         .i_den     (DELTA_W'(delta_r)),
         .o_valid   (div_valid[d]),
         .i_ready   (1'b1),
@@ -246,8 +252,8 @@ module tdbs_ego_solve
 
   assign o_done  = state_r == ST_DONE;
   assign o_valid = valid;
-  assign o_vx    = (x_r > 0) ? -VEL_W'(quo_r[0]) : VEL_W'(quo_r[0]);
-  assign o_vy    = (y_r > 0) ? -VEL_W'(quo_r[1]) : VEL_W'(quo_r[1]);
+  assign o_vx    = x_positive_r ? -VEL_W'(quo_r[0]) : VEL_W'(quo_r[0]);
+  assign o_vy    = y_positive_r ? -VEL_W'(quo_r[1]) : VEL_W'(quo_r[1]);
   assign o_idle  = state_r == ST_IDLE && (&div_ready) && !mul_busy[0] && !mul_busy[1];
 
   logic unused;
