@@ -148,13 +148,15 @@ module tdbs_ego_solve
     if (state_r == ST_NUM_Y_WAIT && mul_done[0]) begin
       y_r <= product[0] - product[1];
     end
-    // magnitudes and signs registered ahead of the dividers
+    // Magnitudes and signs are registered ahead of the dividers. The sign
+    // tests are written as reductions because a compare with zero maps to a
+    // ripple chain of 58 bits.
     if (state_r == ST_CHECK) begin
-      solvable_r   <= count_ok_r && delta_r > 0 && (delta_r <<< 4) >= ab_r;
+      solvable_r   <= count_ok_r && !delta_r[P_W-1] && (|delta_r) && (delta_r <<< 4) >= ab_r;
       x_mag_r      <= x_r[P_W-1] ? NUM_W'(-x_r) : NUM_W'(x_r);
       y_mag_r      <= y_r[P_W-1] ? NUM_W'(-y_r) : NUM_W'(y_r);
-      x_positive_r <= x_r > 0;
-      y_positive_r <= y_r > 0;
+      x_positive_r <= !x_r[P_W-1] && (|x_r);
+      y_positive_r <= !y_r[P_W-1] && (|y_r);
     end
   end
 
