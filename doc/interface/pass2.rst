@@ -523,3 +523,50 @@ The reference model's own tests hold the arcsine of section 9.9, for every
 before the rounding to A16, and within 0.06° for 0.99 < |x_c / 2^22| ≤ 1,
 where the slope of asin grows without bound. They hold the ego CORDICs of section 9.3 within
 0.001 m/s and 0.01° of double precision for speeds up to 64 m/s.
+
+9.16 Azimuth accuracy
+---------------------
+
+The azimuth target is measured on the mapper's own testbench with cell maps
+that the reference model computes from the scene generator's ADC samples.
+The range FFT, the cube read order and pass 1 (section 8) are the model's,
+and DC removal and interference mitigation are off. Each frame holds
+isolated stationary points, one at the centre of every fourth range bin from
+bin 6, each within 45° of broadside to the sensor velocity and within 70° of
+boresight. The ego input of pass 2 is the true sensor velocity, rounded to
+the formats of section 9.4, with GOOD and IN_RANGE set. The table gives the
+conditions.
+
+================  ==========================================================
+Item              Value
+================  ==========================================================
+Frame size        N_s = 128, N_l = 256, N_tx = 1 and 3
+Windows           Hann in range and Doppler, calibration at unity
+FFT scaling       Range stages 0 and 1, Doppler stages 0 to 3
+Sensor speed      10 m/s over ground
+Mounts            Yaw 90°, 45°, −60° and 135° at (3.7 m, 0.9 m), yaw rate
+                  0 or ±0.3 rad/s
+Noise             Gaussian, 16 LSB RMS in each of I and Q at the ADC
+SNR               20 dB
+DBS_TOL           VTOL 0x80, ATOL 0x0300, with DBS_XTOL 0x148
+Points            31 a frame, 248 over eight frames
+================  ==========================================================
+
+The SNR of a point is the ratio of its power to the mean noise power in one
+virtual channel's range-Doppler cell, with the point at the centre of that
+cell and the coherent and noise gains of both windows included:
+
+   SNR = A² · (Σ w_r)² · (Σ w_d)² / (2σ² · Σ w_r² · Σ w_d²)
+
+with A the point's amplitude at the ADC, σ the noise RMS of one part and w_r
+and w_d the range and Doppler windows. Points fall between Doppler bins, so
+the cell at the peak is up to 1.4 dB (Hann) below this figure. Non-coherent
+integration over the channels keeps the same ratio of means.
+
+The measured azimuth of a point is the centroid, weighted by linear power
+2^(p/256), of the pixels of its range row within ±1.5° (6 pixels) of the
+row's highest pixel. Pixel j is centred on (j − 299.5) · 0.25°. The
+neighbouring Doppler cells of a point map to neighbouring azimuths, so the
+centroid interpolates between Doppler bins. The error is the measured
+azimuth less the true azimuth. The target is an RMS error of
+0.25° over all points.

@@ -144,3 +144,36 @@ def field_scene(seed=1, speed=10.0, yaw_rate=0.0, points=48, movers=2, half_angl
         x, y = to_vehicle(rng.uniform(*ranges), np.radians(rng.uniform(-half_angle, half_angle)))
         scene.add(point(float(x), float(y), rcs=1.0, vx=float(rng.uniform(-12, 12)), vy=float(rng.uniform(-3, 3))))
     return scene
+
+
+def point_scene(seed=1, mount=None, speed=10.0, yaw_rate=0.0, rows=(), n_r=128, amplitude=1.0,
+                noise_rms=4.0, broadside=45.0, fov=70.0):
+    """Isolated stationary points, one at the centre of each range bin in `rows`.
+
+    The vehicle speed is set so that the sensor moves at `speed` over ground. Each
+    point lies within `broadside` degrees of broadside to the sensor velocity and
+    within `fov` degrees of boresight, with ADC amplitude `amplitude`. Returns the
+    scene and the (range bin, azimuth in degrees) of every point.
+    """
+    from .objects import point
+    rng = np.random.default_rng(seed)
+    mount = mount or Mount()
+    vehicle = yaw_rate * mount.y + np.sqrt(speed ** 2 - (yaw_rate * mount.x) ** 2)
+    scene = Scene(mount=mount, ego=Ego(float(vehicle), yaw_rate), noise_rms=noise_rms, seed=seed)
+    vx, vy = scene.sensor_velocity()
+    heading = np.degrees(np.arctan2(vy, vx))
+    c, s = np.cos(mount.yaw), np.sin(mount.yaw)
+    truth = []
+    for r in rows:
+        while True:
+            side = 90.0 if rng.random() < 0.5 else -90.0
+            theta = (heading + side + rng.uniform(-broadside, broadside) + 180.0) % 360.0 - 180.0
+            if abs(theta) <= fov:
+                break
+        rho = scene.radar.range_of_bin(r, n_r)
+        px, py = rho * np.cos(np.radians(theta)), rho * np.sin(np.radians(theta))
+        gain = scene.amplitude * min(4.0, (scene.ref_range / rho) ** 2)
+        scene.add(point(float(mount.x + c * px - s * py), float(mount.y + s * px + c * py),
+                        rcs=amplitude / gain))
+        truth.append((int(r), float(theta)))
+    return scene, truth

@@ -13,6 +13,7 @@ from dv.common.runner import ROOT, common_files, run
 from dv.common.tb import reset, start_clock
 from dv.model import pass2
 from dv.model.config import Config
+from dv.units.dbsm import dbsm_points
 
 RTL = [
     "rtl/tdbs_dbsm_pkg.sv",
@@ -541,6 +542,30 @@ async def test_throughput(dut):
     assert cycles < cells * 1.05 + 400, f"{cycles} cycles for {cells} cells"
 
 
+@cocotb.test()
+async def test_azimuth_points(dut):
+    """Isolated stationary points at 20 dB and 10 m/s: azimuth RMS error against truth."""
+    bench = Bench(dut, 17, p_ready=1.0, latency=(60, 60))
+    await bench.start()
+    errors = []
+    for index, (n_tx, mount_yaw, yaw_rate) in enumerate(dbsm_points.FRAMES):
+        frame = dbsm_points.point_frame(n_tx, mount_yaw, yaw_rate, seed=100 + index)
+        await run_checked(bench, frame.cfg, frame.ego, frame.words)
+        image = np.array([bench.img_rows[r] for r in range(frame.cfg.n_r)], dtype=np.int64)
+        err = dbsm_points.azimuth_errors(image, frame.truth)
+        dut._log.info("n_tx %d mount yaw %.0f heading %.2f: %d points, RMS %.4f deg, worst %.4f deg",
+                      n_tx, mount_yaw, frame.heading, err.size, math.sqrt(np.mean(err ** 2)),
+                      np.abs(err).max())
+        errors.extend(err)
+        bench.reset_outputs()
+    errors = np.array(errors)
+    rms = math.sqrt(np.mean(errors ** 2))
+    dut._log.info("azimuth over %d points: RMS %.4f deg, worst %.4f deg (target RMS %.2f deg)",
+                  errors.size, rms, np.abs(errors).max(), dbsm_points.TARGET_RMS)
+    assert errors.size >= 200, f"only {errors.size} points"
+    assert rms <= dbsm_points.TARGET_RMS, f"azimuth RMS error {rms:.4f} deg"
+
+
 # =============================================================================
 # Arcsine harness
 # =============================================================================
@@ -603,6 +628,11 @@ def test_dbsm():
         test_module="dv.units.dbsm.test_dbsm",
         testcase=["test_random_frames", "test_unwrap_across_span", "test_velocity_direction",
                   "test_standstill_movers", "test_flush_and_soft_reset", "test_throughput"])
+
+
+def test_dbsm_azimuth():
+    run("tb_dbsm", name="dbsm_azimuth", sources=sources("tb_dbsm.sv"),
+        test_module="dv.units.dbsm.test_dbsm", testcase=["test_azimuth_points"])
 
 
 def test_dbsm_arcsine():
