@@ -108,7 +108,7 @@ RESET = {
     "WATCHDOG": 0x0040_0000,
     "VEL_SPAN": 0x0020_7230,
     "RANGE_BIN": 0x0000_199A,
-    "ITFM_CTRL": 0x0008_6020,
+    "ITFM_CTRL": 0x000B_6021,
     "CAN_SPEED_TS_LO": 0,
     "CAN_SPEED_TS_HI": 0,
     "CAN_SPEED": 0,
@@ -189,7 +189,7 @@ class Config:
     watchdog: int = 0x40_0000
     vel_span: int = 0x20_7230
     range_bin: int = 0x199A
-    itfm_ctrl: int = 0x0008_6020
+    itfm_ctrl: int = 0x000B_6021
     # tables of the frame's bank
     range_window: list = field(default_factory=lambda: [0] * 512)
     doppler_window: list = field(default_factory=lambda: [0] * 256)

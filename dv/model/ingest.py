@@ -89,7 +89,7 @@ class AcqFrame:
         self.samples_re = np.zeros(shape + (4, cfg.n_s), dtype=np.int64)
         self.samples_im = np.zeros(shape + (4, cfg.n_s), dtype=np.int64)
         self.dc_acc = np.zeros((4, 2), dtype=np.int64)
-        # the trackers restart after every FRAME_END, so each frame starts afresh
+        # settings and burst count of the frame
         self.mitigation = Mitigation(cfg.itfm_ctrl)
 
     def count(self, name, bit, n=1):

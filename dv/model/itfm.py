@@ -4,8 +4,8 @@
 
 import numpy as np
 
-M_RESTART = 0xFFFFF
 COUNT_MAX = 65535
+NUM_CODES = 64
 TAPER = [0, 988, 3833, 8192, 13539, 19229, 24576, 28935, 31780]
 
 
@@ -19,71 +19,64 @@ def magnitude(i, q):
     return max(a, b) + (min(a, b) >> 1)
 
 
-class Tracker:
-    """Running median of one RX with the two-sample threshold lag."""
+def magnitudes(x):
+    """Magnitudes of int samples [..., part]."""
+    a = np.abs(np.asarray(x[..., 0], dtype=np.int64))
+    b = np.abs(np.asarray(x[..., 1], dtype=np.int64))
+    return np.maximum(a, b) + (np.minimum(a, b) >> 1)
 
-    def __init__(self):
-        self.restart()
 
-    def restart(self):
-        self.m = M_RESTART
-        self.k = 0
-        self.history = []          # m(k-2), m(k-1)
+def level_code(a):
+    """Quarter-octave level code c(a), element-wise."""
+    a = np.asarray(a, dtype=np.int64)
+    e = np.zeros(a.shape, dtype=np.int64)
+    for bit in range(1, 17):
+        e = np.where(a >= (1 << bit), bit, e)
+    f = ((4 * a) >> e) - 4
+    return np.where(a <= 1, 0, 4 * e + f)
 
-    def sample(self, a, factor, enable):
-        """Feed one magnitude; returns the burst flag."""
-        m = self.m
-        if self.k >= 2:
-            lagged = self.history[0]
-            flag = bool(enable) and 256 * a > factor * lagged
-            move = 512 * a <= factor * lagged
-        else:
-            flag = False
-            move = True
-        if move:
-            step = (m >> 4) + 1
-            if 16 * a > m:
-                m_next = min(m + step, M_RESTART)
-            elif 16 * a < m:
-                m_next = m - step
-            else:
-                m_next = m
-        else:
-            m_next = m
-        self.history.append(m)
-        if len(self.history) > 2:
-            self.history.pop(0)
-        self.m = m_next
-        self.k += 1
-        return flag
+
+def median_code(codes):
+    """Smallest M with 2 * (h(0) + ... + h(M)) >= N, 0 for no samples."""
+    codes = np.asarray(codes, dtype=np.int64)
+    n = codes.size
+    if n == 0:
+        return 0
+    cumulative = np.cumsum(np.bincount(codes, minlength=NUM_CODES))
+    return int(np.flatnonzero(2 * cumulative >= n)[0])
+
+
+def threshold(median, factor):
+    """T_r of a median code: F * (9 + 2 f) * 2^e."""
+    e, f = median >> 2, median & 3
+    return factor * (9 + 2 * f) << e
 
 
 class Mitigation:
-    """Per-frame itfm state: four trackers and the frame's burst count."""
+    """Per-frame itfm settings and the frame's burst count."""
 
     def __init__(self, itfm_ctrl):
         self.enable, self.dilate, self.factor, self.whole = fields(itfm_ctrl)
-        self.trackers = [Tracker() for _ in range(4)]
         self.bursts = 0
 
     def chirp(self, samples, n_s):
-        """Run the trackers over one chirp's DATA beats (int [n, rx, part], n <= n_s).
+        """Flags of one chirp's stored samples (int [n, rx, part], n <= n_s).
 
-        Returns (flags [n, rx] bool, whole [rx] bool). The whole-chirp rule restarts
-        the tracker of every RX that meets it, as at the chirp's CHIRP_END.
+        Returns (flags [n, rx] bool, whole [rx] bool). The medians count the
+        first n_s samples only. Nothing is kept from one chirp to the next.
         """
-        n = len(samples)
-        flags = np.zeros((n, 4), dtype=bool)
-        for rx in range(4):
-            tracker = self.trackers[rx]
-            for i in range(n):
-                a = magnitude(samples[i][rx][0], samples[i][rx][1])
-                flags[i, rx] = tracker.sample(a, self.factor, self.enable)
-        counts = flags.sum(axis=0)
-        whole = np.array([bool(self.enable) and 16 * int(c) > self.whole * n_s for c in counts])
-        for rx in range(4):
-            if whole[rx]:
-                self.trackers[rx].restart()
+        x = np.asarray(samples, dtype=np.int64).reshape(-1, 4, 2)[:n_s]
+        mags = magnitudes(x)
+        codes = level_code(mags)
+        medians = [median_code(codes[:, rx]) for rx in range(4)]
+        flags = np.zeros(mags.shape, dtype=bool)
+        whole = np.zeros(4, dtype=bool)
+        if self.enable:
+            for rx in range(4):
+                flags[:, rx] = 128 * mags[:, rx] > threshold(medians[rx], self.factor)
+            quietest = min(medians)
+            whole = np.array([m > quietest + self.whole for m in medians])
+        self.medians = medians
         return flags, whole
 
     def apply(self, y, flags, whole):

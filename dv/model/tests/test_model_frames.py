@@ -150,7 +150,8 @@ def test_dc_removal_recursion():
 
 
 def test_saturation_weighting():
-    cfg = small_cfg(sat_thresh=3, sat_weight=0x4000)
+    # mitigation off, which would also flag the clipped samples as a burst
+    cfg = small_cfg(sat_thresh=3, sat_weight=0x4000, itfm_ctrl=0x000B_6020)
     samples = samples_for(cfg)
     samples[4, 0, 2, :10, 0] = 32767
     model = make_model(cfg)

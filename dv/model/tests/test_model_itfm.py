@@ -16,7 +16,8 @@ from dv.scene.objects import point
 from dv.scene.scene import Scene, quantize
 from dv.scene.stream import Stream, chirp_period
 
-ON = 0x0008_6021           # reset fields with ENABLE set
+ON = 0x000B_6021           # reset value, mitigation on
+OFF = 0x000B_6020
 
 
 def noise_chirp(rng, n, rms=100.0):
@@ -24,8 +25,8 @@ def noise_chirp(rng, n, rms=100.0):
 
 
 def test_reset_value_and_fields():
-    assert itfm.fields(0x0008_6020) == (0, 2, 0x60, 8)
-    assert small_cfg().itfm_ctrl == 0x0008_6020
+    assert itfm.fields(0x000B_6021) == (1, 2, 0x60, 11)
+    assert small_cfg().itfm_ctrl == 0x000B_6021
 
 
 def test_taper_table():
@@ -39,35 +40,30 @@ def test_magnitude():
     assert itfm.magnitude(0, 0) == 0
 
 
-def test_tracker_converges_to_constant_magnitude():
-    tracker = itfm.Tracker()
-    for _ in range(150):
-        tracker.sample(300, 0x60, True)
-    # a constant input settles within one step of 16 * a
-    assert abs(tracker.m - 16 * 300) <= (tracker.m >> 4) + 1
+def test_level_code_and_median():
+    # code 4e + f: 2 -> 4, 3 -> 6, 4 -> 8, 7 -> 11, 49152 -> 62
+    assert list(itfm.level_code([0, 1, 2, 3, 4, 7, 49152])) == [0, 0, 4, 6, 8, 11, 62]
+    assert itfm.median_code([4, 4, 8, 11]) == 4
+    assert itfm.median_code([4, 8, 8, 11, 11]) == 8
+    assert itfm.median_code([]) == 0
+    assert itfm.threshold(8, 0x60) == 0x60 * 9 * 4
 
 
-def test_tracker_median_of_noise_and_no_false_alarm():
+def test_noise_median_and_no_false_alarm():
     rng = np.random.default_rng(7)
-    x = rng.normal(size=(20000, 2)) * 400
-    a = [itfm.magnitude(round(i), round(q)) for i, q in x]
-    tracker = itfm.Tracker()
-    flags = []
-    estimate = []
-    for v in a:
-        flags.append(tracker.sample(v, 0x60, True))
-        estimate.append(tracker.m / 16)
-    assert not any(flags)
-    # steps of 1/16 make the estimate wander about 15% RMS around the median
-    true_median = np.median(a)
-    assert abs(np.mean(estimate[1000:]) - true_median) / true_median < 0.05
+    mit = itfm.Mitigation(ON)
+    for _ in range(40):
+        chirp = noise_chirp(rng, 512, rms=400.0)
+        flags, whole = mit.chirp(list(chirp), 512)
+        assert not flags.any() and not whole.any()
+        # the median's bin holds the median magnitude
+        a = itfm.magnitudes(chirp[:, 0, :])
+        assert mit.medians[0] == itfm.level_code(int(np.sort(a)[255]))
 
 
 def test_burst_zeroed_tapered_and_counted():
     rng = np.random.default_rng(3)
     mit = itfm.Mitigation(ON)
-    warm = noise_chirp(rng, 128)
-    mit.chirp(list(warm), 128)
     chirp = noise_chirp(rng, 128)
     chirp[60:70, 1, :] = 20000
     flags, whole = mit.chirp(list(chirp), 128)
@@ -87,7 +83,7 @@ def test_burst_zeroed_tapered_and_counted():
 
 
 def test_separate_bursts_and_dilation():
-    mit = itfm.Mitigation(0x0008_6031)     # D = 3
+    mit = itfm.Mitigation(0x000B_6031)     # D = 3
     flags = np.zeros(128, dtype=bool)
     flags[[10, 16, 40, 100]] = True
     y = np.full((128, 2), 1000, dtype=np.int64)
@@ -97,24 +93,27 @@ def test_separate_bursts_and_dilation():
     assert not out[7:20].any() and out[6].all() and out[20].all()
 
 
-def test_whole_chirp_rule_restarts_tracker():
+def test_whole_chirp_rule_by_median_gap():
     rng = np.random.default_rng(5)
     mit = itfm.Mitigation(ON)
-    mit.chirp(list(noise_chirp(rng, 128)), 128)
     chirp = noise_chirp(rng, 128)
     chirp[:, 2, 0] = 25000
     flags, whole = mit.chirp(list(chirp), 128)
     assert list(whole) == [False, False, True, False]
-    assert 16 * flags[:, 2].sum() > 8 * 128
-    assert mit.trackers[2].m == itfm.M_RESTART and mit.trackers[2].k == 0
-    assert mit.trackers[0].k == 256
+    assert mit.medians[2] > min(mit.medians) + 11
     out, runs = mit.apply(chirp[:, 2, :], flags[:, 2], True)
     assert runs == 1 and not out.any()
+
+    # a burst over the first half of a chirp on RX 1 leaves its median alone
+    chirp = noise_chirp(rng, 128)
+    chirp[:60, 1, :] = 20000
+    flags, whole = mit.chirp(list(chirp), 128)
+    assert not whole.any() and flags[:60, 1].all() and not flags[60:, 1].any()
 
 
 def test_disabled_passes_samples():
     rng = np.random.default_rng(5)
-    mit = itfm.Mitigation(0x0008_6020)
+    mit = itfm.Mitigation(OFF)
     chirp = noise_chirp(rng, 128)
     chirp[40:50] = 30000
     flags, whole = mit.chirp(list(chirp), 128)
@@ -144,7 +143,7 @@ def test_frame_count_and_quality_bit():
     assert rec.itfm_bursts == frame.itfm_bursts
     assert int.from_bytes(rec.body()[48:52], "little") == frame.itfm_bursts
 
-    off = burst_frame(0x0008_6020)
+    off = burst_frame(OFF)
     assert off.itfm_bursts == 0 and not off.quality & (1 << ing.Q_INTERFERENCE)
     assert off.samples_re[9, 0, 3].any()
 
@@ -172,6 +171,5 @@ def test_noise_floor_after_mitigation(seed):
 
     p_clean, _ = floor(clean)
     p_dirty, frame = floor(dirty)
-    # bursts in the first samples of the frame come before the trackers settle
-    assert frame.itfm_bursts >= cfg.n_l * 3
+    assert frame.itfm_bursts >= cfg.n_l * 4
     assert 10 * np.log10(p_dirty / p_clean) <= 3.0

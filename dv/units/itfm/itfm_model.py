@@ -1,5 +1,5 @@
 # =============================================================================
-# itfm_model.py : interference mitigation model, section 7.2a
+# itfm_model.py : interference mitigation model, section 7.5
 # =============================================================================
 
 from dataclasses import dataclass
@@ -12,8 +12,7 @@ TOK_MISSING = 2
 TOK_FRAME_END = 3
 
 NUM_RX = 4
-MEDIAN_MAX = (1 << 20) - 1
-WARM = 2
+NUM_CODES = 64
 TAPER = (988, 3833, 8192, 13539, 19229, 24576, 28935, 31780)
 TAPER_LEN = len(TAPER)
 COUNT_MAX = 65535
@@ -35,9 +34,10 @@ class ItfmCtrl:
         return self.enable | self.dilate << 4 | self.factor << 8 | self.whole << 16
 
 
-RESET_CTRL = ItfmCtrl.from_word(0x0008_6020)
-# The reset fields with mitigation enabled
-ON_CTRL = ItfmCtrl.from_word(0x0008_6021)
+RESET_CTRL = ItfmCtrl.from_word(0x000B_6021)
+# The reset fields, in which mitigation is enabled
+ON_CTRL = RESET_CTRL
+OFF_CTRL = ItfmCtrl.from_word(0x000B_6020)
 
 
 # =============================================================================
@@ -64,37 +64,38 @@ def weigh(x, weight):
     return np.clip(rnd15(np.asarray(x, dtype=np.int64) * weight), -32768, 32767)
 
 
-class Tracker:
-    """Median tracker and flag of one RX."""
+def level_code(a):
+    """Quarter-octave code 4e + f of a magnitude, element-wise."""
+    a = np.asarray(a, dtype=np.int64)
+    e = np.zeros(a.shape, dtype=np.int64)
+    for bit in range(1, 17):
+        e = np.where(a >= (1 << bit), bit, e)
+    return np.where(a <= 1, 0, 4 * e + ((4 * a) >> e) - 4)
 
-    def __init__(self):
-        self.count = 0
-        self.restart()
 
-    def restart(self):
-        self.history = [MEDIAN_MAX]
-        self.k = 0
+def median_code(counts):
+    """Smallest code whose cumulative count reaches half of the samples."""
+    counts = np.asarray(counts, dtype=np.int64)
+    total = int(counts.sum())
+    if total == 0:
+        return 0
+    return int(np.flatnonzero(2 * np.cumsum(counts) >= total)[0])
 
-    @property
-    def median(self):
-        return self.history[-1]
 
-    def sample(self, a, ctrl):
-        median = self.history[-1]
-        warm = self.k >= WARM
-        threshold = ctrl.factor * self.history[-1 - WARM] if warm else 0
-        flag = bool(ctrl.enable and warm and 256 * a > threshold)
-        gated = warm and 512 * a > threshold
-        if not gated:
-            step = (median >> 4) + 1
-            if 16 * a > median:
-                median = min(median + step, MEDIAN_MAX)
-            elif 16 * a < median:
-                median = median - step
-        self.history = (self.history + [median])[-(WARM + 1):]
-        self.k += 1
-        self.count += flag
-        return flag
+def flag_threshold(median, factor):
+    """F * (9 + 2 f) * 2^e for median code 4e + f."""
+    return (factor * (9 + 2 * (median & 3))) << (median >> 2)
+
+
+def chirp_flags(mags, medians, ctrl):
+    """Flags [rx, n] and whole-chirp decisions [rx] of one chirp."""
+    mags = np.asarray(mags, dtype=np.int64)
+    if not ctrl.enable:
+        return np.zeros(mags.shape, dtype=bool), [False] * len(medians)
+    flags = np.stack([128 * mags[rx] > flag_threshold(m, ctrl.factor)
+                      for rx, m in enumerate(medians)])
+    quietest = min(medians)
+    return flags, [m > quietest + ctrl.whole for m in medians]
 
 
 # =============================================================================
@@ -148,18 +149,13 @@ class ItfmModel:
         self.ntx = ntx
         self.weight = weight
         self.ctrl = ctrl
-        self.trackers = [Tracker() for _ in range(NUM_RX)]
-        self.beats = {}
-        self.flags = {}
-        self.frame_count = 0
         self.chirp_counts = []
+        self.medians = []
+        self.reset()
 
     def reset(self):
-        for tracker in self.trackers:
-            tracker.restart()
-            tracker.count = 0
         self.beats = {}
-        self.flags = {}
+        self.counts = np.zeros((NUM_RX, NUM_CODES), dtype=np.int64)
         self.frame_count = 0
 
     def run(self, items):
@@ -173,7 +169,7 @@ class ItfmModel:
         tag = item["tag"]
         ctrl = self.ctrl[tag]
         if kind == TOK_DATA:
-            self._store(item, ctrl)
+            self._store(item)
             return []
         if kind == TOK_CHIRP_END:
             return self._chirp(item, ctrl)
@@ -181,43 +177,41 @@ class ItfmModel:
             return self._missing(item)
         return self._frame_end(item)
 
-    def _store(self, item, ctrl):
+    def _store(self, item):
         word = item.get("data", 0)
         index = item["index"]
         lanes = []
-        flags = []
-        for rx, tracker in enumerate(self.trackers):
+        for rx in range(NUM_RX):
             lane = (word >> (32 * rx)) & 0xFFFF_FFFF
-            re, im = signed16(lane), signed16(lane >> 16)
-            a = int(magnitude(re, im))
-            flags.append(tracker.sample(a, ctrl))
-            lanes.append((re, im))
+            lanes.append((signed16(lane), signed16(lane >> 16)))
         self.beats[index] = lanes
-        self.flags[index] = flags
+        if index < self.samples[item["tag"]]:
+            for rx, (re, im) in enumerate(lanes):
+                self.counts[rx, int(level_code(magnitude(re, im)))] += 1
 
     def _chirp(self, item, ctrl):
         tag = item["tag"]
         ns = self.samples[tag]
-        whole = []
-        for tracker in self.trackers:
-            hit = bool(ctrl.enable and 16 * tracker.count > ctrl.whole * ns)
-            whole.append(hit)
-            tracker.count = 0
-            if hit:
-                tracker.restart()
+        medians = [median_code(self.counts[rx]) for rx in range(NUM_RX)]
+        self.medians.append(medians)
+        self.counts[:] = 0
         out = []
         chirp_count = 0
         zero = item.get("zero", 0)
         rx_sat = item.get("rx_sat", 0)
+        if not zero:
+            re_all = np.array([[self.beats[i][rx][0] for i in range(ns)] for rx in range(NUM_RX)],
+                              dtype=np.int64)
+            im_all = np.array([[self.beats[i][rx][1] for i in range(ns)] for rx in range(NUM_RX)],
+                              dtype=np.int64)
+            flags, whole = chirp_flags(magnitude(re_all, im_all), medians, ctrl)
         for rx in range(NUM_RX):
             if zero:
                 re = np.zeros(ns, dtype=np.int64)
                 im = np.zeros(ns, dtype=np.int64)
             else:
-                re = np.array([self.beats[i][rx][0] for i in range(ns)], dtype=np.int64)
-                im = np.array([self.beats[i][rx][1] for i in range(ns)], dtype=np.int64)
-                flags = [self.flags[i][rx] for i in range(ns)]
-                re, im, bursts = taper_rx(re, im, flags, ctrl.dilate, whole[rx])
+                re, im, bursts = taper_rx(re_all[rx], im_all[rx], flags[rx], ctrl.dilate,
+                                          whole[rx])
                 chirp_count += bursts
                 if rx_sat >> rx & 1:
                     re, im = weigh(re, self.weight[tag]), weigh(im, self.weight[tag])
@@ -228,7 +222,6 @@ class ItfmModel:
         self.chirp_counts.append(chirp_count)
         self.frame_count = min(COUNT_MAX, self.frame_count + chirp_count)
         self.beats = {}
-        self.flags = {}
         return out
 
     def _missing(self, item):
@@ -242,11 +235,8 @@ class ItfmModel:
         return out
 
     def _frame_end(self, item):
-        for tracker in self.trackers:
-            tracker.restart()
-            tracker.count = 0
         self.beats = {}
-        self.flags = {}
+        self.counts[:] = 0
         count = self.frame_count
         self.frame_count = 0
         return [(TOK_FRAME_END, item["tag"], 0, 0, 0, 0, 0, count, item.get("drop", 0))]
@@ -267,18 +257,15 @@ def mitigate_frame(re, im, ctrl, n_samples=None):
     ns = n_samples or ns
     out_re = re.copy()
     out_im = im.copy()
-    trackers = [Tracker() for _ in range(n_rx)]
-    mags = magnitude(re, im)
+    mags = magnitude(re, im)[..., :ns]
+    codes = level_code(mags)
     count = 0
     for c in range(n_chirps):
+        medians = [median_code(np.bincount(codes[c, rx], minlength=NUM_CODES))
+                   for rx in range(n_rx)]
+        flags, whole = chirp_flags(mags[c], medians, ctrl)
         for rx in range(n_rx):
-            tracker = trackers[rx]
-            flags = [tracker.sample(int(a), ctrl) for a in mags[c, rx, :ns]]
-            whole = bool(ctrl.enable and 16 * tracker.count > ctrl.whole * ns)
-            tracker.count = 0
-            if whole:
-                tracker.restart()
-            out_re[c, rx], out_im[c, rx], bursts = taper_rx(re[c, rx], im[c, rx], flags,
-                                                           ctrl.dilate, whole)
+            out_re[c, rx, :ns], out_im[c, rx, :ns], bursts = taper_rx(
+                re[c, rx, :ns], im[c, rx, :ns], flags[rx], ctrl.dilate, whole[rx])
             count += bursts
     return out_re, out_im, min(count, COUNT_MAX)

@@ -13,7 +13,11 @@ import pytest
 
 from dv.model.fft import fft_fixed
 from dv.model.fixed import SatCounter
-from dv.units.itfm.itfm_model import (ON_CTRL, RESET_CTRL, ItfmCtrl, Tracker, magnitude,
+from dv.scene.impair import interference_every_chirp
+from dv.scene.scene import field_scene, road_scene
+from dv.scene.scene import quantize as quantize_scene
+from dv.units.itfm.itfm_model import (NUM_CODES, ON_CTRL, RESET_CTRL, ItfmCtrl, chirp_flags,
+                                      flag_threshold, level_code, magnitude, median_code,
                                       mitigate_frame, sample_weights)
 from dv.units.itfm.itfm_scene import quantize, scene_frame, target_bins
 
@@ -72,13 +76,94 @@ def test_noise_floor_rise(seed, lengths):
     assert rise_out <= LIMIT_DB
 
 
+def road_chirps(scene, n_s, n_l, n_tx):
+    """Road-scene ADC chirps as (chirps, RX, N_s) parts and the complex samples."""
+    samples = scene.chirps(n_s, n_l, n_tx)
+    adc = quantize_scene(samples)
+    re = adc[..., 0].reshape(n_l * n_tx, 4, n_s)
+    im = adc[..., 1].reshape(n_l * n_tx, 4, n_s)
+    return re, im, samples
+
+
+# The road scenes of the top-level frame cases, which reach the ADC rails, and
+# more seeds at 128 x 32 x 3 and a lower level
+ROAD = [("road", 21, 8.0, 0.0, 128, 1, 2000.0), ("road", 22, 12.0, 0.05, 200, 2, 2000.0),
+        ("road", 23, 20.0, -0.1, 128, 3, 2000.0), ("field", 24, 10.0, 0.0, 128, 2, 2000.0)] + \
+       [("road", seed, 15.0, 0.0, 128, 3, 200.0) for seed in range(1, 7)]
+
+
+@pytest.mark.parametrize("kind, seed, speed, yaw_rate, n_s, n_tx, amplitude", ROAD)
+def test_road_scene_loses_no_chirp(kind, seed, speed, yaw_rate, n_s, n_tx, amplitude):
+    """The beat signal of a road scene raises no flag at the reset settings."""
+    make = road_scene if kind == "road" else field_scene
+    scene = make(seed=seed, speed=speed, yaw_rate=yaw_rate)
+    scene.amplitude = amplitude
+    re, im, _ = road_chirps(scene, n_s, 32, n_tx)
+    out_re, out_im, count = mitigate_frame(re, im, RESET_CTRL)
+    peak = magnitude(re, im).max()
+    print(f"{kind} seed {seed}: {count} bursts, largest magnitude {peak}")
+    assert peak > 50 * scene.noise_rms, "the scene has no target over the noise"
+    assert count == 0, f"{count} bursts flagged in a clean road scene"
+    assert np.array_equal(out_re, re) and np.array_equal(out_im, im)
+
+
+@pytest.mark.parametrize("seed", [31, 32])
+def test_road_scene_burst_floor(seed):
+    """A road scene with one burst per chirp 20 dB over the scene: floor rises at most 3 dB."""
+    n_s, n_l = 128, 32
+    # a level that leaves the ADC 20 dB of headroom over the scene
+    scene = road_scene(seed=seed, speed=10.0)
+    scene.amplitude = 150.0
+    scene.noise_rms = 30.0
+    clean = scene.chirps(n_s, n_l, 1)
+    amplitude = 10 * math.sqrt(np.mean(np.abs(clean) ** 2))
+    dirty = interference_every_chirp(clean.copy(), amplitude, length=24, seed=seed)
+
+    def floor(samples, mitigate):
+        adc = quantize_scene(samples)
+        re = adc[..., 0].reshape(n_l, 4, n_s)
+        im = adc[..., 1].reshape(n_l, 4, n_s)
+        count = 0
+        if mitigate:
+            re, im, count = mitigate_frame(re, im, RESET_CTRL)
+        window = hann_q15(n_s)
+        out_re, out_im = fft_fixed(re, im, window, n_s, 0x07, SatCounter())
+        power = out_re.astype(float) ** 2 + out_im.astype(float) ** 2
+        return 10 * math.log10(np.median(power)), count
+
+    floor_clean, _ = floor(clean, False)
+    floor_hit, _ = floor(dirty, False)
+    floor_out, count = floor(dirty, True)
+    print(f"road seed {seed}: unmitigated rise {floor_hit - floor_clean:.2f} dB, mitigated rise "
+          f"{floor_out - floor_clean:.2f} dB, {count} bursts")
+    assert np.abs(dirty).max() < 32767, "the bursts clip"
+    assert floor_hit - floor_clean > 10.0
+    assert count >= n_l * 4
+    assert floor_out - floor_clean <= LIMIT_DB
+
+
+@pytest.mark.parametrize("start", [0, 1, 2, 30, 60, 89])
+def test_first_samples_of_frame(start):
+    """A 20 dB burst in the first 90 samples of a frame's first chirp is caught."""
+    rng = np.random.default_rng(start)
+    clean, _, _ = scene_frame(rng, 1, N_S)
+    scene_rms = math.sqrt(np.mean(np.abs(clean) ** 2))
+    n = np.arange(16)
+    hit = clean.copy()
+    hit[0, :, start:start + 16] += 10 * scene_rms * np.exp(1j * 0.3 * n * n)
+    re, im = quantize(hit)
+    out_re, out_im, count = mitigate_frame(re, im, RESET_CTRL)
+    assert count >= 4, f"burst at sample {start}: {count} bursts counted"
+    inner = np.arange(start + 2, start + 14)
+    assert not out_re[0][:, inner].any() and not out_im[0][:, inner].any()
+
+
 # =============================================================================
 # Model self-checks against the specification text
 # =============================================================================
 def test_reset_word():
-    assert RESET_CTRL == ItfmCtrl(enable=0, dilate=2, factor=0x60, whole=8)
-    assert RESET_CTRL.word() == 0x0008_6020
-    assert ON_CTRL.word() == 0x0008_6021
+    assert RESET_CTRL == ItfmCtrl(enable=1, dilate=2, factor=0x60, whole=11)
+    assert RESET_CTRL.word() == 0x000B_6021
 
 
 def test_taper_table():
@@ -92,6 +177,37 @@ def test_magnitude():
     assert magnitude(0, 0) == 0
 
 
+def test_level_code_bins():
+    """Each code covers (4 + f) 2^e / 4 up to (5 + f) 2^e / 4."""
+    a = np.arange(49153)
+    code = level_code(a)
+    assert code.min() == 0 and code.max() <= 63
+    for value in (2, 3, 4, 5, 7, 8, 1000, 32768, 49152):
+        e = value.bit_length() - 1
+        f = (value - (1 << e)) * 4 // (1 << e)
+        assert code[value] == 4 * e + f, value
+        assert (4 + f) * (1 << e) <= 4 * value < (5 + f) * (1 << e)
+    assert code[0] == 0 and code[1] == 0
+    assert np.all(np.diff(code) >= 0)
+
+
+def test_median_code_is_middle_sample():
+    rng = np.random.default_rng(3)
+    for n in (1, 2, 7, 128, 512):
+        mags = rng.integers(0, 40000, n)
+        codes = level_code(mags)
+        want = int(np.sort(codes)[(n + 1) // 2 - 1])
+        assert median_code(np.bincount(codes, minlength=NUM_CODES)) == want
+    assert median_code(np.zeros(NUM_CODES, dtype=np.int64)) == 0
+
+
+def test_threshold_over_bin_middle():
+    for median in range(64):
+        e, f = median >> 2, median & 3
+        middle = (4.5 + f) * 2 ** e / 4
+        assert flag_threshold(median, 0x60) == 128 * 6.0 * middle
+
+
 def test_weights_around_flag():
     flags = np.zeros(40, dtype=bool)
     flags[20] = True
@@ -101,19 +217,25 @@ def test_weights_around_flag():
     assert code[9] == 9
 
 
-def test_tracker_converges_and_ignores_burst():
+def test_noise_no_false_alarm_and_burst_flagged():
     rng = np.random.default_rng(5)
-    tracker = Tracker()
-    noise = rng.normal(0, 300, 3000) + 1j * rng.normal(0, 300, 3000)
+    noise = rng.normal(0, 300, (200, 4, 512)) + 1j * rng.normal(0, 300, (200, 4, 512))
     re, im = quantize(noise)
-    a = magnitude(re, im)
-    history = []
-    for value in a:
-        tracker.sample(int(value), ON_CTRL)
-        history.append(tracker.median / 16)
-    # the estimate jitters by about 2 dB around the median
-    assert abs(np.mean(history[200:]) / np.median(a) - 1) < 0.1
-    settled = tracker.median
-    flags = [tracker.sample(30000, ON_CTRL) for _ in range(200)]
-    assert all(flags)
-    assert tracker.median == settled
+    _, _, count = mitigate_frame(re, im, ON_CTRL)
+    assert count == 0
+    mags = magnitude(re[0], im[0])
+    medians = [median_code(np.bincount(level_code(m), minlength=NUM_CODES)) for m in mags]
+    mags[2, 100:110] = 30000
+    flags, whole = chirp_flags(mags, medians, ON_CTRL)
+    assert np.array_equal(np.flatnonzero(flags[2]), np.arange(100, 110))
+    assert not flags[[0, 1, 3]].any() and not any(whole)
+
+
+def test_whole_chirp_by_median_gap():
+    mags = np.full((4, 128), 300)
+    codes = [int(level_code(300))] * 4
+    for gap, zeroed in ((11, False), (12, True)):
+        medians = list(codes)
+        medians[1] += gap
+        _, whole = chirp_flags(mags, medians, ON_CTRL)
+        assert whole == [False, zeroed, False, False], gap
