@@ -11,6 +11,8 @@ from cocotb.triggers import FallingEdge
 
 from dv.units.itfm.itfm_model import (NUM_RX, ON_CTRL, TOK_CHIRP_END, TOK_DATA,
                                       TOK_FRAME_END, TOK_MISSING, ItfmCtrl, ItfmModel)
+from dv.scene.scene import quantize as quantize_scene
+from dv.scene.scene import road_scene
 from dv.units.itfm.itfm_scene import pack_beats, quantize, scene_frame
 from dv.units.itfm.test_itfm import NUM_CTX, ItfmBench
 
@@ -223,8 +225,7 @@ async def test_scene(dut):
     expected = bench.model().run(items)
     count = frame_end_counts(expected)[0][1]
     dut._log.info("scene frame: %d bursts mitigated", count)
-    # the first chirp's burst may fall while the tracker is still settling
-    assert count >= 5 * NUM_RX, "a scene burst was missed"
+    assert count >= 6 * NUM_RX, "a scene burst was missed"
     await bench.run(items, expected, 1.0, 1.0)
 
 
@@ -245,7 +246,7 @@ async def test_read_rate_mitig(dut):
 
 @cocotb.test()
 async def test_soft_reset(dut):
-    """A soft reset in mid-frame restarts the trackers; the next frame is exact."""
+    """A soft reset in mid-frame clears the chirp in progress; the next frame is exact."""
     bench = MitigBench(dut, 53)
     await bench.start()
     ns = 128
@@ -271,6 +272,89 @@ async def test_soft_reset(dut):
     items = bench.frame_items(3, 4, plan, p_missing=0.1, p_zero=0.1)
     expected = bench.model().run(items)
     await bench.run(items, expected, 1.0, 0.7)
+
+
+def chirp_items(tag, loop, tx, re, im, beats=None):
+    words = pack_beats(re, im)[:beats]
+    items = [dict(kind=TOK_DATA, tag=tag, loop=loop, tx=tx, index=i, data=w)
+             for i, w in enumerate(words)]
+    return items + [dict(kind=TOK_CHIRP_END, tag=tag, loop=loop, tx=tx, zero=0, rx_sat=0)]
+
+
+def burst_chirp(rng, ns, start, length=16):
+    """Noise chirp with a 20 dB burst at `start` on every RX."""
+    noise = rng.normal(0, NOISE, (NUM_RX, ns)) + 1j * rng.normal(0, NOISE, (NUM_RX, ns))
+    n = np.arange(length)
+    noise[:, start:start + length] += 10 * NOISE * np.sqrt(2) * np.exp(1j * 0.3 * n * n)
+    return quantize(noise)
+
+
+@cocotb.test()
+async def test_first_samples(dut):
+    """Bursts in the first 90 samples after reset, a frame end and a soft reset are caught."""
+    bench = MitigBench(dut, 59)
+    await bench.start()
+    ns = 256
+    bench.set_ctx(1, ns, 1, 0x8000)
+    bench.set_mitig(1, ON_CTRL)
+    rng = bench.np_rng
+
+    # first chirp after reset, then first chirps of the next frames
+    for starts in ((0, 40), (2, 89), (60, 5)):
+        items = []
+        for loop, start in enumerate(starts):
+            items += chirp_items(1, loop, 0, *burst_chirp(rng, ns, start))
+        items.append(dict(kind=TOK_FRAME_END, tag=1, drop=0))
+        expected = bench.model().run(items)
+        count = frame_end_counts(expected)[0][1]
+        assert count == len(starts) * NUM_RX, f"bursts at {starts}: model counts {count}"
+        await bench.run(items, expected, 1.0, 1.0)
+
+    # a soft reset with half a chirp stored, then a burst at sample 1 of the next frame
+    dut.i_smp_ready.value = 1
+    for item in chirp_items(1, 0, 0, *burst_chirp(rng, ns, 100), beats=ns // 2)[:-1]:
+        while True:
+            bench.drive(item)
+            ready = int(dut.o_beat_ready.value)
+            await FallingEdge(dut.i_clk)
+            if ready:
+                break
+    bench.drive(None)
+    dut.i_soft_reset.value = 1
+    await FallingEdge(dut.i_clk)
+    dut.i_soft_reset.value = 0
+    await FallingEdge(dut.i_clk)
+    items = chirp_items(1, 0, 0, *burst_chirp(rng, ns, 1)) + [dict(kind=TOK_FRAME_END, tag=1,
+                                                                   drop=0)]
+    expected = bench.model().run(items)
+    assert frame_end_counts(expected)[0][1] == NUM_RX
+    await bench.run(items, expected, 1.0, 0.8)
+
+
+@cocotb.test()
+async def test_road_chirps(dut):
+    """Road-scene chirps at the reset settings pass unchanged, with no burst counted."""
+    bench = MitigBench(dut, 61)
+    await bench.start()
+    for tag, (seed, n_s, n_tx) in enumerate(((21, 128, 1), (23, 128, 3), (22, 200, 2))):
+        scene = road_scene(seed=seed, speed=8.0 + 4 * tag)
+        adc = quantize_scene(scene.chirps(n_s, 4, n_tx))
+        bench.set_ctx(tag, n_s, n_tx, 0x8000)
+        bench.set_mitig(tag, ON_CTRL)
+        items = []
+        for loop in range(4):
+            for tx in range(n_tx):
+                items += chirp_items(tag, loop, tx, adc[loop, tx, :, :, 0], adc[loop, tx, :, :, 1])
+        items.append(dict(kind=TOK_FRAME_END, tag=tag, drop=0))
+        expected = bench.model().run(items)
+        assert frame_end_counts(expected) == [(tag, 0)], "the model flags a road scene"
+        data = [e for e in expected if e[0] == TOK_DATA]
+        assert len(data) == 4 * n_tx * NUM_RX * n_s
+        first = [e[7] for e in data[:n_s]]
+        want = [(int(adc[0, 0, 0, i, 1]) & 0xFFFF) << 16 | (int(adc[0, 0, 0, i, 0]) & 0xFFFF)
+                for i in range(n_s)]
+        assert first == want, "road samples changed"
+        await bench.run(items, expected, 0.9, 0.9)
 
 
 # =============================================================================
