@@ -125,11 +125,17 @@ DET_MIN = 1 << 22
 TOL = 96
 TOL_SHIFT = 6
 MIN_INLIERS = 16
+NARROW = 1
 JUMP_GATE = 131_072
+ACC_STEP = 825
+AGE_SHIFT = 20
+AGE_MAX = 65_535
+REF_MAX = 32_767
 HYPOTHESES = 64
 LFSR_TAPS = 0x8020_0003
 
 H_SRC_RADAR = 1 << 5
+H_YAW_HELD = 1 << 6
 H_FIT_VALID = 1 << 8
 H_DISAGREE = 1 << 9
 H_JUMP = 1 << 10
@@ -176,9 +182,20 @@ class FitResult:
     vx: int = 0
     vy: int = 0
     entries: int = 0
-    inliers: int = 0
+    inliers: int = 0               # K_F
     best: int = None
     counts: list = field(default_factory=list)
+    near: list = field(default_factory=list)
+    first: object = None           # first refit pass
+    second: object = None          # second refit pass
+
+
+@dataclass
+class RefitPass:
+    k: int = 0
+    solvable: bool = False
+    vx: int = 0
+    vy: int = 0
 
 
 def fresh(ts, t, max_age):
@@ -235,16 +252,60 @@ def fit_list(cfg, detections, prediction):
     return np.stack([c, sigma, w], axis=1).astype(np.int64)
 
 
-def inliers(entries, u_x, u_y):
+def residual_ok(entries, u_x, u_y, tau):
     c, s, w = entries[:, 0], entries[:, 1], entries[:, 2]
-    tau = TOL + ((abs(u_x) + abs(u_y)) >> TOL_SHIFT)
     return np.abs(32768 * w + u_x * c + 32 * u_y * s) <= 32768 * tau
 
 
-def radar_fit(entries, seq):
-    """Sections 9.5.3 to 9.5.5: hypotheses, consensus and refit."""
+def tolerance(u_x, u_y):
+    return TOL + ((abs(u_x) + abs(u_y)) >> TOL_SHIFT)
+
+
+def inliers(entries, u_x, u_y):
+    return residual_ok(entries, u_x, u_y, tolerance(u_x, u_y))
+
+
+def refit(entries, sel):
+    """Section 9.5.5: one least-squares pass over the selected entries."""
+    cc = [int(v) for v in entries[sel, 0]]
+    ss = [int(v) for v in entries[sel, 1]]
+    ww = [int(v) for v in entries[sel, 2]]
+    out = RefitPass(k=len(cc))
+    s_cc = sum(x * x for x in cc)
+    s_ss = sum(x * x for x in ss)
+    s_cs = sum(x * y for x, y in zip(cc, ss))
+    s_wc = sum(x * y for x, y in zip(ww, cc))
+    s_ws = sum(x * y for x, y in zip(ww, ss))
+    a_ = s_cc >> 16
+    b_ = s_ss >> 6
+    e_ = s_cs >> 11
+    u_ = s_wc >> 9
+    v_ = s_ws >> 4
+    delta = a_ * b_ - e_ * e_
+    x_ = u_ * b_ - v_ * e_
+    y_ = v_ * a_ - u_ * e_
+    if delta <= 0:
+        return out
+    mag_x = (65536 * abs(x_)) // delta
+    mag_y = (65536 * abs(y_)) // delta
+    out.vx = -mag_x if x_ > 0 else mag_x
+    out.vy = -mag_y if y_ > 0 else mag_y
+    out.solvable = (out.k >= MIN_INLIERS and 16 * delta >= a_ * b_
+                    and mag_x < (1 << 23) - 1 and mag_y < (1 << 23) - 1)
+    return out
+
+
+def clamp_q8(v):
+    return max(-REF_MAX, min(REF_MAX, int(rnd(v, 8))))
+
+
+def radar_fit(entries, seq, reference=None, gate=0):
+    """Sections 9.5.3 to 9.5.5: hypotheses, consensus and two refit passes.
+
+    reference: (r_x, r_y) in Q8.8 m/s with fresh CAN, otherwise None; gate: EGO_GATE.
+    """
     m = len(entries)
-    result = FitResult(entries=m, counts=[0] * HYPOTHESES)
+    result = FitResult(entries=m, counts=[0] * HYPOTHESES, near=[False] * HYPOTHESES)
     if m < 2:
         return result
     lfsr = Lfsr(seq)
@@ -255,6 +316,11 @@ def radar_fit(entries, seq):
     for j in range(HYPOTHESES):
         r1 = lfsr.draw()
         r2 = lfsr.draw()
+        if j == 0 and reference is not None:
+            hyps[0] = reference
+            result.near[0] = True
+            result.counts[0] = int(inliers(entries, *reference).sum())
+            continue
         a = (r1 * m) >> 16
         b = a + 1 + ((r2 * (m - 1)) >> 16)
         if b >= m:
@@ -272,39 +338,41 @@ def radar_fit(entries, seq):
         u_y = -mag_y if (n_y < 0) != (det < 0) else mag_y
         hyps[j] = (u_x, u_y)
         result.counts[j] = int(inliers(entries, u_x, u_y).sum())
-    top = max(result.counts)
-    if top == 0:
+        result.near[j] = (reference is None
+                          or abs(u_x - reference[0]) + abs(u_y - reference[1]) <= gate)
+
+    # best overall, and best near the reference when its count allows a valid refit
+    counts = result.counts
+    best = counts.index(max(counts))
+    near = [j for j in range(HYPOTHESES) if result.near[j]]
+    if near:
+        best_near = max(near, key=lambda j: (counts[j], -j))
+        if counts[best_near] >= MIN_INLIERS and 4 * counts[best_near] >= m:
+            best = best_near
+    if counts[best] == 0:
         return result
-    best = result.counts.index(top)
     result.best = best
-    sel = inliers(entries, *hyps[best])
-    cc = [int(v) for v in entries[sel, 0]]
-    ss = [int(v) for v in entries[sel, 1]]
-    ww = [int(v) for v in entries[sel, 2]]
-    k = len(cc)
-    s_cc = sum(x * x for x in cc)
-    s_ss = sum(x * x for x in ss)
-    s_cs = sum(x * y for x, y in zip(cc, ss))
-    s_wc = sum(x * y for x, y in zip(ww, cc))
-    s_ws = sum(x * y for x, y in zip(ww, ss))
-    a_ = s_cc >> 16
-    b_ = s_ss >> 6
-    e_ = s_cs >> 11
-    u_ = s_wc >> 9
-    v_ = s_ws >> 4
-    delta = a_ * b_ - e_ * e_
-    x_ = u_ * b_ - v_ * e_
-    y_ = v_ * a_ - u_ * e_
-    result.inliers = k
-    if delta <= 0:
+
+    first = refit(entries, inliers(entries, *hyps[best]))
+    result.first = first
+    result.inliers = first.k
+    if not (first.solvable and 4 * first.k >= m):
         return result
-    mag_x = (65536 * abs(x_)) // delta
-    mag_y = (65536 * abs(y_)) // delta
-    result.vx = -mag_x if x_ > 0 else mag_x
-    result.vy = -mag_y if y_ > 0 else mag_y
-    result.valid = (k >= MIN_INLIERS and 4 * k >= m and 16 * delta >= a_ * b_
-                    and mag_x < (1 << 23) - 1 and mag_y < (1 << 23) - 1)
+    u_x, u_y = clamp_q8(first.vx), clamp_q8(first.vy)
+    second = refit(entries, residual_ok(entries, u_x, u_y, tolerance(u_x, u_y) >> NARROW))
+    result.second = second
+    result.inliers = second.k
+    if second.solvable:
+        result.valid = True
+        result.vx, result.vy = second.vx, second.vy
     return result
+
+
+def jump_gate(t_last, t_prev):
+    t_last &= (1 << 64) - 1
+    t_prev &= (1 << 64) - 1
+    age = t_last - t_prev if t_prev <= t_last else 0
+    return JUMP_GATE + ACC_STEP * min(age >> AGE_SHIFT, AGE_MAX)
 
 
 def ego(cfg, can, t_last, detections=(), seq=0, previous=None):
@@ -318,24 +386,29 @@ def ego(cfg, can, t_last, detections=(), seq=0, previous=None):
 
     if can_ok:
         prediction = (vx_can, vy_can)
+        reference = (clamp_q8(vx_can), clamp_q8(vy_can))
     elif prev_ok:
         prediction = (previous.vx, previous.vy)
+        reference = None
     else:
         prediction = None
-    fit = radar_fit(fit_list(cfg, list(detections), prediction), seq)
+        reference = None
+    fit = radar_fit(fit_list(cfg, list(detections), prediction), seq, reference, cfg.ego_gate)
 
     v_x, v_y = (fit.vx, fit.vy) if fit.valid else (vx_can, vy_can)
     disagree = fit.valid and can_ok and abs(fit.vx - vx_can) + abs(fit.vy - vy_can) > 256 * cfg.ego_gate
-    jump = prev_ok and abs(v_x - previous.vx) + abs(v_y - previous.vy) > JUMP_GATE
+    jump = (not can_ok and previous is not None
+            and abs(v_x - previous.vx) + abs(v_y - previous.vy) > jump_gate(t_last, previous.time))
     good = (fit.valid or can_ok) and not disagree and not jump
     speed, heading = speed_heading(v_x, v_y)
     in_range = SPEED_MIN <= speed <= SPEED_MAX
     health = ((H_GOOD * good) | (H_IN_RANGE * in_range) | (H_SPEED_FRESH * speed_fresh)
               | (H_YAW_FRESH * yaw_fresh) | (H_SRC_CAN * (not fit.valid)) | (H_SRC_RADAR * fit.valid)
+              | (H_YAW_HELD * (not yaw_fresh))
               | (H_FIT_VALID * fit.valid) | (H_DISAGREE * disagree) | (H_JUMP * jump)
               | (H_PRED_CAN * can_ok) | (H_PRED_PREV * (not can_ok and prev_ok))
               | (min(7, fit.inliers >> 4) << H_INLIERS_LSB))
-    return EgoResult(v_x, v_y, speed, heading, health, good, in_range, omega, fit)
+    return EgoResult(v_x, v_y, speed, heading, health, good, in_range, omega if yaw_fresh else 0, fit)
 
 
 def next_previous(result, t_last, previous):

@@ -148,9 +148,10 @@ def test_jump_gate_and_previous_prediction():
     res = pass2.ego(cfg, stale, 2000, dets, seq=4, previous=previous)
     assert res.health & pass2.H_JUMP and not res.good
     assert pass2.next_previous(res, 2000, previous) is previous
-    # a previous result older than CAN_MAX_AGE gives no prediction
+    # a previous result older than CAN_MAX_AGE gives no prediction, but the jump gate holds
     res = pass2.ego(cfg, stale, 5000, dets, seq=4, previous=previous)
-    assert not res.health & (pass2.H_PRED_PREV | pass2.H_PRED_CAN | pass2.H_JUMP)
+    assert not res.health & (pass2.H_PRED_PREV | pass2.H_PRED_CAN)
+    assert res.health & pass2.H_JUMP and not res.good
 
 
 def test_no_detections_uses_can():
@@ -172,3 +173,74 @@ def test_fit_swamped_by_movers(movers):
         res = pass2.ego(cfg, can_of(10.0), 1000, dets, seq=seq)
         if res.fit.valid:
             assert abs(res.fit.vx / 65536 - 10.0) < 0.3 and abs(res.fit.vy / 65536) < 0.5
+
+
+def jam_detections(rng, cfg, speed, jam_speed, n_static=24, n_jam=40):
+    """Stationary detections and a jam of movers all at jam_speed (m/s) along the sensor x axis."""
+    static = synthetic_detections(rng, cfg, speed, 0.0, n_static=n_static, movers=0.0, outliers=0.0)
+    jam = synthetic_detections(rng, cfg, speed - jam_speed, 0.0, n_static=n_jam, movers=0.0,
+                               outliers=0.0)
+    dets = [(i, d, w) for i, (_, d, w) in enumerate(static + jam)]
+    rng.shuffle(dets)
+    return dets
+
+
+def test_reference_hypothesis_and_near_choice():
+    """With fresh CAN hypothesis 0 is the reference and the best near hypothesis wins."""
+    rng = np.random.default_rng(RNG_SEED + 5)
+    cfg = Config(n_s=512, n_l=256, n_tx=3, mount_yaw=0, ego_gate=0x80)
+    dets = jam_detections(rng, cfg, 10.0, 5.0)
+    can = can_of(10.0)
+    entries = pass2.fit_list(cfg, dets, pass2.can_velocity(cfg, can)[:2])
+    vx_c, vy_c, _ = pass2.can_velocity(cfg, can)
+    ref = (pass2.clamp_q8(vx_c), pass2.clamp_q8(vy_c))
+    fit = pass2.radar_fit(entries, 3, ref, cfg.ego_gate)
+    assert fit.near[0] and fit.counts[0] == int(pass2.inliers(entries, *ref).sum())
+    overall = max(fit.counts)
+    near_best = max(fit.counts[j] for j in range(64) if fit.near[j])
+    assert overall > near_best >= 16, "the jam must outvote the stationary band"
+    assert fit.near[fit.best] and fit.counts[fit.best] == near_best
+    assert fit.valid and abs(fit.vx / 65536 - 10.0) < 0.3
+    # without a reference the jam wins
+    plain = pass2.radar_fit(entries, 3)
+    assert plain.counts[plain.best] == max(plain.counts) and abs(plain.vx / 65536 - 5.0) < 0.5
+
+
+def test_second_pass_narrow_band():
+    rng = np.random.default_rng(RNG_SEED + 6)
+    cfg = Config(n_s=512, n_l=256, n_tx=3, mount_yaw=0)
+    dets = synthetic_detections(rng, cfg, 15.0, 2.0, n_static=60)
+    entries = pass2.fit_list(cfg, dets, (15 << 16, 2 << 16))
+    fit = pass2.radar_fit(entries, 9)
+    first, second = fit.first, fit.second
+    assert first.solvable and second is not None
+    u_x, u_y = pass2.clamp_q8(first.vx), pass2.clamp_q8(first.vy)
+    tau = (96 + ((abs(u_x) + abs(u_y)) >> 6)) >> 1
+    c, s, w = entries[:, 0], entries[:, 1], entries[:, 2]
+    narrow = np.abs(32768 * w + u_x * c + 32 * u_y * s) <= 32768 * tau
+    assert second.k == int(narrow.sum())
+    assert fit.inliers == second.k and (fit.vx, fit.vy) == (second.vx, second.vy)
+
+
+def test_jump_gate_grows_with_age():
+    assert pass2.jump_gate(1000, 1000) == 131_072
+    assert pass2.jump_gate((5 << 20) + 7, 0) == 131_072 + 5 * 825
+    assert pass2.jump_gate(1 << 62, 0) == 131_072 + 65_535 * 825
+    assert pass2.jump_gate(10, 20) == 131_072
+    # with fresh CAN the jump gate does not apply
+    rng = np.random.default_rng(RNG_SEED + 7)
+    cfg = Config(n_s=512, n_l=256, n_tx=3, mount_yaw=0, can_max_age=1000)
+    dets = fit_frame(rng, cfg, 8.0, 0.0)
+    previous = pass2.Previous(12 << 16, 1 << 16, 1500)
+    res = pass2.ego(cfg, can_of(8.0, ts=1900), 2000, dets, seq=4, previous=previous)
+    assert res.fit.valid and res.good and not res.health & pass2.H_JUMP
+
+
+def test_stale_yaw_held():
+    cfg = Config(mount_x=950, mount_y=230, can_max_age=1000)
+    can = can_of(10.0, yaw=0.2, ts=900)
+    res = pass2.ego(cfg, can, 1000, [], seq=0)
+    assert res.yaw == int(round(0.2 * 65536)) and not res.health & pass2.H_YAW_HELD
+    can["yaw_ts"] = 0
+    res = pass2.ego(cfg, can, 1500, [], seq=0)
+    assert res.yaw == 0 and res.health & pass2.H_YAW_HELD
