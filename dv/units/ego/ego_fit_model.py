@@ -18,7 +18,11 @@ FIT_MAX = (1 << 23) - 1
 TOL = 96
 TOL_SHIFT = 6
 MIN_INLIERS = 16
+NARROW = 1
 JUMP_GATE = 131_072
+ACC_STEP = 825
+AGE_SHIFT = 20
+AGE_MAX = 65_535
 LFSR_TAPS = 0x80200003
 
 H_GOOD = 1 << 0
@@ -27,6 +31,7 @@ H_SPEED_FRESH = 1 << 2
 H_YAW_FRESH = 1 << 3
 H_SRC_CAN = 1 << 4
 H_SRC_RADAR = 1 << 5
+H_YAW_HELD = 1 << 6
 H_FIT_VALID = 1 << 8
 H_DISAGREE = 1 << 9
 H_JUMP = 1 << 10
@@ -148,10 +153,17 @@ def solve_pair(ea, eb):
     return ux, uy
 
 
-def inliers(c, s, w, ux, uy):
-    tau = TOL + ((abs(ux) + abs(uy)) >> TOL_SHIFT)
+def band(c, s, w, ux, uy, tau):
     r = (w << 15) + ux * c + 32 * uy * s
     return np.abs(r) <= (tau << 15)
+
+
+def inliers(c, s, w, ux, uy):
+    return band(c, s, w, ux, uy, TOL + ((abs(ux) + abs(uy)) >> TOL_SHIFT))
+
+
+def q8_clamped(v):
+    return max(-HYP_MAX, min(HYP_MAX, int(rnd(v, 8))))
 
 
 @dataclass
@@ -172,30 +184,16 @@ class Fit:
     vx: int
     vy: int
     usable: int
-    count: int
+    count: int                 # K_F
     best: int
     hyp: list
+    counts: list = None
+    near: list = None
+    passes: list = None        # (K, solvable, vx, vy) of each refit pass run
 
 
-def radar_fit(c, s, w, seq):
-    m = len(c)
-    lfsr = Lfsr(seq)
-    counts = []
-    hyps = []
-    for _ in range(HYPOTHESES):
-        if m < 2:
-            counts.append(0)
-            hyps.append(None)
-            continue
-        a, b = pair(lfsr, m)
-        sol = solve_pair((int(c[a]), int(s[a]), int(w[a])), (int(c[b]), int(s[b]), int(w[b])))
-        hyps.append(sol)
-        counts.append(0 if sol is None else int(np.count_nonzero(inliers(c, s, w, *sol))))
-    top = max(counts) if counts else 0
-    if top == 0:
-        return Fit(False, 0, 0, m, 0, -1, hyps)
-    best = counts.index(top)
-    mask = inliers(c, s, w, *hyps[best])
+def least_squares(c, s, w, mask):
+    """One refit pass: (K, solvable, vx, vy)."""
     cc, ss, ww = c[mask], s[mask], w[mask]
     k = int(mask.sum())
     s_cc = int(np.sum(cc * cc))
@@ -211,16 +209,63 @@ def radar_fit(c, s, w, seq):
     delta = a_ * b_ - e_ * e_
     x_ = p_ * b_ - q_ * e_
     y_ = q_ * a_ - p_ * e_
-    valid = k >= MIN_INLIERS and 4 * k >= m and delta > 0 and 16 * delta >= a_ * b_
-    vx = vy = 0
-    if valid:
-        qx = quotient(x_, delta, 16, FIT_MAX)
-        qy = quotient(y_, delta, 16, FIT_MAX)
-        if qx is None or qy is None:
-            valid = False
+    if not (k >= MIN_INLIERS and delta > 0 and 16 * delta >= a_ * b_):
+        return k, False, 0, 0
+    qx = quotient(x_, delta, 16, FIT_MAX)
+    qy = quotient(y_, delta, 16, FIT_MAX)
+    if qx is None or qy is None:
+        return k, False, 0, 0
+    return k, True, -qx, -qy
+
+
+def radar_fit(c, s, w, seq, ref=None, gate=0):
+    """Consensus and two refits; ref is the CAN reference (Q8.8) with fresh CAN."""
+    m = len(c)
+    lfsr = Lfsr(seq)
+    counts = []
+    hyps = []
+    near = []
+    for j in range(HYPOTHESES):
+        if m < 2:
+            counts.append(0)
+            hyps.append(None)
+            near.append(False)
+            continue
+        a, b = pair(lfsr, m)
+        if j == 0 and ref is not None:
+            sol = ref
         else:
-            vx, vy = -qx, -qy
-    return Fit(valid, vx, vy, m, k, best, hyps)
+            sol = solve_pair((int(c[a]), int(s[a]), int(w[a])), (int(c[b]), int(s[b]), int(w[b])))
+        hyps.append(sol)
+        counts.append(0 if sol is None else int(np.count_nonzero(inliers(c, s, w, *sol))))
+        near.append(sol is not None and (ref is None or j == 0
+                                         or abs(sol[0] - ref[0]) + abs(sol[1] - ref[1]) <= gate))
+    top = max(counts) if counts else 0
+    best = counts.index(top) if counts else -1
+    near_counts = [n for n, g in zip(counts, near) if g]
+    if near_counts:
+        top_near = max(near_counts)
+        best_near = next(j for j in range(HYPOTHESES) if near[j] and counts[j] == top_near)
+        if top_near >= MIN_INLIERS and 4 * top_near >= m:
+            best, top = best_near, top_near
+    fit = Fit(False, 0, 0, m, 0, -1, hyps, counts, near, [])
+    if top == 0:
+        return fit
+    fit.best = best
+
+    k1, ok1, vx1, vy1 = least_squares(c, s, w, inliers(c, s, w, *hyps[best]))
+    fit.passes.append((k1, ok1, vx1, vy1))
+    fit.count = k1
+    if not (ok1 and 4 * k1 >= m):
+        return fit
+    ux, uy = q8_clamped(vx1), q8_clamped(vy1)
+    tau = (TOL + ((abs(ux) + abs(uy)) >> TOL_SHIFT)) >> NARROW
+    k2, ok2, vx2, vy2 = least_squares(c, s, w, band(c, s, w, ux, uy, tau))
+    fit.passes.append((k2, ok2, vx2, vy2))
+    fit.count = k2
+    if ok2:
+        fit.valid, fit.vx, fit.vy = True, vx2, vy2
+    return fit
 
 
 # =============================================================================
@@ -261,9 +306,10 @@ class EgoModel:
             pred = (int(rnd(self.prev["vx"], 6)), int(rnd(self.prev["vy"], 6)))
         else:
             pred = None
+        ref = (q8_clamped(can_res.vx), q8_clamped(can_res.vy)) if can_ok else None
         prep = prepare(cfg, dets, pred)
         use = prep.usable
-        fit = radar_fit(prep.c[use], prep.s[use], prep.w[use], seq)
+        fit = radar_fit(prep.c[use], prep.s[use], prep.w[use], seq, ref, cfg.ego_gate)
 
         if fit.valid:
             vx, vy = fit.vx, fit.vy
@@ -271,7 +317,12 @@ class EgoModel:
             vx, vy = can_res.vx, can_res.vy
         disagree = fit.valid and can_ok and \
             abs(fit.vx - can_res.vx) + abs(fit.vy - can_res.vy) > 256 * cfg.ego_gate
-        jump = prev_ok and abs(vx - self.prev["vx"]) + abs(vy - self.prev["vy"]) > JUMP_GATE
+        jump = False
+        if self.prev is not None and not can_ok:
+            t_prev = self.prev["t"] & (2 ** 64 - 1)
+            age = (t_last & (2 ** 64 - 1)) - t_prev if t_prev <= t_last & (2 ** 64 - 1) else 0
+            gate = JUMP_GATE + ACC_STEP * min(age >> AGE_SHIFT, AGE_MAX)
+            jump = abs(vx - self.prev["vx"]) + abs(vy - self.prev["vy"]) > gate
         good = (fit.valid or can_ok) and not disagree and not jump
 
         x_v, z_v = pass2.cordic_vec(16 * vx, 16 * vy, 20)
@@ -280,11 +331,13 @@ class EgoModel:
         in_range = pass2.SPEED_MIN <= speed <= pass2.SPEED_MAX
         health = (H_GOOD * good) | (H_IN_RANGE * in_range) \
             | (H_SPEED_FRESH * speed_fresh) | (H_YAW_FRESH * yaw_fresh) \
+            | (H_YAW_HELD * (not yaw_fresh)) \
             | (H_SRC_RADAR if fit.valid else H_SRC_CAN) | (H_FIT_VALID * fit.valid) \
             | (H_DISAGREE * disagree) | (H_JUMP * jump) \
             | (H_PRED_CAN * can_ok) | (H_PRED_PREV * (prev_ok and not can_ok)) \
             | (min(7, fit.count >> 4) << 13)
-        result = EgoResult(vx, vy, speed, heading, health, good, in_range, can_res.yaw)
+        result = EgoResult(vx, vy, speed, heading, health, good, in_range,
+                           can_res.yaw if yaw_fresh else 0)
         if good:
             self.prev = dict(vx=vx, vy=vy, t=t_last)
         return result, SimpleNamespace(fit=fit, prep=prep, can=can_res, pred=pred)
