@@ -22,6 +22,10 @@ MAX_AGE = scene.MAX_AGE
 BUDGET = 40_000
 FLUSH_CYCLES = 32
 RMS_FRAMES = int(os.environ.get("EGO_RMS_FRAMES", "200"))
+JAM_FRAMES = 40
+JAM_STALE_FRAMES = 20
+# speed bias beside a crawling jam, as measured when the second refit was designed
+SLOW_JAM_BIAS = 0.10
 
 INPUTS = ("i_flush", "i_soft_reset", "i_det_valid", "i_start", "i_start_tag", "i_time",
           "i_can_speed", "i_can_speed_ts", "i_can_yaw", "i_can_yaw_ts", "i_det_range",
@@ -354,6 +358,125 @@ async def test_disagreement_invariant(dut):
         t_last += 3 * MAX_AGE
     assert seen["good"] > 5 and seen["disagree"] > 5, seen
     dut._log.info("gate sweep: %s", seen)
+
+
+@cocotb.test()
+async def test_jam_fresh_can(dut):
+    """A jam of 60% movers travelling together, fresh CAN: good on every frame and
+    within the speed and heading targets against truth."""
+    await setup(dut)
+    bench = Bench(dut)
+    rng = np.random.default_rng(49)
+    cfg = scene.config()
+    t_last = T_LAST
+    speed_errs, head_errs, good = [], [], 0
+    for step in range(JAM_FRAMES):
+        speed = 12.0 + 0.25 * step
+        dets, truth = scene.frame(rng, cfg, speed, 0.0, int(rng.integers(40, 80)),
+                                  mover_share=0.6, jam=float(rng.uniform(3.0, 6.0)))
+        got, _ = await bench.frame(cfg, step, scene.can_values(speed, 0.0, t_last), t_last, dets,
+                                   ("jam fresh", step))
+        speed_err, head_err = scene.errors(as_result(got), truth)
+        speed_errs.append(speed_err)
+        head_errs.append(head_err)
+        good += got["good"]
+        t_last += scene.FRAME_NS
+    speed_rms = float(np.sqrt(np.mean(np.square(speed_errs))))
+    head_rms = float(np.sqrt(np.mean(np.square(head_errs))))
+    dut._log.info("jam with fresh CAN, %d frames: %d good, speed RMS %.4f m/s, heading RMS "
+                  "%.4f deg", JAM_FRAMES, good, speed_rms, head_rms)
+    assert good == JAM_FRAMES
+    assert speed_rms <= 0.1 and head_rms <= 0.5, (speed_rms, head_rms)
+
+
+def jump_bound(t_last, t_prev):
+    """Largest change from the last good result, m/s, from the acceleration limit."""
+    age = t_last - t_prev if t_prev <= t_last else 0
+    return (131_072 + 825 * min(age >> 20, 65_535)) / 65536
+
+
+@cocotb.test()
+async def test_jam_stale_can(dut):
+    """Stale CAN and a last good result older than CAN_MAX_AGE, then a jam: a good
+    result never moves from the last good one by more than the acceleration bound."""
+    await setup(dut)
+    bench = Bench(dut)
+    rng = np.random.default_rng(50)
+    cfg = scene.config()
+    t_last = T_LAST
+    last_good = None
+    far, good, first_jam = 0, 0, None
+    for step in range(3 + JAM_STALE_FRAMES):
+        jam = step >= 3
+        if step == 3:
+            t_last += MAX_AGE
+        dets, truth = scene.frame(rng, cfg, 20.0, 0.0, int(rng.integers(40, 80)),
+                                  mover_share=0.6 if jam else 0.3, jam=8.0 if jam else None)
+        can = scene.can_values(20.0, 0.0, t_last, age=3 * MAX_AGE if jam else 0)
+        got, _ = await bench.frame(cfg, step, can, t_last, dets, ("jam stale", step))
+        speed_err, _ = scene.errors(as_result(got), truth)
+        if jam:
+            if first_jam is None:
+                first_jam = got
+            assert not got["health"] & fitmodel.H_PRED_PREV or t_last - last_good[2] <= MAX_AGE
+            if got["good"]:
+                moved = (abs(got["vx"] - last_good[0]) + abs(got["vy"] - last_good[1])) / 65536
+                assert moved <= jump_bound(t_last, last_good[2]), (step, moved)
+                good += 1
+                far += abs(speed_err) > 1.0
+        if got["good"]:
+            last_good = (got["vx"], got["vy"], t_last)
+        t_last += scene.FRAME_NS
+    assert not first_jam["good"] and first_jam["health"] & fitmodel.H_JUMP, first_jam
+    dut._log.info("jam with stale CAN, %d frames: %d good, %d of them more than 1 m/s off",
+                  JAM_STALE_FRAMES, good, far)
+
+
+@cocotb.test()
+async def test_slow_jam(dut):
+    """A jam crawling at about 1 m/s beside the stationary band, fresh CAN: speed bias."""
+    await setup(dut)
+    bench = Bench(dut)
+    rng = np.random.default_rng(51)
+    cfg = scene.config()
+    t_last = T_LAST
+    speed_errs = []
+    for step in range(JAM_FRAMES):
+        speed = 15.0 + 0.2 * step
+        dets, truth = scene.frame(rng, cfg, speed, 0.0, int(rng.integers(40, 80)),
+                                  mover_share=0.6, jam=1.0)
+        got, _ = await bench.frame(cfg, step, scene.can_values(speed, 0.0, t_last), t_last, dets,
+                                   ("slow jam", step))
+        assert got["good"], (step, hex(got["health"]))
+        speed_errs.append(scene.errors(as_result(got), truth)[0])
+        t_last += scene.FRAME_NS
+    bias = float(np.mean(speed_errs))
+    dut._log.info("slow jam, %d frames: speed bias %.4f m/s, RMS %.4f m/s", JAM_FRAMES, bias,
+                  float(np.sqrt(np.mean(np.square(speed_errs)))))
+    assert abs(bias) <= SLOW_JAM_BIAS, bias
+
+
+@cocotb.test()
+async def test_stale_yaw_held(dut):
+    """CAN yaw stale while the radar fit is good: the result is good with a zero yaw rate."""
+    await setup(dut)
+    bench = Bench(dut)
+    rng = np.random.default_rng(52)
+    cfg = scene.config()
+    t_last = T_LAST
+    for step in range(8):
+        stale = step % 2 == 1
+        dets, truth = scene.frame(rng, cfg, 14.0, 0.25, 60)
+        can = scene.can_values(14.0, 0.25, t_last, yaw_age=2 * MAX_AGE if stale else 0)
+        got, info = await bench.frame(cfg, step, can, t_last, dets, ("yaw", step))
+        assert info.fit.valid and got["good"], (step, hex(got["health"]))
+        if stale:
+            assert got["yaw"] == 0 and got["health"] & fitmodel.H_YAW_HELD, got
+        else:
+            assert got["yaw"] == scene.q16(0.25) and not got["health"] & fitmodel.H_YAW_HELD
+        speed_err, head_err = scene.errors(as_result(got), truth)
+        assert abs(speed_err) < 0.3 and abs(head_err) < 1.0, (step, speed_err, head_err)
+        t_last += scene.FRAME_NS
 
 
 # =============================================================================
