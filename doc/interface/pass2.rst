@@ -548,7 +548,8 @@ Mounts            Yaw 90°, 45°, −60° and 135° at (3.7 m, 0.9 m), yaw rate
                   0 or ±0.3 rad/s
 Noise             Gaussian, 16 LSB RMS in each of I and Q at the ADC
 SNR               20 dB
-DBS_TOL           VTOL 0x80, ATOL 0x0300, with DBS_XTOL 0x148
+DBS_TOL           VTOL 0x80 and ATOL 0x0300, and again with the reset ATOL
+                  of 0x0100, DBS_XTOL 0x148
 Points            31 a frame, 248 over eight frames
 ================  ==========================================================
 

@@ -27,6 +27,7 @@ async def azimuth_frame(dut):
     env = TopEnv(dut, seed=CASE["seed"])
     cfg = make_config(CASE)
     cfg.calibration = [(16384, 0)] * 12
+    cfg.dbs_atol = dbsm_points.ATOL
     rows = range(dbsm_points.FIRST_BIN, cfg.n_r, dbsm_points.BIN_STEP)
     mount = Mount(x=CASE["mount_x"] / 256, y=CASE["mount_y"] / 256,
                   yaw=math.radians(CASE["mount_yaw"] * 360 / 65536))

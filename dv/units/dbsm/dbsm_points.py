@@ -28,6 +28,7 @@ BIN_STEP      = 4
 WINDOW_DEG    = 1.5        # centroid half-width around the row peak
 PIXEL_DEG     = 0.25
 TARGET_RMS    = 0.25
+ATOL          = 0x0300
 RFFT_SCALE    = 0x003
 DFFT_SCALE    = 0x00F
 
@@ -55,7 +56,7 @@ def hann(length, size):
 
 def point_config(n_tx):
     cfg = Config(n_s=N_S, n_l=N_L, n_tx=n_tx, rfft_scale=RFFT_SCALE, dfft_scale=DFFT_SCALE,
-                 dbs_vtol=0x80, dbs_atol=0x0300, dbs_xtol=0x148)
+                 dbs_vtol=0x80, dbs_atol=ATOL, dbs_xtol=0x148)
     cfg.range_window = hann(N_S, 512)
     cfg.doppler_window = hann(N_L, 256)
     return cfg

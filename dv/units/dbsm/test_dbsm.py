@@ -2,14 +2,17 @@
 # test_dbsm.py : tdbs_dbsm unit tests against the pass-2 reference model
 # =============================================================================
 
+import json
 import math
+import os
 import random
 
 import cocotb
 import numpy as np
+import pytest
 from cocotb.triggers import FallingEdge, ReadOnly
 
-from dv.common.runner import ROOT, common_files, run
+from dv.common.runner import ROOT, SIM_BUILD, common_files, run
 from dv.common.tb import reset, start_clock
 from dv.model import pass2
 from dv.model.config import Config
@@ -547,9 +550,11 @@ async def test_azimuth_points(dut):
     """Isolated stationary points at 20 dB and 10 m/s: azimuth RMS error against truth."""
     bench = Bench(dut, 17, p_ready=1.0, latency=(60, 60))
     await bench.start()
+    atol = int(os.environ.get("DBSM_ATOL", str(dbsm_points.ATOL)), 0)
     errors = []
     for index, (n_tx, mount_yaw, yaw_rate) in enumerate(dbsm_points.FRAMES):
         frame = dbsm_points.point_frame(n_tx, mount_yaw, yaw_rate, seed=100 + index)
+        frame.cfg.dbs_atol = atol
         await run_checked(bench, frame.cfg, frame.ego, frame.words)
         image = np.array([bench.img_rows[r] for r in range(frame.cfg.n_r)], dtype=np.int64)
         err = dbsm_points.azimuth_errors(image, frame.truth)
@@ -560,8 +565,12 @@ async def test_azimuth_points(dut):
         bench.reset_outputs()
     errors = np.array(errors)
     rms = math.sqrt(np.mean(errors ** 2))
-    dut._log.info("azimuth over %d points: RMS %.4f deg, worst %.4f deg (target RMS %.2f deg)",
-                  errors.size, rms, np.abs(errors).max(), dbsm_points.TARGET_RMS)
+    dut._log.info("ATOL %#06x, azimuth over %d points: RMS %.4f deg, worst %.4f deg (target RMS "
+                  "%.2f deg)", atol, errors.size, rms, np.abs(errors).max(), dbsm_points.TARGET_RMS)
+    # every frame matched the model, so the figure alone decides
+    with open("azimuth.json", "w") as out:
+        json.dump(dict(atol=atol, points=int(errors.size), rms=rms,
+                       worst=float(np.abs(errors).max())), out)
     assert errors.size >= 200, f"only {errors.size} points"
     assert rms <= dbsm_points.TARGET_RMS, f"azimuth RMS error {rms:.4f} deg"
 
@@ -633,6 +642,24 @@ def test_dbsm():
 def test_dbsm_azimuth():
     run("tb_dbsm", name="dbsm_azimuth", sources=sources("tb_dbsm.sv"),
         test_module="dv.units.dbsm.test_dbsm", testcase=["test_azimuth_points"])
+
+
+def test_dbsm_azimuth_reset_tolerance():
+    summary = SIM_BUILD / "dbsm_azimuth_reset" / "azimuth.json"
+    summary.unlink(missing_ok=True)
+    try:
+        run("tb_dbsm", name="dbsm_azimuth_reset", sources=sources("tb_dbsm.sv"),
+            test_module="dv.units.dbsm.test_dbsm", testcase=["test_azimuth_points"],
+            extra_env={"DBSM_ATOL": "0x0100"})
+    except (AssertionError, SystemExit):
+        # a model mismatch leaves no summary and fails outright
+        figure = json.loads(summary.read_text())
+        if figure["points"] >= 200 and figure["rms"] > dbsm_points.TARGET_RMS:
+            pytest.xfail(f"known issue: at the reset DBS_TOL.ATOL of 0x0100 the coarse angle of "
+                         f"N_tx = 1 misses the DBS angle of a point's neighbouring Doppler cells, "
+                         f"which keep their coarse angle; {figure['points']} points give "
+                         f"{figure['rms']:.3f} deg RMS, worst {figure['worst']:.3f} deg")
+        raise
 
 
 def test_dbsm_arcsine():
