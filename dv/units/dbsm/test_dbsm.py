@@ -20,6 +20,7 @@ from dv.units.dbsm import dbsm_points
 
 RTL = [
     "rtl/tdbs_dbsm_pkg.sv",
+    "rtl/tdbs_dbsm_asin_lut.sv",
     "rtl/tdbs_dbsm_trig_rom.sv",
     "rtl/tdbs_dbsm_reader.sv",
     "rtl/tdbs_dbsm_unwrap.sv",
