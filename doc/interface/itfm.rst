@@ -1,82 +1,82 @@
 7.5 Interference mitigation
 --------------------------
 
-Bursts from other radars are found as the chirp store is written and removed
-as it is read. Each RX has its own running median of the sample magnitude.
-A sample whose magnitude exceeds a multiple of that median is flagged, and
-the flag is stored as bit 32 of the sample's store word. When the chirp is
-closed and read (section 7.2), every flagged sample and its neighbours are
-zeroed and the samples next to the zeroed run are weighted by a raised-cosine
-taper of 8 samples. An RX whose chirp is mostly flagged is zeroed whole. The
-bursts are counted per chirp and the frame's total is reported to ctl. All
-values below are integers, and ``ITFM_CTRL`` is taken from the frame's
-context.
+Bursts from other radars are found in each chirp against that chirp's own
+level and removed as the chirp is read. While a chirp is written, itfm counts
+the level codes of its samples per RX. At the chirp's CHIRP_END the median
+level of each RX is taken from the counts, and a sample is flagged as it is
+read when its magnitude exceeds a multiple of its RX's median. Every flagged
+sample and its neighbours are zeroed and the samples next to the zeroed run
+are weighted by a raised-cosine taper of 8 samples. An RX whose median stands
+far above the quietest RX of the same chirp is zeroed whole. The bursts are
+counted per chirp and the frame's total is reported to ctl. All values below
+are integers, and ``ITFM_CTRL`` is taken from the frame's context.
 
-Magnitude
-~~~~~~~~~
+No state is carried from one chirp to the next, so the result for a chirp
+depends only on its own samples and the frame's ``ITFM_CTRL``. The beat
+signal of a road scene changes its level by up to a factor of 4 from chirp
+to chirp and from RX to RX, while its peaks stay below 5 times the median of
+the same chirp and RX. A burst of up to half a chirp does not move the median
+much.
+
+Magnitude and level code
+~~~~~~~~~~~~~~~~~~~~~~~~
 
 The magnitude of a sample with parts I and Q is
 
    a = max(|I|, |Q|) + (min(|I|, |Q|) >> 1)
 
-an unsigned integer from 0 to 49,152, with |−32,768| = 32,768.
+an unsigned integer from 0 to 49,152, with |−32,768| = 32,768. Its level
+code is a quarter-octave logarithm from 0 to 63:
 
-Median tracker
-~~~~~~~~~~~~~~
+   c(a) = 4·e + f,  e = floor(log2 a),  f = floor(4·a / 2^e) − 4   for a ≥ 2
 
-The tracker of RX r holds an estimate m, unsigned 20 bits in Q16.4. Its
-samples are the RX r samples of every DATA beat on the ingest stream, in
-stream order, including beats of chirps that are later zeroed. A restart sets
-m = 0xFFFFF and the sample count k = 0. A restart happens
+   c(a) = 0                                                          for a ≤ 1
 
-* at hardware reset and at soft reset, for every RX;
-* after every FRAME_END token, for every RX;
-* after a CHIRP_END token whose chirp meets the whole-chirp rule on RX r, for
-  RX r alone.
+The code of a sample lies in the bin from (4 + f)·2^e / 4 up to, but not
+including, (5 + f)·2^e / 4.
 
-Let m(j) be the estimate after j samples since the restart, so m(0) =
-0xFFFFF, and let F = ``ITFM_CTRL.FACTOR`` (unsigned Q4.4). Sample k with
-magnitude a moves the estimate only when k < 2 or 512·a ≤ F · m(k − 2), that
-is, when it is at most half the threshold (below). Such a sample moves it by
-one step:
+Chirp median
+~~~~~~~~~~~~
 
-   s = (m(k) >> 4) + 1
+For every CHIRP_END token, h_r(c) counts the DATA beats whose RX r magnitude
+has code c, among the DATA beats with ``index`` below N_s on the ingest stream since the
+previous CHIRP_END or FRAME_END token, and N is the number of those beats. Zeroed
+chirps are counted in the same way. The median code of RX r is the smallest
+code M_r for which
 
-   m(k+1) = min(m(k) + s, 0xFFFFF)   if 16·a > m(k)
+   2 · (h_r(0) + h_r(1) + ... + h_r(M_r)) ≥ N
 
-   m(k+1) = m(k) − s                  if 16·a < m(k)
+and M_r = 0 when N = 0. With M_r = 4·e_r + f_r and F = ``ITFM_CTRL.FACTOR``
+(unsigned Q4.4), the flag threshold of RX r is
 
-and m(k+1) = m(k) otherwise. The estimate falls by a factor of about 16/15 a
-sample, so from its restart value it reaches a median of a few hundred within
-about 90 samples. Because samples above half the threshold do not move it, a
-burst cannot raise its own threshold. For Gaussian noise the estimate is on
-average within a few percent of the median and wanders about 15 % RMS with
-the step of 1/16.
+   T_r = F · (9 + 2·f_r) · 2^e_r
+
+which is F / 16 times the middle of the median's bin, scaled by 128.
 
 Burst flag
 ~~~~~~~~~~
 
-Sample k is flagged when
+Sample i of RX r is flagged when the magnitude a of its stored value x (before
+the clipping weight) satisfies
 
-   ENABLE = 1,  k ≥ 2  and  256·a > F · m(k − 2)
+   ENABLE = 1  and  128·a > T_r
 
-The threshold lags the estimate by two samples. The first two samples after
-a restart are never flagged. With ENABLE = 0 no sample is flagged and the
-store word's bit 32 is 0.
+Every sample of the chirp is judged, the first ones after a frame start
+included. With ENABLE = 0 no sample is flagged.
 
 Whole-chirp rule
 ~~~~~~~~~~~~~~~~
 
-C_r counts the flagged RX r samples among the DATA beats since the previous
-CHIRP_END or FRAME_END token. At a CHIRP_END, with W = ``ITFM_CTRL.WHOLE``
-and N_s from the chirp's context, RX r meets the whole-chirp rule when
+With G = ``ITFM_CTRL.WHOLE``, RX r of a chirp meets the whole-chirp rule when
 
-   ENABLE = 1  and  16·C_r > W · N_s
+   ENABLE = 1  and  M_r > min(M_0, M_1, M_2, M_3) + G
 
-The rule is decided for every CHIRP_END, zeroed chirps included, and a chirp
-that meets it restarts the RX r tracker before the next DATA beat. An
-interference burst that fills a whole chirp on one RX therefore zeroes that
-RX's chirp, and the tracker starts again from 0xFFFFF on the next chirp.
+that is, when its median is more than 2^(G/4) times that of the quietest RX.
+The rule catches a burst that fills most of a chirp on some RX, which raises
+their medians and hides the burst from the flag. A burst that fills more than
+half of a chirp on all four RX is not found. An RX driven into the ADC rails
+is weighted by the clipping rule of section 7.2 instead.
 
 Zeroing and taper
 ~~~~~~~~~~~~~~~~~
@@ -137,18 +137,20 @@ Register
 ~~~~~~~~
 
 ``ITFM_CTRL`` is a staged register at offset 0x0A8 with reset value
-0x0008_6020. Mitigation resets off. A factor of 6.0 suits noise, which
-exceeds it with a probability below 10^−9, but the beat signal of several
-strong targets has a higher crest factor and can exceed it, so the host
-enables mitigation for its scene. The table lists its fields. Every value is
-legal.
+0x000B_6021, so mitigation is on after reset. A factor of 6.0 over the chirp
+median is exceeded by Gaussian noise with a probability below 10^−7 a sample
+and by the beat signal of the road scenes of the scene generator not at all,
+while a burst 20 dB over the scene stands about 10 times over the median. A
+gap of 11 quarter-octaves (a factor of 6.7) is above the largest spread of
+the RX medians of a road scene (8 quarter-octaves). The table lists its
+fields. Every value is legal.
 
 ==================  ======  =====  =====================================================
 Field               Bits    Reset  Meaning
 ==================  ======  =====  =====================================================
-ITFM_CTRL.ENABLE    0       0      Flag, zero and count bursts; 0 passes samples unchanged
+ITFM_CTRL.ENABLE    0       1      Flag, zero and count bursts; 0 passes samples unchanged
 ITFM_CTRL.DILATE    5:4     2      Samples zeroed on each side of a flagged sample, D
-ITFM_CTRL.FACTOR    15:8    0x60   Threshold over the median, unsigned Q4.4
-ITFM_CTRL.WHOLE     19:16   8      Flagged fraction of a chirp, in sixteenths of N_s,
+ITFM_CTRL.FACTOR    15:8    0x60   Flag threshold over the chirp median, unsigned Q4.4
+ITFM_CTRL.WHOLE     19:16   11     Median gap to the quietest RX, in quarter-octaves,
                                    above which an RX is zeroed whole
 ==================  ======  =====  =====================================================

@@ -46,7 +46,7 @@ Offset  Name                 Access  Reset       Class
 0x09C   WATCHDOG             RW      0040_0000   staged
 0x0A0   VEL_SPAN             RW      0020_7230   staged
 0x0A4   RANGE_BIN            RW      0000_199A   staged
-0x0A8   ITFM_CTRL            RW      0008_6020   staged
+0x0A8   ITFM_CTRL            RW      000B_6021   staged
 0x100   CAN_SPEED_TS_LO      RW      0000_0000   live
 0x104   CAN_SPEED_TS_HI      RW      0000_0000   live
 0x108   CAN_SPEED            RW      0000_0000   live
@@ -154,10 +154,10 @@ GRID_DECAY                  15:0    Grid decay per frame, unsigned Q8.8 of log2 
 WATCHDOG                    23:0    Cycles allowed for each processing stage
 VEL_SPAN                    23:0    Doppler velocity span λ/(2·T_loop), unsigned Q8.16 m/s
 RANGE_BIN                   15:0    Range bin size at the frame's N_r, unsigned Q0.16 m
-ITFM_CTRL.ENABLE            0       Interference mitigation on (section 7.5), off after reset
+ITFM_CTRL.ENABLE            0       Interference mitigation on (section 7.5), on after reset
 ITFM_CTRL.DILATE            5:4     Samples zeroed on each side of a flagged sample, 0 to 3
-ITFM_CTRL.FACTOR            15:8    Flag threshold over the running median, unsigned Q4.4
-ITFM_CTRL.WHOLE             19:16   Flagged fraction of N_s, in sixteenths, that zeroes an RX
+ITFM_CTRL.FACTOR            15:8    Flag threshold over the chirp median, unsigned Q4.4
+ITFM_CTRL.WHOLE             19:16   RX median gap, in quarter-octaves, that zeroes an RX whole
 ==========================  ======  ================================================================
 
 A staged write while ``COMMIT`` is pending is refused with SLVERR, changes
