@@ -40,9 +40,9 @@ Chirp median
 ~~~~~~~~~~~~
 
 For every CHIRP_END token, h_r(c) counts the DATA beats whose RX r magnitude
-has code c, among the DATA beats with ``index`` below N_s on the ingest stream since the
-previous CHIRP_END or FRAME_END token, and N is the number of those beats. Zeroed
-chirps are counted in the same way. The median code of RX r is the smallest
+has code c, among the DATA beats with ``index`` below N_s on the ingest
+stream since the previous CHIRP_END or FRAME_END token, and N is the number
+of those beats. Zeroed chirps are counted in the same way. The median code of RX r is the smallest
 code M_r for which
 
    2 · (h_r(0) + h_r(1) + ... + h_r(M_r)) ≥ N
