@@ -58,8 +58,8 @@ Unit         Function                                        Rate               
 ===========  ==============================================  =========================  =================================
 tdbs_ingest  tuser decode, frame delimiting, sequence        1 beat/cycle in bursts     none
              check, DC removal, clipping counts, tokens
-tdbs_itfm    double-buffered chirp store, zeroing and        1 beat/cycle in,           2 × 2,048 × 33 b
-             weighting on read                               1 sample/cycle out
+tdbs_itfm    double-buffered chirp store, level histograms,  1 beat/cycle in,           2 × 2,048 × 32 b, histograms
+             burst flags, zeroing and weighting on read      1 sample/cycle out         2 × 4 × 72 × 10 b
 tdbs_rfft    range window, 512-point radix-2² SDF FFT,       1 sample/cycle             window 2 × 512 × 16 b, delays
              sizes 128 to 512 by stage bypass
 tdbs_cube    writer: eight chirp slots, pair write-out;      1 beat/cycle write,        staging 8 × 2,048 × 32 b,

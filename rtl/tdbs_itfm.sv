@@ -36,19 +36,21 @@ module tdbs_itfm
   end
 
   localparam int unsigned NUM_BUFS = 2;
-  localparam int unsigned WORD_W = CPLX_W + 1;
+  localparam int unsigned WORD_W = CPLX_W;
   localparam int unsigned STORE_DEPTH = NUM_BUFS * MAX_NS;
   localparam int unsigned STORE_ADDR_W = $clog2(STORE_DEPTH);
   localparam int unsigned IDX_W = $clog2(MAX_NS);
   localparam int unsigned JOB_DEPTH = 4;
   localparam int unsigned JOB_CNT_W = $clog2(JOB_DEPTH + 1);
-  localparam int unsigned OUT_DEPTH = 24;
+  localparam int unsigned OUT_DEPTH = 26;
   localparam int unsigned OUT_CNT_W = $clog2(OUT_DEPTH + 1);
   localparam int unsigned MAG_W = SAMPLE_W;
+  localparam int unsigned CODE_W = 6;
   localparam int unsigned FACTOR_W = 8;
-  localparam int unsigned WHOLE_W = 4;
+  localparam int unsigned GAP_W = 4;
   localparam int unsigned DILATE_W = 2;
-  localparam int unsigned LIMIT_W = NS_W + 4;
+  localparam int unsigned THRESH_W = FACTOR_W + 4 + (1 << (CODE_W - 2)) - 1;
+  localparam int unsigned MARGIN_W = 7;
   localparam int unsigned BEAT_W = $bits(ing_beat_t);
   localparam int unsigned SMP_W = $bits(smp_t);
 
@@ -60,7 +62,6 @@ module tdbs_itfm
     logic              buffer;
     logic              zero;
     logic [NUM_RX-1:0] rx_sat;
-    logic [NUM_RX-1:0] whole;
     logic              drop;
     logic [NS_W-1:0]   count;
   } job_t;
@@ -101,10 +102,12 @@ module tdbs_itfm
   // Buffer ownership is settled here, two cycles before the store write and
   // the job push, so a CHIRP_END closes its half for the beats behind it.
   logic                      wr_buf_r;
-  logic      [ NUM_BUFS-1:0] full_r;
-  logic      [ NUM_BUFS-1:0] full_nxt;
+  logic                      scan_owed_r;
+  logic                      scan_done;
   logic                      release_buf;
   logic                      release_id;
+  logic      [ NUM_BUFS-1:0] full_r;
+  logic      [ NUM_BUFS-1:0] full_nxt;
   logic                      accept;
   logic                      job_room;
   logic      [JOB_CNT_W-1:0] job_count;
@@ -120,8 +123,11 @@ module tdbs_itfm
         JOB_CNT_W'(s2_valid_r && s2_beat_r.kind != TOK_DATA);
     job_room = job_count + tokens_ahead < JOB_CNT_W'(JOB_DEPTH);
 
+    // a chirp closes only once the scan of the one before is done
     if (in_beat.kind == TOK_DATA) begin
       in_ready = !full_r[wr_buf_r];
+    end else if (in_beat.kind == TOK_CHIRP_END) begin
+      in_ready = job_room && !scan_owed_r;
     end else begin
       in_ready = job_room;
     end
@@ -139,12 +145,16 @@ module tdbs_itfm
 
   always_ff @(posedge i_clk) begin
     if (!core_rst_n) begin
-      wr_buf_r <= 1'b0;
-      full_r   <= '0;
+      wr_buf_r    <= 1'b0;
+      scan_owed_r <= 1'b0;
+      full_r      <= '0;
     end else begin
       full_r <= full_nxt;
       if (accept && in_beat.kind == TOK_CHIRP_END) begin
-        wr_buf_r <= !wr_buf_r;
+        wr_buf_r    <= !wr_buf_r;
+        scan_owed_r <= 1'b1;
+      end else if (scan_done) begin
+        scan_owed_r <= 1'b0;
       end
     end
   end
@@ -156,7 +166,7 @@ module tdbs_itfm
   logic [  NUM_RX-1:0][MAG_W-1:0] s1_mag_r;
   logic                           s1_enable_r;
   logic [FACTOR_W-1:0]            s1_factor_r;
-  logic [ WHOLE_W-1:0]            s1_whole_r;
+  logic [   GAP_W-1:0]            s1_gap_r;
   logic [    NS_W-1:0]            s1_samples_r;
   logic [  NUM_RX-1:0][MAG_W-1:0] in_mag;
 
@@ -171,6 +181,18 @@ module tdbs_itfm
     abs_im = im < 0 ? MAG_W'(-im) : MAG_W'(im);
     if (abs_re > abs_im) return abs_re + (abs_im >> 1);
     return abs_im + (abs_re >> 1);
+  endfunction
+
+  // quarter-octave level: 4 times the leading-one position plus the two bits below it
+  function automatic logic [CODE_W-1:0] level_code(input logic [MAG_W-1:0] mag);
+    logic [MAG_W+1:0] scaled;
+    level_code = '0;
+    scaled     = {mag, 2'b0};
+    for (int b = 1; b < MAG_W; b++) begin
+      if (mag[b]) begin
+        level_code = {(CODE_W - 2)'(b), scaled[b+:2]};
+      end
+    end
   endfunction
 
   always_comb begin
@@ -193,30 +215,30 @@ module tdbs_itfm
     s1_mag_r     <= in_mag;
     s1_enable_r  <= itfm_enable[in_beat.tag];
     s1_factor_r  <= itfm_factor[in_beat.tag];
-    s1_whole_r   <= itfm_whole[in_beat.tag];
+    s1_gap_r     <= itfm_whole[in_beat.tag];
     s1_samples_r <= i_ctx[in_beat.tag].cfg.n_samples;
   end
 
   // ===========================================================================
-  // Write stage 2: flags, store write and job push
+  // Write stage 2: level codes, store write and job push
   // ===========================================================================
-  logic                               s2_buf_r;
-  logic [      NUM_RX-1:0][MAG_W-1:0] s2_mag_r;
-  logic                               s2_enable_r;
-  logic [    FACTOR_W-1:0]            s2_factor_r;
-  logic [     LIMIT_W-1:0]            s2_limit_r;
+  logic                                s2_buf_r;
+  logic [      NUM_RX-1:0][CODE_W-1:0] s2_code_r;
+  logic                                s2_enable_r;
+  logic [    FACTOR_W-1:0]             s2_factor_r;
+  logic [       GAP_W-1:0]             s2_gap_r;
+  logic [        NS_W-1:0]             s2_samples_r;
 
-  logic                               s2_sample;
-  logic                               s2_chirp_end;
-  logic                               s2_frame_end;
-  logic [      NUM_RX-1:0]            flag;
-  logic [      NUM_RX-1:0]            whole;
+  logic                                s2_sample;
+  logic                                s2_counted;
+  logic                                s2_chirp_end;
+  logic                                s2_frame_end;
 
-  logic                               job_push;
-  logic                               job_ready;
-  job_t                               job_in;
-  logic                               store_write;
-  logic [STORE_ADDR_W-1:0]            store_waddr;
+  logic                                job_push;
+  logic                                job_ready;
+  job_t                                job_in;
+  logic                                store_write;
+  logic [STORE_ADDR_W-1:0]             store_waddr;
 
   always_ff @(posedge i_clk) begin
     if (!core_rst_n) begin
@@ -227,40 +249,58 @@ module tdbs_itfm
   end
 
   always_ff @(posedge i_clk) begin
-    s2_beat_r   <= s1_beat_r;
-    s2_buf_r    <= s1_buf_r;
-    s2_mag_r    <= s1_mag_r;
-    s2_enable_r <= s1_enable_r;
-    s2_factor_r <= s1_factor_r;
-    s2_limit_r  <= s1_whole_r * s1_samples_r;
+    s2_beat_r    <= s1_beat_r;
+    s2_buf_r     <= s1_buf_r;
+    s2_enable_r  <= s1_enable_r;
+    s2_factor_r  <= s1_factor_r;
+    s2_gap_r     <= s1_gap_r;
+    s2_samples_r <= s1_samples_r;
+    for (int r = 0; r < NUM_RX; r++) begin
+      s2_code_r[r] <= level_code(s1_mag_r[r]);
+    end
   end
 
   always_comb begin
     s2_sample    = s2_valid_r && s2_beat_r.kind == TOK_DATA;
+    s2_counted   = s2_sample && s2_beat_r.index < s2_samples_r;
     s2_chirp_end = s2_valid_r && s2_beat_r.kind == TOK_CHIRP_END;
     s2_frame_end = s2_valid_r && s2_beat_r.kind == TOK_FRAME_END;
   end
 
-  for (genvar r = 0; r < NUM_RX; r++) begin : g_track
-    tdbs_itfm_track #(
-        .MAG_W   (MAG_W),
-        .FACTOR_W(FACTOR_W),
-        .COUNT_W (NS_W),
-        .LIMIT_W (LIMIT_W)
-    ) u_track (
-        .i_clk      (i_clk),
-        .i_rst_n    (core_rst_n),
-        .i_enable   (s2_enable_r),
-        .i_factor   (s2_factor_r),
-        .i_limit    (s2_limit_r),
-        .i_sample   (s2_sample),
-        .i_mag      (s2_mag_r[r]),
-        .i_chirp_end(s2_chirp_end),
-        .i_frame_end(s2_frame_end),
-        .o_flag     (flag[r]),
-        .o_whole    (whole[r])
-    );
-  end
+  // ===========================================================================
+  // Chirp levels
+  // ===========================================================================
+  logic [NUM_BUFS-1:0]                           level_ready;
+  logic [NUM_BUFS-1:0]                           level_enable;
+  logic [NUM_BUFS-1:0][NUM_RX-1:0]               level_whole;
+  logic [NUM_BUFS-1:0][NUM_RX-1:0][THRESH_W-1:0] level_thresh;
+
+  tdbs_itfm_track #(
+      .NUM_RX  (NUM_RX),
+      .NUM_BUFS(NUM_BUFS),
+      .CODE_W  (CODE_W),
+      .COUNT_W (NS_W),
+      .FACTOR_W(FACTOR_W),
+      .GAP_W   (GAP_W)
+  ) u_track (
+      .i_clk         (i_clk),
+      .i_rst_n       (core_rst_n),
+      .i_sample      (s2_counted),
+      .i_bank        (s2_buf_r),
+      .i_code        (s2_code_r),
+      .i_chirp_end   (s2_chirp_end),
+      .i_frame_end   (s2_frame_end),
+      .i_enable      (s2_enable_r),
+      .i_factor      (s2_factor_r),
+      .i_gap         (s2_gap_r),
+      .i_release     (release_buf),
+      .i_release_bank(release_id),
+      .o_done        (scan_done),
+      .o_ready       (level_ready),
+      .o_enable      (level_enable),
+      .o_whole       (level_whole),
+      .o_thresh      (level_thresh)
+  );
 
   always_comb begin
     job_in        = '0;
@@ -271,7 +311,6 @@ module tdbs_itfm
     job_in.buffer = s2_buf_r;
     job_in.zero   = s2_beat_r.zero;
     job_in.rx_sat = s2_beat_r.rx_sat;
-    job_in.whole  = whole;
     job_in.drop   = s2_beat_r.drop;
     job_in.count  = s2_beat_r.index;
 
@@ -340,33 +379,35 @@ module tdbs_itfm
   logic                    p1_zero_r;
   logic                    p1_weigh_r;
   logic                    p1_whole_r;
+  logic                    p1_enable_r;
+  logic [    THRESH_W-1:0] p1_thresh_r;
 
   logic [      NUM_RX-1:0] store_ren;
   logic [STORE_ADDR_W-1:0] store_raddr;
   logic [      WORD_W-1:0] store_rdata      [NUM_RX];
 
   always_comb begin
-    job_samples      = i_ctx[job.tag].cfg.n_samples;
-    job_ntx          = i_ctx[job.tag].cfg.n_tx;
-    deliver          = o_smp_valid && i_smp_ready;
-    credit           = pending_r < OUT_CNT_W'(OUT_DEPTH);
-    issue            = job_valid && credit;
-    last_sample      = rd_index_r == job_samples - 1'b1;
-    pending_nxt      = pending_r + OUT_CNT_W'(issue) - OUT_CNT_W'(deliver);
+    job_samples = i_ctx[job.tag].cfg.n_samples;
+    job_ntx = i_ctx[job.tag].cfg.n_tx;
+    deliver = o_smp_valid && i_smp_ready;
+    credit = pending_r < OUT_CNT_W'(OUT_DEPTH);
+    issue = job_valid && credit && (job.kind != TOK_CHIRP_END || level_ready[job.buffer]);
+    last_sample = rd_index_r == job_samples - 1'b1;
+    pending_nxt = pending_r + OUT_CNT_W'(issue) - OUT_CNT_W'(deliver);
 
     // position of the next token of a MISSING run
-    tok_loop         = miss_started_r ? miss_loop_r : job.loop;
-    tok_tx           = miss_started_r ? miss_tx_r : job.tx;
+    tok_loop = miss_started_r ? miss_loop_r : job.loop;
+    tok_tx = miss_started_r ? miss_tx_r : job.tx;
 
-    rd_rx_nxt        = rd_rx_r;
-    rd_index_nxt     = rd_index_r;
-    miss_loop_nxt    = miss_loop_r;
-    miss_tx_nxt      = miss_tx_r;
-    miss_done_nxt    = miss_done_r;
+    rd_rx_nxt = rd_rx_r;
+    rd_index_nxt = rd_index_r;
+    miss_loop_nxt = miss_loop_r;
+    miss_tx_nxt = miss_tx_r;
+    miss_done_nxt = miss_done_r;
     miss_started_nxt = miss_started_r;
-    job_pop          = 1'b0;
-    release_buf      = 1'b0;
-    release_id       = job.buffer;
+    job_pop = 1'b0;
+    release_buf = 1'b0;
+    release_id = job.buffer;
 
     if (issue) begin
       case (job.kind)
@@ -445,7 +486,9 @@ module tdbs_itfm
     p1_smp_r.drop  <= job.kind == TOK_FRAME_END && job.drop;
     p1_zero_r      <= job.zero || job.kind != TOK_CHIRP_END;
     p1_weigh_r     <= job.rx_sat[rd_rx_r];
-    p1_whole_r     <= job.whole[rd_rx_r];
+    p1_whole_r     <= level_whole[job.buffer][rd_rx_r];
+    p1_enable_r    <= level_enable[job.buffer];
+    p1_thresh_r    <= level_thresh[job.buffer][rd_rx_r];
   end
 
   // ===========================================================================
@@ -459,7 +502,7 @@ module tdbs_itfm
         .i_clk  (i_clk),
         .i_wen  (store_write),
         .i_waddr(store_waddr),
-        .i_wdata({flag[r], s2_beat_r.data[r]}),
+        .i_wdata(s2_beat_r.data[r]),
         .i_ren  (store_ren[r]),
         .i_raddr(store_raddr),
         .o_rdata(store_rdata[r])
@@ -469,13 +512,14 @@ module tdbs_itfm
   // ===========================================================================
   // Read word
   // ===========================================================================
-  logic [WORD_W-1:0] word;
-  logic              p2_valid_r;
-  smp_t              p2_smp_r;
-  logic              p2_zero_r;
-  logic              p2_weigh_r;
-  logic              p2_whole_r;
-  logic              p2_flag_r;
+  logic [  WORD_W-1:0] word;
+  logic                p2_valid_r;
+  smp_t                p2_smp_r;
+  logic                p2_zero_r;
+  logic                p2_weigh_r;
+  logic                p2_whole_r;
+  logic                p2_enable_r;
+  logic [THRESH_W-1:0] p2_thresh_r;
 
   assign word = store_rdata[p1_smp_r.rx];
 
@@ -489,12 +533,46 @@ module tdbs_itfm
 
   always_ff @(posedge i_clk) begin
     p2_smp_r        <= p1_smp_r;
-    p2_smp_r.sample <= word[CPLX_W-1:0];
+    p2_smp_r.sample <= word;
     p2_zero_r       <= p1_zero_r;
     p2_weigh_r      <= p1_weigh_r;
     p2_whole_r      <= p1_whole_r;
-    p2_flag_r       <= word[CPLX_W];
+    p2_enable_r     <= p1_enable_r;
+    p2_thresh_r     <= p1_thresh_r;
   end
+
+  // ===========================================================================
+  // Burst flag
+  // ===========================================================================
+  logic                p3_valid_r;
+  smp_t                p3_smp_r;
+  logic                p3_zero_r;
+  logic                p3_weigh_r;
+  logic                p3_whole_r;
+  logic                p3_enable_r;
+  logic [THRESH_W-1:0] p3_thresh_r;
+  logic [   MAG_W-1:0] p3_mag_r;
+  logic                p3_flag;
+
+  always_ff @(posedge i_clk) begin
+    if (!core_rst_n) begin
+      p3_valid_r <= 1'b0;
+    end else begin
+      p3_valid_r <= p2_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    p3_smp_r    <= p2_smp_r;
+    p3_zero_r   <= p2_zero_r;
+    p3_weigh_r  <= p2_weigh_r;
+    p3_whole_r  <= p2_whole_r;
+    p3_enable_r <= p2_enable_r;
+    p3_thresh_r <= p2_thresh_r;
+    p3_mag_r    <= magnitude(p2_smp_r.sample);
+  end
+
+  assign p3_flag = p3_enable_r && THRESH_W'({p3_mag_r, MARGIN_W'(0)}) > p3_thresh_r;
 
   // ===========================================================================
   // Zeroing, taper and clipping weight
@@ -509,12 +587,12 @@ module tdbs_itfm
       .i_rst_n (core_rst_n),
       .i_ctx   (i_ctx),
       .i_dilate(itfm_dilate),
-      .i_valid (p2_valid_r),
-      .i_smp   (p2_smp_r),
-      .i_flag  (p2_flag_r),
-      .i_zero  (p2_zero_r),
-      .i_weigh (p2_weigh_r),
-      .i_whole (p2_whole_r),
+      .i_valid (p3_valid_r),
+      .i_smp   (p3_smp_r),
+      .i_flag  (p3_flag),
+      .i_zero  (p3_zero_r),
+      .i_weigh (p3_weigh_r),
+      .i_whole (p3_whole_r),
       .o_valid (out_valid),
       .o_smp   (out_smp)
   );
