@@ -31,6 +31,10 @@ module tdbs_dbsm_unwrap
   localparam logic signed [X_W-1:0] X_MIN = X_W'(-(1 << (X_W - 1)));
   localparam logic signed [X_W-1:0] XC_ONE = X_W'(1 << 22);
 
+  // rnd_18(-P) > X_MAX exactly when P <= 2^17 - 2^42, and < X_MIN when P > 2^17 + 2^42
+  localparam longint X_HIGH_PROD = (longint'(1) << 17) - (longint'(1) << (X_W + 17));
+  localparam longint X_LOW_PROD = (longint'(1) << 17) + (longint'(1) << (X_W + 17));
+
   logic        [       STAGES:1] valid_r;
 
   // ===========================================================================
@@ -134,16 +138,18 @@ module tdbs_dbsm_unwrap
   logic signed [ VEL_W-1:0] vk_4      [3];
   logic signed [       1:0] ks_4;
 
-  logic signed [  PROD_W:0] pred0_sum;
+  logic signed [PROD_W+1:0] pred0_sum;
 
+  // -((a + b + 256) >>> 9) is taken as (255 - a - b) >>> 9, which leaves one
+  // carry chain in the stage instead of an add followed by a negation.
   always_comb begin
-    pred0_sum = (PROD_W + 1)'(prodx0_3) + (PROD_W + 1)'(prody0_3) + (PROD_W + 1)'(256);
+    pred0_sum = (PROD_W + 2)'(255) - (PROD_W + 2)'(prodx0_3) - (PROD_W + 2)'(prody0_3);
   end
 
   // index 0: k = -1, 1: k = 0, 2: k = +1
   always_ff @(posedge i_clk) begin
     cell_4  <= cell_3;
-    vp0_4   <= PRED_W'(-(pred0_sum >>> 9));
+    vp0_4   <= PRED_W'(pred0_sum >>> 9);
     vk_4[0] <= VEL_W'(v0_3 - span);
     vk_4[1] <= v0_3;
     vk_4[2] <= VEL_W'(v0_3 + span);
@@ -354,15 +360,21 @@ module tdbs_dbsm_unwrap
   logic signed [PRED_W-1:0] vpred_11;
   logic signed [   X_W-1:0] x_11;
 
-  logic signed [  PROD_W:0] pred_sum;
+  logic signed [PROD_W+1:0] pred_sum;
   logic signed [ XPROD_W:0] x_rounded_full;
   logic signed [XRND_W-1:0] x_rounded;
+  logic                     x_high;
+  logic                     x_low;
 
+  // The saturation tests compare the product with constants, in parallel
+  // with the rounding subtract rather than after it.
   always_comb begin
-    pred_sum = (PROD_W + 1)'(prodx_10) + (PROD_W + 1)'(prody_10) + (PROD_W + 1)'(256);
+    pred_sum = (PROD_W + 2)'(255) - (PROD_W + 2)'(prodx_10) - (PROD_W + 2)'(prody_10);
     // rnd_18(-P) = (2^17 - P) >>> 18
     x_rounded_full = ((XPROD_W + 1)'(1) <<< 17) - (XPROD_W + 1)'(xprod_10);
     x_rounded = XRND_W'(x_rounded_full >>> 18);
+    x_high = xprod_10 <= XPROD_W'(X_HIGH_PROD);
+    x_low = xprod_10 > XPROD_W'(X_LOW_PROD);
   end
 
   always_ff @(posedge i_clk) begin
@@ -371,10 +383,10 @@ module tdbs_dbsm_unwrap
     vr_11     <= vr_10;
     sine_11   <= sine_10;
     coarse_11 <= coarse_10;
-    vpred_11  <= PRED_W'(-(pred_sum >>> 9));
-    if (x_rounded > XRND_W'(X_MAX)) begin
+    vpred_11  <= PRED_W'(pred_sum >>> 9);
+    if (x_high) begin
       x_11 <= X_MAX;
-    end else if (x_rounded < XRND_W'(X_MIN)) begin
+    end else if (x_low) begin
       x_11 <= X_MIN;
     end else begin
       x_11 <= X_W'(x_rounded);
@@ -462,7 +474,8 @@ module tdbs_dbsm_unwrap
 
   logic unused;
   assign unused = ^{i_const.tag, i_const.heading, i_const.in_range, i_const.atol, asin0_2,
-                    p0_rounded[P0_W-1:VEL_W], shifted[SINE_W:SIG_W]};
+                    p0_rounded[P0_W-1:VEL_W], shifted[SINE_W:SIG_W],
+                    x_rounded[XRND_W-1:X_W]};
   assign o_xc = xc_13;
   assign o_side = side_13;
 
