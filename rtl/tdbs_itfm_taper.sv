@@ -53,18 +53,33 @@ module tdbs_itfm_taper
     MODE_TAPER = 2'd2
   } mode_e;
 
+  // Nested on the two low bits, so Yosys keeps the table as logic
   function automatic logic [COEF_W-1:0] taper_coef(input logic [CODE_W-1:0] code);
-    case (code)
-      CODE_W'(1): return 16'd988;
-      CODE_W'(2): return 16'd3833;
-      CODE_W'(3): return 16'd8192;
-      CODE_W'(4): return 16'd13539;
-      CODE_W'(5): return 16'd19229;
-      CODE_W'(6): return 16'd24576;
-      CODE_W'(7): return 16'd28935;
-      CODE_W'(8): return 16'd31780;
-      default: return '0;
+    logic [COEF_W-1:0] coef;
+    coef = '0;
+    case (code[CODE_W-1:2])
+      (CODE_W - 2)'(0):
+      case (code[1:0])
+        2'd1: coef = 16'd988;
+        2'd2: coef = 16'd3833;
+        2'd3: coef = 16'd8192;
+        default: coef = '0;
+      endcase
+      (CODE_W - 2)'(1):
+      case (code[1:0])
+        2'd0: coef = 16'd13539;
+        2'd1: coef = 16'd19229;
+        2'd2: coef = 16'd24576;
+        2'd3: coef = 16'd28935;
+      endcase
+      (CODE_W - 2)'(2):
+      case (code[1:0])
+        2'd0: coef = 16'd31780;
+        default: coef = '0;
+      endcase
+      default: coef = '0;
     endcase
+    return coef;
   endfunction
 
   // ===========================================================================
