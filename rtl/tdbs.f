@@ -9,6 +9,7 @@ rtl/common/tdbs_fifo_ram.sv
 rtl/common/tdbs_cordic_stage.sv
 rtl/common/tdbs_div_iter.sv
 rtl/common/tdbs_log_lut.sv
+rtl/common/tdbs_exp_lut.sv
 rtl/common/tdbs_cos_lut.sv
 rtl/macros/fakeram7_2048x39.sv
 rtl/macros/fakeram7_256x32.sv

@@ -40,17 +40,6 @@ module tdbs_dbsm_rowbuf
   // to one register-file macro rather than 3,300 flops and their read mux.
   localparam int RAM_DEPTH = 1 << A_W;
 
-  typedef logic [7:0] log_table_t[256];
-
-  function automatic log_table_t make_log_table();
-    log_table_t result;
-    for (int m = 0; m < 256; m++) begin
-      result[m] = 8'(int'(256.0 * $ln(1.0 + real'(m) / 256.0) / $ln(2.0)));
-    end
-    return result;
-  endfunction
-
-  localparam log_table_t LOG_TABLE = make_log_table();
 
   // ===========================================================================
   // Control state
@@ -267,6 +256,7 @@ module tdbs_dbsm_rowbuf
   logic [       BANKS-1:0][LEAD_W-1:0] d2_lead_r;
   logic [       BANKS-1:0]             d2_zero_r;
   logic [       BANKS-1:0][       7:0] d3_mant_r;
+  logic [       BANKS-1:0][       7:0] d3_frac;
   logic [       BANKS-1:0][LEAD_W-1:0] d3_lead_r;
   logic [       BANKS-1:0]             d3_zero_r;
   logic [       BANKS-1:0][ LOG_W-1:0] d4_pixel_r;
@@ -290,6 +280,13 @@ module tdbs_dbsm_rowbuf
     end
   end
 
+  for (genvar k = 0; k < BANKS; k++) begin : g_log
+    tdbs_log_lut u_log (
+        .i_mant(d3_mant_r[k]),
+        .o_frac(d3_frac[k])
+    );
+  end
+
   always_ff @(posedge i_clk) begin
     for (int k = 0; k < BANKS; k++) begin
       d1_value_r[k] <= ram_rdata[drain_clear_buffer_r][k];
@@ -299,7 +296,7 @@ module tdbs_dbsm_rowbuf
       d3_mant_r[k]  <= normalized[k][ACC_W-2-:8];
       d3_lead_r[k]  <= d2_lead_r[k];
       d3_zero_r[k]  <= d2_zero_r[k];
-      d4_pixel_r[k] <= d3_zero_r[k] ? '0 : {2'b0, d3_lead_r[k], LOG_TABLE[d3_mant_r[k]]};
+      d4_pixel_r[k] <= d3_zero_r[k] ? '0 : {2'b0, d3_lead_r[k], d3_frac[k]};
     end
     drain_row_pipe_r[1] <= drain_row_r;
     drain_last_pipe_r[1] <= drain_addr_r == LAST_ADDR &&

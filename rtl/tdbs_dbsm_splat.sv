@@ -25,17 +25,6 @@ module tdbs_dbsm_splat
   // 300 * 2^16 - 2^15
   localparam logic signed [U_W-1:0] U_OFFSET = U_W'(19_628_032);
 
-  typedef logic [EXP_W-1:0] exp_table_t[256];
-
-  function automatic exp_table_t make_exp_table();
-    exp_table_t result;
-    for (int m = 0; m < 256; m++) begin
-      result[m] = EXP_W'(int'(256.0 * (2.0 ** (real'(m) / 256.0))));
-    end
-    return result;
-  endfunction
-
-  localparam exp_table_t EXP_TABLE = make_exp_table();
 
   logic        [      4:1] valid_r;
 
@@ -85,6 +74,13 @@ module tdbs_dbsm_splat
     frac = u_1[15:8];
   end
 
+  logic [EXP_W-1:0] exp_mant;
+
+  tdbs_exp_lut u_exp (
+      .i_frac(power_1[7:0]),
+      .o_mant(exp_mant)
+  );
+
   always_ff @(posedge i_clk) begin
     hit0_2     <= j0 >= 0 && j0 <= J_W'(LAST_PIXEL);
     hit1_2     <= j1 >= 0 && j1 <= J_W'(LAST_PIXEL);
@@ -92,7 +88,7 @@ module tdbs_dbsm_splat
     pixel1_2   <= j1[PIX_W-2:0];
     weight0_2  <= WEIGHT_W'(256) - WEIGHT_W'(frac);
     weight1_2  <= WEIGHT_W'(frac);
-    mant_2     <= EXP_TABLE[power_1[7:0]];
+    mant_2     <= exp_mant;
     shift_2    <= SHIFT_W'(power_1[LOG_W-1:8]);
     buffer_2   <= buffer_1;
     row_last_2 <= row_last_1;
