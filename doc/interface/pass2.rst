@@ -384,9 +384,18 @@ is θ+ when δ+ ≤ δ−, else θ−, and δ is the smaller distance. The tests
 
    MOVER  = |v_r − v_pred| > 256·VTOL
    X_OK   = |x| ≤ 2^22 + 128·XTOL
-   A_OK   = δ ≤ ATOL
+   A_OK   = δ ≤ ATOL'
 
 with VTOL = ``DBS_TOL.VTOL``, ATOL = ``DBS_TOL.ATOL`` and XTOL = ``DBS_XTOL``.
+The angle tolerance is widened for the smaller arrays, whose coarse angle is
+less precise:
+
+   ATOL' = 3·ATOL (N_tx = 1),  ATOL + (ATOL >> 1) (N_tx = 2),  ATOL (N_tx = 3)
+
+At the reset ATOL of 0x0100 (1.4°) a 4-channel array otherwise fails the test
+on many cells of a stationary point away from its Doppler peak, which then
+keep their coarse angle and pull the point's image off its azimuth.
+
 A cell takes its DBS azimuth when
 
    DBS = G ∧ IN_RANGE ∧ ¬MOVER ∧ X_OK ∧ A_OK
