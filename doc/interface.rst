@@ -185,7 +185,8 @@ AXI4-Lite master must be reset together with the block, as AXI requires,
 because a reset in mid-burst abandons owed W beats and outstanding responses.
 
 After reset every register holds its reset value (section 4), the ring is not
-set up, no frame is live, all counters are zero and ``o_irq`` is low. Ports
+set up (``RING_READY`` is 0, so no frame starts until a ``RING_SETUP`` is
+accepted), no frame is live, all counters are zero and ``o_irq`` is low. Ports
 accept transfers from the first cycle after ``i_rst_n`` rises.
 
 3.2 Soft reset
@@ -197,13 +198,15 @@ and issuing requests, holds ``o_s_axis_tready`` low, and drains the AXI4
 master: granted bursts send their remaining W beats with all strobes off, and
 every outstanding R and B response is received and discarded. When the master
 is idle, all frame state (contexts, record queue, ring indices, descriptor
-count, frame counters, ``FATAL``, ``RING_ERROR``) is reset, ``SOFT_RESET``
-reads 0 again and the ring must be set up anew. Registers other than status
+count, frame counters, ``NO_RING_COUNT``, ``FATAL``, ``RING_ERROR``,
+``RING_READY``) is reset, ``SOFT_RESET`` reads 0 again and the ring must be
+set up anew before a frame can start. Registers other than status
 keep their values, tables keep their contents, and the AXI4-Lite port keeps
 working throughout. A pending COMMIT, the table banks and any refresh in
 progress are kept across a soft reset.
 
-The drain is bounded by ``FATAL_TIMEOUT`` cycles. If responses are still
+The drain is bounded by ``FATAL_TIMEOUT`` cycles from the cycle of the
+``SOFT_RESET`` write (0 waits without a bound). If responses are still
 missing then, the soft reset ends with ``STATUS.HARD_RESET_REQUIRED`` set:
 the master stays idle, ``o_s_axis_tready`` is high and every beat is
 discarded, and only a hardware reset of the block together with its

@@ -23,6 +23,7 @@
 #define TDBS_FRAME_COUNT            0x0030
 #define TDBS_DROP_COUNT             0x0034
 #define TDBS_RING_ERROR_INFO        0x0038
+#define TDBS_NO_RING_COUNT          0x003C
 #define TDBS_FRAME_SIZE             0x0040
 #define TDBS_FFT_SCALE              0x0044
 #define TDBS_CUBE_BASE0_LO          0x0048
@@ -45,10 +46,13 @@
 #define TDBS_DBS_TOL                0x0090
 #define TDBS_DBS_XTOL               0x0094
 #define TDBS_GRID_DECAY             0x0098
-#define TDBS_WATCHDOG               0x009C
+#define TDBS_WDOG_PASS1             0x009C
 #define TDBS_VEL_SPAN               0x00A0
 #define TDBS_RANGE_BIN              0x00A4
 #define TDBS_ITFM_CTRL              0x00A8
+#define TDBS_WDOG_ACQ               0x00AC
+#define TDBS_WDOG_EGO               0x00B0
+#define TDBS_WDOG_PASS2             0x00B4
 #define TDBS_CAN_SPEED_TS_LO        0x0100
 #define TDBS_CAN_SPEED_TS_HI        0x0104
 #define TDBS_CAN_SPEED              0x0108
@@ -81,6 +85,7 @@
 #define TDBS_FRAME_COUNT_RESET      0x00000000
 #define TDBS_DROP_COUNT_RESET       0x00000000
 #define TDBS_RING_ERROR_INFO_RESET  0x00000000
+#define TDBS_NO_RING_COUNT_RESET    0x00000000
 #define TDBS_FRAME_SIZE_RESET       0x31000200
 #define TDBS_FFT_SCALE_RESET        0x00000000
 #define TDBS_CUBE_BASE0_LO_RESET    0x00000000
@@ -103,10 +108,13 @@
 #define TDBS_DBS_TOL_RESET          0x01000080
 #define TDBS_DBS_XTOL_RESET         0x00000148
 #define TDBS_GRID_DECAY_RESET       0x00000040
-#define TDBS_WATCHDOG_RESET         0x00400000
+#define TDBS_WDOG_PASS1_RESET       0x00400000
 #define TDBS_VEL_SPAN_RESET         0x00207230
 #define TDBS_RANGE_BIN_RESET        0x0000199A
 #define TDBS_ITFM_CTRL_RESET        0x00086020
+#define TDBS_WDOG_ACQ_RESET         0x00100000
+#define TDBS_WDOG_EGO_RESET         0x00010000
+#define TDBS_WDOG_PASS2_RESET       0x00400000
 #define TDBS_CAN_SPEED_TS_LO_RESET  0x00000000
 #define TDBS_CAN_SPEED_TS_HI_RESET  0x00000000
 #define TDBS_CAN_SPEED_RESET        0x00000000
@@ -144,6 +152,8 @@
 #define TDBS_STATUS_HARD_RESET_MASK     0x00000080
 #define TDBS_STATUS_LIVE_SHIFT          8
 #define TDBS_STATUS_LIVE_MASK           0x00000700
+#define TDBS_STATUS_RING_READY_SHIFT    11
+#define TDBS_STATUS_RING_READY_MASK     0x00000800
 
 #define TDBS_IRQ_FRAME_SHIFT            0
 #define TDBS_IRQ_FRAME_MASK             0x00000001
@@ -174,6 +184,7 @@
 #define TDBS_RING_ERROR_INFO_RECORD_SHIFT 8
 #define TDBS_RING_ERROR_INFO_RECORD_MASK 0x00000100
 #define TDBS_FATAL_TIMEOUT_MASK         0x00FFFFFF
+#define TDBS_NO_RING_COUNT_MASK         0x0000FFFF
 
 /* ----------------------------------------------------------------------------
  * Staged fields (mask in place)
@@ -221,7 +232,10 @@
 #define TDBS_DBS_TOL_ATOL_MASK          0xFFFF0000
 #define TDBS_DBS_XTOL_MASK              0x0000FFFF
 #define TDBS_GRID_DECAY_MASK            0x0000FFFF
-#define TDBS_WATCHDOG_MASK              0x00FFFFFF
+#define TDBS_WDOG_PASS1_MASK            0x00FFFFFF
+#define TDBS_WDOG_ACQ_MASK              0x00FFFFFF
+#define TDBS_WDOG_EGO_MASK              0x00FFFFFF
+#define TDBS_WDOG_PASS2_MASK            0x00FFFFFF
 #define TDBS_VEL_SPAN_MASK              0x00FFFFFF
 #define TDBS_RANGE_BIN_MASK             0x0000FFFF
 #define TDBS_ITFM_CTRL_ENABLE_SHIFT     0

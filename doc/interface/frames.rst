@@ -7,9 +7,9 @@ l ≥ N_l or t ≥ N_tx is out of range: the chirp is discarded and counted as a
 duplicate. The sizes used for checking are those of the frame the chirp
 belongs to, or, for a chirp that starts a frame, those that frame will take.
 
-A frame starts at a chirp start when ``CTRL.ENABLE`` is 1, no soft reset is in
-progress, ``FATAL`` and ``RING_ERROR`` are clear, and one of the following
-holds:
+A frame starts at a chirp start when ``CTRL.ENABLE`` is 1, ``RING_READY`` is
+1, no soft reset is in progress, ``FATAL`` and ``RING_ERROR`` are clear, and
+one of the following holds:
 
 * no frame is acquiring and the block is not discarding (below), whatever
   the index; the positions before p count as missing;
@@ -53,6 +53,19 @@ chirp start begins a frame), or until ``CHIRP_GAP`` cycles pass without a chirp
 start. A (0, 0) that cannot begin a frame still ends the discarding. Every
 started frame produces exactly one record, so a radar frame whose start is
 dropped still costs exactly one record.
+
+No frame starts until a ``RING_SETUP`` write has been accepted since the last
+hardware or soft reset. ``STATUS.RING_READY`` reads 1 from then on, and only a
+hardware reset or the end of a soft reset clears it. While it is 0, a chirp
+start is treated exactly as while ``CTRL.ENABLE`` is 0: the chirp is
+discarded, it is not counted in any record, it neither ends nor begins a frame
+and it queues no record, so it can never block a later ``RING_SETUP``. Each such
+chirp start that arrives while ``CTRL.ENABLE`` is 1 increments
+``NO_RING_COUNT``. A chirp-start beat accepted in the cycle of the B response
+of the accepted ``RING_SETUP`` write, or later, sees ``RING_READY`` = 1 and may
+begin a frame. ``ENABLE`` and ``RING_READY`` are taken from the cycle before the
+chirp-start beat, so a chirp start in the cycle of the B response of an
+``ENABLE`` write sees the new value.
 
 5.2 Frame start and configuration
 ---------------------------------
@@ -137,9 +150,8 @@ Code  Reason          Cause
 5     MISSING         More than MAX_MISSING positions missing at the frame end
 6     AXI_ERROR       SLVERR or DECERR on a cube, cell-map, image, grid or list access
 7     DESC_ERROR      Descriptor not owned by hardware, or a buffer address not 256-byte aligned
-8     WATCHDOG        Pass 1, ego or pass 2 ran longer than WATCHDOG cycles (record names the
-                      stage); the pass-2 window runs from its start to the end of the output
-                      writes (stage 3)
+8     WATCHDOG        A stage ran longer than its watchdog register allows (section 5.8). The
+                      record's stage field names the stage.
 ====  ==============  ==========================================================================
 
 A dropped stage stops issuing requests and drains: granted write bursts send
@@ -154,8 +166,9 @@ An AXI error on a descriptor read or a record write is not a drop. It sets
 ``IRQ.RING_ERROR``; no frame starts until a soft reset completes. While
 RING_ERROR is set no record is written, so the frame whose record failed stays
 live and RING_SETUP is refused. A descriptor read error also drops its frame,
-whose record is never written. A response outstanding for ``FATAL_TIMEOUT`` cycles sets
-``FATAL`` and ``IRQ.FATAL``; no frame starts until a reset.
+whose record is never written. A burst that waits ``FATAL_TIMEOUT`` cycles for
+its response sets ``FATAL`` and ``IRQ.FATAL`` (section 5.9), and no frame
+starts until a reset.
 
 5.5 Descriptor ring
 -------------------
@@ -214,3 +227,74 @@ Bit  Name              Condition
 12   CAN_STALE         CAN speed or yaw rate older than CAN_MAX_AGE
 13   GRID_RESTART      The grid was cleared after a drop
 ===  ================  ============================================================
+
+5.8 Stage watchdogs
+-------------------
+
+Each stage of a kept frame is timed by its own staged register, taken from
+the frame's context. A watchdog counts from its start event, and the frame is
+dropped with WATCHDOG when the end event has not happened within the
+register's value in cycles. The record's stage field names the stage. The
+table gives the windows.
+
+============  =====  ======================================  ======================================
+Register      Stage  Start event                             End event
+============  =====  ======================================  ======================================
+WDOG_ACQ      0      The frame's end (the event recorded in  The B response of the frame's last
+                     T_LAST)                                 cube write burst
+WDOG_PASS1    1      Pass-1 start                            Pass-1 end, after the B response of
+                                                             the last cell-map write
+WDOG_EGO      2      Pass-1 end                              The ego result
+WDOG_PASS2    3      The ego result, which starts pass 2     The B response of the last image, grid
+                                                             or list write
+============  =====  ======================================  ======================================
+
+Only the acquisition window can include time spent on another frame: the
+cube writer finishes the previous frame's writes before the frame's own, and
+that time counts. Pass 1 of a frame starts only when its cube writes and its
+descriptor claim are complete and the previous frame's processing has ended,
+so time waiting for the previous frame does not count in stages 1 to 3. The
+processing stages follow one another without a gap.
+
+The start and end events are internal and follow the port transfers named in
+the table by at most a few cycles. A frame whose stage needs fewer cycles than
+its register minus 64 is never dropped by the watchdog, and one whose stage
+needs more than the register plus 64 always is. A value of 0 drops the frame
+as soon as the stage starts.
+
+A watchdog drop drains the stage as any drop does (section 5.4). After a pass-1
+or ego drop, pass 1 and ego are flushed; after a pass-2 drop, pass 2 and the
+output writers are flushed and the grid restarts. An acquisition drop cannot
+stop the frame's cube writes, because their data is already past ingest: the
+cube writer completes them into the frame's own buffer, and the buffer is
+released and the drop record becomes ready at the last B response, as for any
+drop during acquisition. A frame that was already dropped is not timed.
+
+The reset values fit the largest frame (512 × 256 × 12) with 200-cycle memory
+latency and 30 % stalls with the margins below.
+
+==========  =========  ====================================================  ======
+Register    Reset      Estimated need at 512 × 256 × 12                      Margin
+==========  =========  ====================================================  ======
+WDOG_ACQ    1,048,576  about 12,000 (rfft backlog and the last loop pair,    80×
+                       192 bursts at 70 % write acceptance)
+WDOG_PASS1  4,194,304  about 800,000 (1,572,864 samples at two a cycle)      5×
+WDOG_EGO    65,536     at most 40,000 (1,024 detections)                     1.6×
+WDOG_PASS2  4,194,304  about 200,000 (131,072 cells, image, grid and list)   20×
+==========  =========  ====================================================  ======
+
+5.9 Response time-out
+---------------------
+
+Every AR and AW handshake on the AXI4 master starts the wait of its burst,
+which ends with the burst's last R beat or its B response. When a burst whose
+address handshake was in cycle h has not received its response by cycle
+h + ``FATAL_TIMEOUT``, ``FATAL`` and ``IRQ.FATAL`` are set in a cycle from
+h + ``FATAL_TIMEOUT`` + 1 to h + ``FATAL_TIMEOUT`` + 64, whatever the responses of
+other bursts and IDs. A burst answered by cycle h + ``FATAL_TIMEOUT`` never sets
+``FATAL``. Responses are matched to bursts in address order within each ID.
+
+``FATAL`` stops frame starts until a hardware or soft reset. While a soft reset
+drains the master, the time-out does not set ``FATAL``; the drain has its own
+bound of ``FATAL_TIMEOUT`` cycles from the ``SOFT_RESET`` write (section 3.2).
+A value of 0 turns off both the response time-out and the drain bound.

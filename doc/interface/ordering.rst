@@ -39,10 +39,20 @@ table, buffer or resource in the same cycle or the same interval.
        after it.
    * - RING_SETUP while a frame is live
      - Refused with SLVERR.
-   * - RING_SETUP and a frame start in the next cycle
-     - The frame start sees the new ring, whose COUNT is 0. The frame is
-       dropped with NO_DESCRIPTOR, and its record waits for a descriptor of
-       the new ring.
+   * - RING_SETUP and a chirp start in the same cycle as its B response
+     - The chirp start sees RING_READY = 1 and the new ring, whose COUNT is
+       0. The frame is dropped with NO_DESCRIPTOR, and its record waits for a
+       descriptor of the new ring. A chirp start in an earlier cycle is
+       discarded and counted in NO_RING_COUNT when ENABLE is 1.
+   * - Chirp starts before the first RING_SETUP after a reset
+     - Discarded without a frame or a record (section 5.1), so RING_SETUP
+       is never refused because of them.
+   * - A watchdog expiry and the stage's end event in the same cycle
+     - The end event wins and the frame is kept.
+   * - A watchdog expiry and another drop of the same frame in the same
+       cycle
+     - One drop is recorded. An AXI error on the stage's own traffic wins
+       over the watchdog, and a frame already dropped is not timed.
    * - Soft reset while frames are live
      - Live frames are abandoned without records, because the ring is reset
        and must be set up again. A record write in progress when SOFT_RESET

@@ -21,6 +21,7 @@ Offset  Name                 Access  Reset       Class
 0x030   FRAME_COUNT          RO      0000_0000   live
 0x034   DROP_COUNT           RO      0000_0000   live
 0x038   RING_ERROR_INFO      RO      0000_0000   live
+0x03C   NO_RING_COUNT        RO      0000_0000   live
 0x040   FRAME_SIZE           RW      3100_0200   staged
 0x044   FFT_SCALE            RW      0000_0000   staged
 0x048   CUBE_BASE0_LO        RW      0000_0000   staged
@@ -43,10 +44,13 @@ Offset  Name                 Access  Reset       Class
 0x090   DBS_TOL              RW      0100_0080   staged
 0x094   DBS_XTOL             RW      0000_0148   staged
 0x098   GRID_DECAY           RW      0000_0040   staged
-0x09C   WATCHDOG             RW      0040_0000   staged
+0x09C   WDOG_PASS1           RW      0040_0000   staged
 0x0A0   VEL_SPAN             RW      0020_7230   staged
 0x0A4   RANGE_BIN            RW      0000_199A   staged
 0x0A8   ITFM_CTRL            RW      0008_6020   staged
+0x0AC   WDOG_ACQ             RW      0010_0000   staged
+0x0B0   WDOG_EGO             RW      0001_0000   staged
+0x0B4   WDOG_PASS2           RW      0040_0000   staged
 0x100   CAN_SPEED_TS_LO      RW      0000_0000   live
 0x104   CAN_SPEED_TS_HI      RW      0000_0000   live
 0x108   CAN_SPEED            RW      0000_0000   live
@@ -71,18 +75,17 @@ not listed read 0.
 Field              Bits    Access  Meaning
 =================  ======  ======  ===================================================================
 CTRL.ENABLE        0       RW      Frames may start. When 0, chirps are discarded and no frame starts.
-                                   After a hardware or soft reset the ring must be set up before
-                                   ENABLE is set. A soft reset keeps ENABLE, so the host clears it
-                                   before writing SOFT_RESET.
+                                   A soft reset keeps ENABLE. Frames start only once RING_READY is
+                                   also 1, so ENABLE may be set before the ring is set up.
 CTRL.COMMIT        1       W1S     Apply the staged set at the next frame start. Reads 1 while pending.
 CTRL.SOFT_RESET    2       W1S     Start a soft reset (section 3.2). Reads 1 until it ends.
 CTRL.RING_SETUP    3       W1S     Take RING_BASE and RING_SIZE, clear head, tail, count and
-                                   RING_ERROR. Self-clearing. Refused (SLVERR, the whole CTRL write
-                                   changes nothing) while a frame is live or queued, in the cycle of
-                                   a frame start, during a soft reset, with HARD_RESET_REQUIRED set,
-                                   when RING_SIZE exceeds 256 or when RING_BASE is not 128-byte
-                                   aligned.
-STATUS.FATAL       0       RO      A response was missing for FATAL_TIMEOUT cycles.
+                                   RING_ERROR, and set RING_READY. Self-clearing. Refused (SLVERR,
+                                   the whole CTRL write changes nothing) while a frame is live or
+                                   queued, in the cycle of a frame start, during a soft reset, with
+                                   HARD_RESET_REQUIRED set, when RING_SIZE exceeds 256 or when
+                                   RING_BASE is not 128-byte aligned.
+STATUS.FATAL       0       RO      A burst waited FATAL_TIMEOUT cycles for its response (section 5.9).
 STATUS.RING_ERROR  1       RO      An AXI error hit a descriptor read or record write.
 STATUS.COMMIT_PEND 2       RO      Same as CTRL.COMMIT.
 STATUS.SOFT_RESET  3       RO      Soft reset in progress.
@@ -91,6 +94,8 @@ STATUS.ACQUIRING   5       RO      A frame is acquiring (ingest's acquiring flag
 STATUS.PROCESSING  6       RO      A frame is in pass 1, ego or pass 2.
 STATUS.HARD_RESET  7       RO      HARD_RESET_REQUIRED: a soft reset could not drain (section 3.2).
 STATUS.LIVE        10:8    RO      Number of live frames with a context (0 to 4).
+STATUS.RING_READY  11      RO      A RING_SETUP has been accepted since the last hardware or soft
+                                   reset (section 5.1).
 IRQ.FRAME          0       W1C     A record with DONE and not DROPPED was written.
 IRQ.DROP           1       W1C     A drop record was written.
 IRQ.DESC_ERROR     2       W1C     A descriptor was refused (not owned or misaligned buffer).
@@ -106,7 +111,10 @@ RING_DOORBELL.N    8:0     WO      Add N descriptors. A write that would make CO
                                    is refused with SLVERR and changes nothing.
 RING_ERROR_INFO    7:0     RO      Descriptor index of the failing access; bit 8: 1 record write,
                                    0 descriptor read.
-FATAL_TIMEOUT      23:0    RW      Cycles a response may be outstanding before FATAL.
+FATAL_TIMEOUT      23:0    RW      Cycles a burst may wait for its response before FATAL, and the
+                                   bound of the soft-reset drain (section 5.9). 0 turns both off.
+NO_RING_COUNT      15:0    RO      Chirp starts discarded while ENABLE was 1 and RING_READY was 0,
+                                   saturating at FFFF. Cleared by a hardware or soft reset only.
 RING_SIZE          8:0     RW      Descriptors in the ring, 0 to 256.
 =================  ======  ======  ===================================================================
 
@@ -151,7 +159,10 @@ DBS_TOL.VTOL                15:0    Mover velocity tolerance, unsigned Q8.8 m/s
 DBS_TOL.ATOL                31:16   Angle tolerance, binary angle
 DBS_XTOL                    15:0    Tolerance on abs(x) above 1, unsigned Q1.15
 GRID_DECAY                  15:0    Grid decay per frame, unsigned Q8.8 of log2 power
-WATCHDOG                    23:0    Cycles allowed for each processing stage
+WDOG_PASS1                  23:0    Cycles allowed for pass 1 (section 5.8)
+WDOG_ACQ                    23:0    Cycles allowed from the frame end to the last cube write response
+WDOG_EGO                    23:0    Cycles allowed for the ego stage
+WDOG_PASS2                  23:0    Cycles allowed for pass 2 and the output writes
 VEL_SPAN                    23:0    Doppler velocity span λ/(2·T_loop), unsigned Q8.16 m/s
 RANGE_BIN                   15:0    Range bin size at the frame's N_r, unsigned Q0.16 m
 ITFM_CTRL.ENABLE            0       Interference mitigation on (section 7.5), off after reset
