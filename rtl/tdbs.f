@@ -50,6 +50,7 @@ rtl/tdbs_dfft.sv
 rtl/tdbs_dfft_stage.sv
 rtl/tdbs_dfft_twiddle_rom.sv
 rtl/tdbs_dma.sv
+rtl/tdbs_dma_age.sv
 rtl/tdbs_dma_out.sv
 rtl/tdbs_dma_rd.sv
 rtl/tdbs_dma_ring.sv

@@ -42,6 +42,7 @@ module tdbs_ctl
     output logic                            o_discard_all,
     output logic          [           23:0] o_fatal_timeout,
     output logic                            o_acq_enable,
+    input  logic                            i_chirp_start,
     output cfg_t                            o_next_cfg,
     output logic                            o_start_ok,
     output logic          [      TAG_W-1:0] o_start_tag,
@@ -183,6 +184,14 @@ module tdbs_ctl
   logic                          irq_drop;
   logic         [     IRQ_W-1:0] irq_set;
 
+  // Chirp starts are counted a cycle late, where ingest judges them
+  logic                          chirp_start_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) chirp_start_r <= 1'b0;
+    else chirp_start_r <= i_chirp_start;
+  end
+
   assign ring_busy = (live_count != '0) || queue_live || i_frame_start;
   assign irq_set   = {3'b000, desc_error, irq_drop, irq_frame};
   assign o_ctx     = ctx;
@@ -249,6 +258,7 @@ module tdbs_ctl
       .i_acquiring      (i_acquiring),
       .i_processing     (processing),
       .i_live_count     (live_count),
+      .i_chirp_start    (chirp_start_r),
       .i_frame_count    (frame_count),
       .i_drop_count     (drop_count),
       .i_irq_set        (irq_set),

@@ -74,6 +74,7 @@ module tdbs_ctl_regs
     input  logic                      i_acquiring,
     input  logic                      i_processing,
     input  logic    [            2:0] i_live_count,
+    input  logic                      i_chirp_start,
     input  logic    [           31:0] i_frame_count,
     input  logic    [           31:0] i_drop_count,
     input  logic    [      IRQ_W-1:0] i_irq_set,
@@ -100,6 +101,7 @@ module tdbs_ctl_regs
   localparam logic [WORD_W-1:0] A_FRAME_COUNT = WORD_W'('h030 >> 2);
   localparam logic [WORD_W-1:0] A_DROP_COUNT = WORD_W'('h034 >> 2);
   localparam logic [WORD_W-1:0] A_RING_ERROR_INFO = WORD_W'('h038 >> 2);
+  localparam logic [WORD_W-1:0] A_NO_RING_COUNT = WORD_W'('h03C >> 2);
   localparam logic [WORD_W-1:0] A_FRAME_SIZE = WORD_W'('h040 >> 2);
   localparam logic [WORD_W-1:0] A_FFT_SCALE = WORD_W'('h044 >> 2);
   localparam logic [WORD_W-1:0] A_CUBE_BASE0_LO = WORD_W'('h048 >> 2);
@@ -122,10 +124,13 @@ module tdbs_ctl_regs
   localparam logic [WORD_W-1:0] A_DBS_TOL = WORD_W'('h090 >> 2);
   localparam logic [WORD_W-1:0] A_DBS_XTOL = WORD_W'('h094 >> 2);
   localparam logic [WORD_W-1:0] A_GRID_DECAY = WORD_W'('h098 >> 2);
-  localparam logic [WORD_W-1:0] A_WATCHDOG = WORD_W'('h09C >> 2);
+  localparam logic [WORD_W-1:0] A_WDOG_PASS1 = WORD_W'('h09C >> 2);
   localparam logic [WORD_W-1:0] A_VEL_SPAN = WORD_W'('h0A0 >> 2);
   localparam logic [WORD_W-1:0] A_RANGE_BIN = WORD_W'('h0A4 >> 2);
   localparam logic [WORD_W-1:0] A_ITFM_CTRL = WORD_W'('h0A8 >> 2);
+  localparam logic [WORD_W-1:0] A_WDOG_ACQ = WORD_W'('h0AC >> 2);
+  localparam logic [WORD_W-1:0] A_WDOG_EGO = WORD_W'('h0B0 >> 2);
+  localparam logic [WORD_W-1:0] A_WDOG_PASS2 = WORD_W'('h0B4 >> 2);
   localparam logic [WORD_W-1:0] A_CAN_SPEED_TS_LO = WORD_W'('h100 >> 2);
   localparam logic [WORD_W-1:0] A_CAN_SPEED_TS_HI = WORD_W'('h104 >> 2);
   localparam logic [WORD_W-1:0] A_CAN_SPEED = WORD_W'('h108 >> 2);
@@ -216,6 +221,10 @@ module tdbs_ctl_regs
   logic                      hard_reset_nxt;
   logic                      acq_enable_r;
   logic                      acq_enable_nxt;
+  logic                      ring_ready_r;
+  logic                      ring_ready_nxt;
+  logic    [           15:0] no_ring_count_r;
+  logic    [           15:0] no_ring_count_nxt;
 
   logic                      tbl_wr_valid_r;
   logic                      tbl_wr_valid_nxt;
@@ -337,7 +346,7 @@ module tdbs_ctl_regs
       wr_tbl_index = {1'b0, aw_addr_r[7:0]};
     end
 
-    wr_staged = wr_reg && (wr_word >= A_FRAME_SIZE) && (wr_word <= A_ITFM_CTRL) &&
+    wr_staged = wr_reg && (wr_word >= A_FRAME_SIZE) && (wr_word <= A_WDOG_PASS2) &&
         (wr_word != WORD_W'('h07C >> 2));
 
     ring_setup_ok = !i_ring_busy && !soft_active_r && !hard_reset_r && (ring_size_r <= RING_MAX) &&
@@ -444,7 +453,7 @@ module tdbs_ctl_regs
         end
         A_DBS_XTOL:        staged_nxt.dbs_xtol = wd[15:0];
         A_GRID_DECAY:      staged_nxt.grid_decay = wd[15:0];
-        A_WATCHDOG:        staged_nxt.watchdog = wd[23:0];
+        A_WDOG_PASS1:      staged_nxt.wdog_pass1 = wd[23:0];
         A_VEL_SPAN:        staged_nxt.vel_span = wd[23:0];
         A_RANGE_BIN:       staged_nxt.range_bin = wd[15:0];
         A_ITFM_CTRL: begin
@@ -453,6 +462,9 @@ module tdbs_ctl_regs
           staged_nxt.itfm_factor = wd[15:8];
           staged_nxt.itfm_whole  = wd[19:16];
         end
+        A_WDOG_ACQ:        staged_nxt.wdog_acq = wd[23:0];
+        A_WDOG_EGO:        staged_nxt.wdog_ego = wd[23:0];
+        A_WDOG_PASS2:      staged_nxt.wdog_pass2 = wd[23:0];
         A_CAN_SPEED_TS_LO: can_speed_shadow_nxt[31:0] = wd;
         A_CAN_SPEED_TS_HI: can_speed_shadow_nxt[63:32] = wd;
         A_CAN_SPEED: begin
@@ -487,7 +499,8 @@ module tdbs_ctl_regs
 
   always_comb begin
     soft_done = soft_active_r && (soft_count_r >= SOFT_MIN_CYCLES) && i_drain_idle;
-    soft_expired = soft_active_r && !soft_done && (soft_count_r >= fatal_timeout_r);
+    soft_expired = soft_active_r && !soft_done && (fatal_timeout_r != '0) &&
+        (soft_count_r >= fatal_timeout_r);
     soft_count_nxt = soft_active_r ? soft_count_r + 24'd1 : 24'd0;
     hard_reset_nxt = hard_reset_r || soft_expired;
     soft_active_nxt = (soft_active_r || soft_request) && !soft_done && !soft_expired;
@@ -508,8 +521,23 @@ module tdbs_ctl_regs
       ring_error_nxt      = 1'b0;
       ring_error_info_nxt = '0;
     end
-    acq_enable_nxt = enable_nxt && !soft_active_nxt && !fatal_nxt && !ring_error_nxt &&
-        !hard_reset_nxt;
+    acq_enable_nxt = enable_nxt && ring_ready_nxt && !soft_active_nxt && !fatal_nxt &&
+        !ring_error_nxt && !hard_reset_nxt;
+  end
+
+  // ===========================================================================
+  // Ring lock-out
+  // ===========================================================================
+  always_comb begin
+    ring_ready_nxt = ring_ready_r || ring_setup_nxt;
+    no_ring_count_nxt = no_ring_count_r;
+    if (i_chirp_start && enable_r && !ring_ready_r && (no_ring_count_r != '1)) begin
+      no_ring_count_nxt = no_ring_count_r + 16'd1;
+    end
+    if (soft_done || soft_expired) begin
+      ring_ready_nxt    = 1'b0;
+      no_ring_count_nxt = '0;
+    end
   end
 
   always_comb begin
@@ -555,13 +583,16 @@ module tdbs_ctl_regs
       staged_r.dbs_atol      <= 16'h0100;
       staged_r.dbs_xtol      <= 16'h0148;
       staged_r.grid_decay    <= 16'h0040;
-      staged_r.watchdog      <= 24'h40_0000;
+      staged_r.wdog_pass1    <= 24'h40_0000;
       staged_r.vel_span      <= 24'h20_7230;
       staged_r.range_bin     <= 16'h199A;
       staged_r.itfm_enable   <= 1'b0;
       staged_r.itfm_dilate   <= 2'd2;
       staged_r.itfm_factor   <= 8'h60;
       staged_r.itfm_whole    <= 4'd8;
+      staged_r.wdog_acq      <= 24'h10_0000;
+      staged_r.wdog_ego      <= 24'h01_0000;
+      staged_r.wdog_pass2    <= 24'h40_0000;
       enable_r               <= 1'b0;
       commit_r               <= 1'b0;
       irq_status_r           <= '0;
@@ -583,6 +614,8 @@ module tdbs_ctl_regs
       soft_count_r           <= '0;
       hard_reset_r           <= 1'b0;
       acq_enable_r           <= 1'b0;
+      ring_ready_r           <= 1'b0;
+      no_ring_count_r        <= '0;
       tbl_wr_valid_r         <= 1'b0;
       tbl_wr_r               <= '0;
       ring_setup_r           <= 1'b0;
@@ -611,6 +644,8 @@ module tdbs_ctl_regs
       soft_count_r       <= soft_count_nxt;
       hard_reset_r       <= hard_reset_nxt;
       acq_enable_r       <= acq_enable_nxt;
+      ring_ready_r       <= ring_ready_nxt;
+      no_ring_count_r    <= no_ring_count_nxt;
       tbl_wr_valid_r     <= tbl_wr_valid_nxt;
       tbl_wr_r           <= tbl_wr_nxt;
       ring_setup_r       <= ring_setup_nxt;
@@ -637,6 +672,7 @@ module tdbs_ctl_regs
     status_word[6]    = i_processing;
     status_word[7]    = hard_reset_r;
     status_word[10:8] = i_live_count;
+    status_word[11]   = ring_ready_r;
 
     rd_word           = ar_addr_r;
     rd_value          = '0;
@@ -656,6 +692,7 @@ module tdbs_ctl_regs
         A_FRAME_COUNT: rd_value = i_frame_count;
         A_DROP_COUNT: rd_value = i_drop_count;
         A_RING_ERROR_INFO: rd_value = {23'd0, ring_error_info_r};
+        A_NO_RING_COUNT: rd_value = {16'd0, no_ring_count_r};
         A_FRAME_SIZE: begin
           rd_value[9:0]   = staged_r.n_samples;
           rd_value[24:16] = staged_r.n_loops;
@@ -685,7 +722,7 @@ module tdbs_ctl_regs
         A_DBS_TOL: rd_value = {staged_r.dbs_atol, staged_r.dbs_vtol};
         A_DBS_XTOL: rd_value = {16'd0, staged_r.dbs_xtol};
         A_GRID_DECAY: rd_value = {16'd0, staged_r.grid_decay};
-        A_WATCHDOG: rd_value = {8'd0, staged_r.watchdog};
+        A_WDOG_PASS1: rd_value = {8'd0, staged_r.wdog_pass1};
         A_VEL_SPAN: rd_value = {8'd0, staged_r.vel_span};
         A_RANGE_BIN: rd_value = {16'd0, staged_r.range_bin};
         A_ITFM_CTRL:
@@ -698,6 +735,9 @@ module tdbs_ctl_regs
           3'd0,
           staged_r.itfm_enable
         };
+        A_WDOG_ACQ: rd_value = {8'd0, staged_r.wdog_acq};
+        A_WDOG_EGO: rd_value = {8'd0, staged_r.wdog_ego};
+        A_WDOG_PASS2: rd_value = {8'd0, staged_r.wdog_pass2};
         A_CAN_SPEED_TS_LO: rd_value = can_speed_ts_r[31:0];
         A_CAN_SPEED_TS_HI: rd_value = can_speed_ts_r[63:32];
         A_CAN_SPEED: rd_value = can_speed_r;

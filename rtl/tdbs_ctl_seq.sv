@@ -186,6 +186,11 @@ module tdbs_ctl_seq
   logic         [   NUM_CTX-1:0] proc_done_nxt;
   logic         [RING_IDX_W-1:0] desc_index_r     [NUM_CTX];
   logic         [RING_IDX_W-1:0] desc_index_nxt   [NUM_CTX];
+  // Acquisition watchdog, from the frame end to the last cube write response
+  logic         [      WD_W-1:0] acq_wd_r         [NUM_CTX];
+  logic         [      WD_W-1:0] acq_wd_nxt       [NUM_CTX];
+  logic         [   NUM_CTX-1:0] acq_wd_on_r;
+  logic         [   NUM_CTX-1:0] acq_wd_on_nxt;
 
   cfg_t                          cur_cfg_r;
   cfg_t                          cur_cfg_nxt;
@@ -306,7 +311,7 @@ module tdbs_ctl_seq
           fsm_p1_start   = 1'b1;
           proc_tag_nxt   = head_tag;
           proc_state_nxt = PROC_P1;
-          watchdog_nxt   = ctx_r[head_tag].cfg.watchdog;
+          watchdog_nxt   = ctx_r[head_tag].cfg.wdog_pass1;
         end
       end
 
@@ -320,7 +325,7 @@ module tdbs_ctl_seq
           fsm_ego_start  = 1'b1;
           ego_time_nxt   = rec_r[proc_tag_r].t_last;
           proc_state_nxt = PROC_EGO;
-          watchdog_nxt   = ctx_r[proc_tag_r].cfg.watchdog;
+          watchdog_nxt   = ctx_r[proc_tag_r].cfg.wdog_ego;
         end else if (wd_expired) begin
           fsm_drop       = 1'b1;
           fsm_reason     = DROP_WATCHDOG;
@@ -337,7 +342,7 @@ module tdbs_ctl_seq
           grid_seen_nxt  = 1'b0;
           out_seen_nxt   = 1'b0;
           proc_state_nxt = PROC_P2;
-          watchdog_nxt   = ctx_r[proc_tag_r].cfg.watchdog;
+          watchdog_nxt   = ctx_r[proc_tag_r].cfg.wdog_pass2;
         end else if (wd_expired) begin
           fsm_drop       = 1'b1;
           fsm_reason     = DROP_WATCHDOG;
@@ -415,6 +420,7 @@ module tdbs_ctl_seq
     p1_started_nxt = p1_started_r;
     proc_done_nxt  = proc_done_r;
     desc_index_nxt = desc_index_r;
+    acq_wd_on_nxt  = acq_wd_on_r;
     drop_now       = '0;
     alloc_now      = '0;
     free_now       = '0;
@@ -441,6 +447,7 @@ module tdbs_ctl_seq
       proc_hit = live && (proc_tag_r == TAG_W'(i)) && (proc_state_r != PROC_IDLE);
       reason = DROP_NONE;
       stage = STAGE_ACQ;
+      acq_wd_nxt[i] = (acq_wd_r[i] != '0) ? acq_wd_r[i] - 1'b1 : '0;
 
       // Acquisition report
       if (frame_end_hit) begin
@@ -473,6 +480,17 @@ module tdbs_ctl_seq
         cube_done_nxt[i] = 1'b1;
         if (i_cube_done_err) reason = DROP_AXI_ERROR;
       end
+
+      // Acquisition drain window; the last response wins a tie
+      if (frame_end_hit && !was_dropped && !cube_done_r[i]) begin
+        acq_wd_on_nxt[i] = 1'b1;
+        acq_wd_nxt[i]    = ctx_r[i].cfg.wdog_acq;
+      end
+      if (live && acq_wd_on_r[i] && !was_dropped && !cube_hit && (acq_wd_r[i] == '0) &&
+          (reason == DROP_NONE)) begin
+        reason = DROP_WATCHDOG;
+      end
+      if (!live || cube_hit || was_dropped || (reason != DROP_NONE)) acq_wd_on_nxt[i] = 1'b0;
 
       // Descriptor claim result
       if (claim_hit) begin
@@ -557,6 +575,7 @@ module tdbs_ctl_seq
       rec_nxt[dec_tag_r].start_kept = 1'b1;
       rec_nxt[dec_tag_r].t_start = time_prev_r;
       acq_open_nxt[dec_tag_r] = 1'b1;
+      acq_wd_on_nxt[dec_tag_r] = 1'b0;
       cube_done_nxt[dec_tag_r] = 1'b0;
       claim_done_nxt[dec_tag_r] = 1'b0;
       buf_held_nxt[dec_tag_r] = 1'b1;
@@ -581,6 +600,7 @@ module tdbs_ctl_seq
       for (int i = 0; i < NUM_CTX; i++) ctx_nxt[i].valid = 1'b0;
       buf_held_nxt    = '0;
       acq_open_nxt    = '0;
+      acq_wd_on_nxt   = '0;
       frame_count_nxt = '0;
       drop_count_nxt  = '0;
     end
@@ -682,6 +702,7 @@ module tdbs_ctl_seq
     if (!i_rst_n) begin
       for (int i = 0; i < NUM_CTX; i++) ctx_r[i].valid <= 1'b0;
       acq_open_r     <= '0;
+      acq_wd_on_r    <= '0;
       cube_done_r    <= '0;
       claim_done_r   <= '0;
       buf_held_r     <= '0;
@@ -720,6 +741,7 @@ module tdbs_ctl_seq
     end else begin
       ctx_r          <= ctx_nxt;
       acq_open_r     <= acq_open_nxt;
+      acq_wd_on_r    <= acq_wd_on_nxt;
       cube_done_r    <= cube_done_nxt;
       claim_done_r   <= claim_done_nxt;
       buf_held_r     <= buf_held_nxt;
@@ -767,7 +789,10 @@ module tdbs_ctl_seq
 
   // Context payloads need no reset: nothing reads them while valid is low
   always_ff @(posedge i_clk) begin
-    for (int i = 0; i < NUM_CTX; i++) desc_index_r[i] <= desc_index_nxt[i];
+    for (int i = 0; i < NUM_CTX; i++) begin
+      desc_index_r[i] <= desc_index_nxt[i];
+      acq_wd_r[i]     <= acq_wd_nxt[i];
+    end
     rec_r <= rec_nxt;
     if (i_frame_start && dec_ok_r) begin
       claim_tag_r   <= dec_tag_r;

@@ -118,7 +118,6 @@ module tdbs_dma
   logic    [       1:0] b_resp;
   logic    [ CNT_W-1:0] wr_outstanding;
   logic                 w_pending;
-  logic                 b_event;
 
   assign aw_valid[WID_CUBE] = i_cube_aw_valid;
   assign aw[WID_CUBE]       = i_cube_aw;
@@ -166,8 +165,7 @@ module tdbs_dma
       .i_bid        (i_m_axi_bid),
       .i_bresp      (i_m_axi_bresp),
       .o_outstanding(wr_outstanding),
-      .o_w_pending  (w_pending),
-      .o_b_event    (b_event)
+      .o_w_pending  (w_pending)
   );
 
   assign o_m_axi_awsize  = 3'd4;
@@ -190,7 +188,6 @@ module tdbs_dma
   logic                desc_r_valid;
   dma_r_t              desc_r;
   logic    [CNT_W-1:0] rd_outstanding;
-  logic                r_event;
 
   tdbs_dma_rd u_rd (
       .i_clk          (i_clk),
@@ -221,8 +218,7 @@ module tdbs_dma
       .i_rdata        (i_m_axi_rdata),
       .i_rresp        (i_m_axi_rresp),
       .i_rlast        (i_m_axi_rlast),
-      .o_outstanding  (rd_outstanding),
-      .o_r_event      (r_event)
+      .o_outstanding  (rd_outstanding)
   );
 
   // ===========================================================================
@@ -319,28 +315,53 @@ module tdbs_dma
   );
 
   // ===========================================================================
-  // Fatal time-out
+  // Response time-out
   // ===========================================================================
-  // The timer counts cycles without any response while requests are
-  // outstanding. A response lost among live traffic is found once the rest
-  // of the traffic has stopped, which costs at most one frame.
-  logic        outstanding;
-  logic [23:0] stall_count_r;
+  localparam int AGE_W = 25;
+
+  logic             outstanding;
+  logic [AGE_W-1:0] now_r;
+  logic             rd_expired;
+  logic             wr_expired;
 
   assign outstanding = (wr_outstanding != '0) || (rd_outstanding != '0) || w_pending;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      stall_count_r <= '0;
-      o_fatal       <= 1'b0;
-    end else begin
-      if (!outstanding || b_event || r_event) stall_count_r <= '0;
-      else if (stall_count_r != '1) stall_count_r <= stall_count_r + 1'b1;
-      o_fatal <= outstanding && (stall_count_r >= i_fatal_timeout) && (i_fatal_timeout != '0);
-    end
+    if (!i_rst_n) now_r <= '0;
+    else now_r <= now_r + 1'b1;
   end
 
-  assign o_idle = !outstanding && out_idle && ring_idle;
+  tdbs_dma_age #(
+      .NUM_IDS(int'(RID_DESC) + 1)
+  ) u_rd_age (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_addr_take(o_m_axi_arvalid && i_m_axi_arready),
+      .i_addr_id  (o_m_axi_arid),
+      .i_resp_take(i_m_axi_rvalid && i_m_axi_rlast),
+      .i_resp_id  (i_m_axi_rid),
+      .i_now      (now_r),
+      .i_timeout  (i_fatal_timeout),
+      .o_expired  (rd_expired)
+  );
+
+  tdbs_dma_age #(
+      .NUM_IDS(NUM_WR)
+  ) u_wr_age (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_addr_take(o_m_axi_awvalid && i_m_axi_awready),
+      .i_addr_id  (o_m_axi_awid),
+      .i_resp_take(i_m_axi_bvalid),
+      .i_resp_id  (i_m_axi_bid),
+      .i_now      (now_r),
+      .i_timeout  (i_fatal_timeout),
+      .o_expired  (wr_expired)
+  );
+
+  assign o_fatal = rd_expired || wr_expired;
+
+  assign o_idle  = !outstanding && out_idle && ring_idle;
 
   // ===========================================================================
   // Assertions

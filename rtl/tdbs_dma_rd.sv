@@ -47,8 +47,7 @@ module tdbs_dma_rd
     // verilator lint_on UNUSEDSIGNAL
     input  logic                                    i_rlast,
     // Status
-    output logic    [$clog2(MAX_OUTSTANDING+1)-1:0] o_outstanding,
-    output logic                                    o_r_event
+    output logic    [$clog2(MAX_OUTSTANDING+1)-1:0] o_outstanding
 );
 
   localparam int CNT_W = $clog2(MAX_OUTSTANDING + 1);
@@ -154,7 +153,6 @@ module tdbs_dma_rd
   end
 
   assign o_outstanding = credits_used_r;
-  assign o_r_event     = i_rvalid;
 
   // ===========================================================================
   // Assertions

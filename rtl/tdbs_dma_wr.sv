@@ -35,8 +35,7 @@ module tdbs_dma_wr
     input  logic    [                          1:0] i_bresp,
     // Status
     output logic    [$clog2(MAX_OUTSTANDING+1)-1:0] o_outstanding,
-    output logic                                    o_w_pending,
-    output logic                                    o_b_event
+    output logic                                    o_w_pending
 );
 
   localparam int CL_W = $clog2(NUM_CLIENTS);
@@ -186,7 +185,6 @@ module tdbs_dma_wr
 
   assign o_outstanding = credits_used_r;
   assign o_w_pending   = order_valid || o_wvalid;
-  assign o_b_event     = b_take;
 
   // ===========================================================================
   // Assertions

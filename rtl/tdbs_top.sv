@@ -100,6 +100,7 @@ module tdbs_top
   logic                           start_ok;
   logic          [     TAG_W-1:0] start_tag;
   logic                           frame_start;
+  logic                           chirp_start;
   logic                           acq_drop;
   logic                           overflow_valid;
   logic          [     TAG_W-1:0] overflow_tag;
@@ -264,6 +265,8 @@ module tdbs_top
   // ===========================================================================
   // Acquisition stage
   // ===========================================================================
+  assign chirp_start    = i_s_axis_tvalid && o_s_axis_tready && i_s_axis_tuser[TUSER_START];
+
   tdbs_ingest u_ingest (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
@@ -660,6 +663,7 @@ module tdbs_top
       .o_discard_all      (discard_all),
       .o_fatal_timeout    (fatal_timeout),
       .o_acq_enable       (acq_enable),
+      .i_chirp_start      (chirp_start),
       .o_next_cfg         (next_cfg),
       .o_start_ok         (start_ok),
       .o_start_tag        (start_tag),

@@ -61,11 +61,10 @@ start is treated exactly as while ``CTRL.ENABLE`` is 0: the chirp is
 discarded, it is not counted in any record, it neither ends nor begins a frame
 and it queues no record, so it can never block a later ``RING_SETUP``. Each such
 chirp start that arrives while ``CTRL.ENABLE`` is 1 increments
-``NO_RING_COUNT``. A chirp-start beat accepted in the cycle of the B response
-of the accepted ``RING_SETUP`` write, or later, sees ``RING_READY`` = 1 and may
-begin a frame. ``ENABLE`` and ``RING_READY`` are taken from the cycle before the
-chirp-start beat, so a chirp start in the cycle of the B response of an
-``ENABLE`` write sees the new value.
+``NO_RING_COUNT``. A write to ``CTRL`` takes effect in the cycle before
+``o_s_axil_bvalid`` rises for it: a chirp-start beat in that cycle or later
+sees the new ``ENABLE`` and, after an accepted ``RING_SETUP``, ``RING_READY``
+= 1, and an earlier beat sees the old values.
 
 5.2 Frame start and configuration
 ---------------------------------

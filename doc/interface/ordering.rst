@@ -39,7 +39,8 @@ table, buffer or resource in the same cycle or the same interval.
        after it.
    * - RING_SETUP while a frame is live
      - Refused with SLVERR.
-   * - RING_SETUP and a chirp start in the same cycle as its B response
+   * - RING_SETUP and a chirp start in the cycle before its BVALID rises,
+       or later
      - The chirp start sees RING_READY = 1 and the new ring, whose COUNT is
        0. The frame is dropped with NO_DESCRIPTOR, and its record waits for a
        descriptor of the new ring. A chirp start in an earlier cycle is

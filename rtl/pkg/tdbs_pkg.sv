@@ -170,13 +170,16 @@ package tdbs_pkg;
     logic [15:0]            dbs_atol;
     logic [15:0]            dbs_xtol;
     logic [LOG_W-1:0]       grid_decay;
-    logic [23:0]            watchdog;
+    logic [23:0]            wdog_pass1;
     logic [23:0]            vel_span;
     logic [15:0]            range_bin;
     logic                   itfm_enable;
     logic [1:0]             itfm_dilate;
     logic [7:0]             itfm_factor;
     logic [3:0]             itfm_whole;
+    logic [23:0]            wdog_acq;
+    logic [23:0]            wdog_ego;
+    logic [23:0]            wdog_pass2;
   } cfg_t;
 
   // Context entry, looked up by frame tag

@@ -588,7 +588,7 @@ BUILD = Path(os.environ.get("CUBE_BUILD_DIR", ROOT / "build" / "cube"))
 RTL = ["rtl/tdbs_cube_wr.sv", "rtl/tdbs_cube_rob.sv", "rtl/tdbs_cube_rd.sv", "rtl/tdbs_cube.sv"]
 
 
-DMA_RTL = ["rtl/tdbs_dma_wr.sv", "rtl/tdbs_dma_rd.sv", "rtl/tdbs_dma_wbuf.sv",
+DMA_RTL = ["rtl/tdbs_dma_age.sv", "rtl/tdbs_dma_wr.sv", "rtl/tdbs_dma_rd.sv", "rtl/tdbs_dma_wbuf.sv",
            "rtl/tdbs_dma_out.sv", "rtl/tdbs_dma_ring.sv", "rtl/tdbs_dma.sv"]
 DMA_TESTS = ["test_errors_and_drop", "test_flush", "test_read_rate"]
 

@@ -488,6 +488,7 @@ async def test_cube_paths(dut):
 
 def test_dma():
     files = [f for f in common_files()] + [
+        ROOT / "rtl" / "tdbs_dma_age.sv",
         ROOT / "rtl" / "tdbs_dma_wr.sv",
         ROOT / "rtl" / "tdbs_dma_rd.sv",
         ROOT / "rtl" / "tdbs_dma_wbuf.sv",

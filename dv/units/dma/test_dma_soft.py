@@ -129,6 +129,7 @@ async def test_claim_held_in_soft_reset(dut):
 
 def test_dma_soft():
     files = [f for f in common_files()] + [
+        ROOT / "rtl" / "tdbs_dma_age.sv",
         ROOT / "rtl" / "tdbs_dma_wr.sv",
         ROOT / "rtl" / "tdbs_dma_rd.sv",
         ROOT / "rtl" / "tdbs_dma_wbuf.sv",
