@@ -227,6 +227,7 @@ module tdbs_ctl_fv
       .o_discard_all      (discard_all),
       .o_fatal_timeout    (fatal_timeout),
       .o_acq_enable       (acq_enable),
+      .i_chirp_start      (i_start_req),
       .o_next_cfg         (next_cfg),
       .o_start_ok         (start_ok),
       .o_start_tag        (start_tag),

@@ -24,9 +24,9 @@ CFG_FIELDS = [
     ("cfar_rank", 5), ("cfar_guard", 2), ("cfar_os_alpha", 16), ("cfar_ca_alpha", 16),
     ("alias_margin", 16), ("mount_x", 16), ("mount_y", 16), ("mount_yaw", 16),
     ("can_max_age", 32), ("ego_gate", 16), ("dbs_vtol", 16), ("dbs_atol", 16),
-    ("dbs_xtol", 16), ("grid_decay", 16), ("watchdog", 24), ("vel_span", 24),
+    ("dbs_xtol", 16), ("grid_decay", 16), ("wdog_pass1", 24), ("vel_span", 24),
     ("range_bin", 16), ("itfm_enable", 1), ("itfm_dilate", 2), ("itfm_factor", 8),
-    ("itfm_whole", 4),
+    ("itfm_whole", 4), ("wdog_acq", 24), ("wdog_ego", 24), ("wdog_pass2", 24),
 ]
 CFG_W = sum(w for _, w in CFG_FIELDS)
 CTX_FIELDS = [
@@ -88,7 +88,7 @@ PULSES = [
     "i_frame_start", "i_overflow_valid", "i_frame_end_valid", "i_itfm_valid", "i_rfft_sat_valid",
     "i_cube_done_valid", "i_rd_done_valid", "i_dfft_sat_valid", "i_cfar_stat_valid",
     "i_p1_done_valid", "i_ego_valid", "i_p2_done_valid", "i_grid_done_valid",
-    "i_out_done_valid", "i_claim_done_valid", "i_rec_done_valid",
+    "i_out_done_valid", "i_claim_done_valid", "i_rec_done_valid", "i_chirp_start",
 ]
 
 
@@ -134,6 +134,7 @@ class CtlBench:
         dut.i_p2_idle.value = 1
         dut.i_dma_idle.value = 1
         dut.i_fatal.value = 0
+        dut.i_chirp_start.value = 0
         dut.i_rec_ready.value = 0
         for name in ["i_frame_end_stat", "i_cfar_stat", "i_ego", "i_p2_stat", "i_list_count",
                      "i_list_over", "i_rfft_sat_count", "i_dfft_sat_count", "i_overflow_tag",
@@ -469,6 +470,7 @@ class PipeStandIn:
     def clear(self):
         self.frames = {}
         self.hang = set()
+        self.acq_hold = 8
         self.err = {}
         self.busy = {"p1": 0, "ego": 0, "p2": 0}
         self.flush_idle_delay = 5
@@ -490,7 +492,9 @@ class PipeStandIn:
         record["end_cycle"] = bench.cycle + n
         bench.at(n + 3, i_rfft_sat_valid=1, i_rfft_sat_tag=tag,
                  i_rfft_sat_count=record["stat"].get("rfft_sat", 0))
-        bench.at(n + 8, i_cube_done_valid=1, i_cube_done_tag=tag,
+        cube_wait = self.acq_hold if "acq" in self.hang else 8
+        record["cube_cycle"] = bench.cycle + n + cube_wait
+        bench.at(n + cube_wait, i_cube_done_valid=1, i_cube_done_tag=tag,
                  i_cube_done_err=int(record["cube_err"]))
 
     def drive(self):

@@ -42,6 +42,7 @@ SPEC_REGS = [
     ("FRAME_COUNT", 0x030, "RO", 0x0000_0000, 0),
     ("DROP_COUNT", 0x034, "RO", 0x0000_0000, 0),
     ("RING_ERROR_INFO", 0x038, "RO", 0x0000_0000, 0),
+    ("NO_RING_COUNT", 0x03C, "RO", 0x0000_0000, 0),
     ("FRAME_SIZE", 0x040, "RW", 0x3100_0200, 0x31FF_03FF),
     ("FFT_SCALE", 0x044, "RW", 0x0000_0000, 0x00FF_01FF),
     ("CUBE_BASE0_LO", 0x048, "RW", 0x0000_0000, 0xFFFF_FFFF),
@@ -64,10 +65,13 @@ SPEC_REGS = [
     ("DBS_TOL", 0x090, "RW", 0x0100_0080, 0xFFFF_FFFF),
     ("DBS_XTOL", 0x094, "RW", 0x0000_0148, 0x0000_FFFF),
     ("GRID_DECAY", 0x098, "RW", 0x0000_0040, 0x0000_FFFF),
-    ("WATCHDOG", 0x09C, "RW", 0x0040_0000, 0x00FF_FFFF),
+    ("WDOG_PASS1", 0x09C, "RW", 0x0040_0000, 0x00FF_FFFF),
     ("VEL_SPAN", 0x0A0, "RW", 0x0020_7230, 0x00FF_FFFF),
     ("RANGE_BIN", 0x0A4, "RW", 0x0000_199A, 0x0000_FFFF),
     ("ITFM_CTRL", 0x0A8, "RW", 0x0008_6020, 0x000F_FF31),
+    ("WDOG_ACQ", 0x0AC, "RW", 0x0010_0000, 0x00FF_FFFF),
+    ("WDOG_EGO", 0x0B0, "RW", 0x0001_0000, 0x00FF_FFFF),
+    ("WDOG_PASS2", 0x0B4, "RW", 0x0040_0000, 0x00FF_FFFF),
     ("CAN_SPEED_TS_LO", 0x100, "CAN", 0, 0),
     ("CAN_SPEED_TS_HI", 0x104, "CAN", 0, 0),
     ("CAN_SPEED", 0x108, "RW", 0, 0xFFFF_FFFF),
@@ -167,7 +171,7 @@ async def test_reset_values_and_access(dut):
         assert await bench.read(offset + 4 * (words - 1)) == 0
 
     # Unmapped addresses read 0 and ignore writes
-    for offset in [0x03C, 0x07C, 0x0AC, 0x118, 0x200, 0x0FFC, 0x1C30, 0x2000, 0xFFFC]:
+    for offset in [0x07C, 0x0B8, 0x0FC, 0x118, 0x200, 0x0FFC, 0x1C30, 0x2000, 0xFFFC]:
         assert await bench.write(offset, 0xFFFF_FFFF) == OKAY
         assert await bench.read(offset) == 0, f"unmapped {offset:#x} reads non-zero"
 
@@ -216,14 +220,14 @@ async def test_reset_in_traffic_and_first_cycle(dut):
         dut.i_s_axil_awvalid.value = 1
         dut.i_s_axil_wvalid.value = 1
         dut.i_s_axil_arvalid.value = 1
-        dut.i_s_axil_awaddr.value = reg("WATCHDOG")
+        dut.i_s_axil_awaddr.value = reg("WDOG_PASS1")
         dut.i_s_axil_wdata.value = 0x55
         dut.i_s_axil_araddr.value = reg("ID")
 
     await bench.reset(cycles=3, traffic=traffic)
 
     # First cycle after reset: AW, W and AR are all taken at once
-    write = bench.axil.post_write(reg("WATCHDOG"), 0x1234)
+    write = bench.axil.post_write(reg("WDOG_PASS1"), 0x1234)
     read = bench.axil.post_read(reg("VERSION"))
     await bench.step()
     assert write["aw_done"] == bench.cycle and write["w_done"] == bench.cycle
@@ -232,7 +236,7 @@ async def test_reset_in_traffic_and_first_cycle(dut):
         await bench.step()
     assert write["resp"] == OKAY
     assert read["data"] == 0x0001_0000
-    assert await bench.read(reg("WATCHDOG")) == 0x1234
+    assert await bench.read(reg("WDOG_PASS1")) == 0x1234
     for name in ["RING_STATUS", "FRAME_COUNT", "IRQ_ENABLE", "STATUS"]:
         assert await bench.read(reg(name)) == 0, f"{name} not reset"
     assert bench.out["o_acq_enable"] == 0
@@ -242,7 +246,7 @@ async def test_reset_in_traffic_and_first_cycle(dut):
 # Staged set and COMMIT
 # =============================================================================
 def cfg_tuple(cfg):
-    return (cfg["n_samples"], cfg["chirp_gap"], cfg["watchdog"])
+    return (cfg["n_samples"], cfg["chirp_gap"], cfg["wdog_pass1"])
 
 
 @cocotb.test()
@@ -308,7 +312,7 @@ async def test_staged_commit_atomicity(dut):
     new = (old[0], 0x200, 0x3000)
     sweep = [bench.frame_start(acq_cycles=30, delay=1 + 3 * k) for k in range(14)]
     assert await bench.write(reg("CHIRP_GAP"), 0x200) == OKAY
-    assert await bench.write(reg("WATCHDOG"), 0x3000) == OKAY
+    assert await bench.write(reg("WDOG_PASS1"), 0x3000) == OKAY
     commit = bench.axil.post_write(reg("CTRL"), 0x3)
     while commit["resp"] is None:
         await bench.step()
@@ -332,19 +336,19 @@ async def test_staged_commit_atomicity(dut):
     for delta in range(-2, 4):
         await bench.run(300)
         value = 0x4000 + delta + 2
-        assert await bench.write(reg("WATCHDOG"), value) == OKAY
+        assert await bench.write(reg("WDOG_PASS1"), value) == OKAY
         first = bench.frame_start(delay=3 + delta)
         second = bench.frame_start(delay=20)
         await bench.run(2)
         commit = bench.axil.post_write(reg("CTRL"), 0x3)
         await bench.run(25)
-        got = first["cfg"]["watchdog"]
+        got = first["cfg"]["wdog_pass1"]
         assert got in (before, value)
         if first["cycle"] < commit["aw_done"]:
             assert got == before
         if first["cycle"] > commit["b_cycle"]:
             assert got == value
-        assert second["cfg"]["watchdog"] == value, "COMMIT lost at a same-cycle frame start"
+        assert second["cfg"]["wdog_pass1"] == value, "COMMIT lost at a same-cycle frame start"
         before = value
 
     await drain(bench)
@@ -453,7 +457,7 @@ async def test_start_outcomes(dut):
         ("CFAR_CTRL", 0, DROP_BAD_CONFIG),
         ("CFAR_CTRL", 24, 0),
         ("SAT_CTRL", 0x8001_0000, DROP_BAD_CONFIG),
-        ("WATCHDOG", 0x200, DROP_BAD_CONFIG),
+        ("WDOG_PASS1", 0x200, DROP_BAD_CONFIG),
         ("SAT_CTRL", 0x8000_0000, 0),
     ]
     for name, value, reason in cases:
@@ -582,10 +586,14 @@ async def test_watchdog_and_errors(dut):
     """Per-stage watchdogs, flushes, AXI errors and the grid restart."""
     bench = await make_bench(dut)
     await bench.setup_ring(32, doorbell=32)
-    assert await bench.write(reg("WATCHDOG"), 300) == OKAY
+    limits = {"acq": 200, "p1": 300, "ego": 150, "p2": 450}
+    for name, stage in [("WDOG_ACQ", "acq"), ("WDOG_PASS1", "p1"), ("WDOG_EGO", "ego"),
+                        ("WDOG_PASS2", "p2")]:
+        assert await bench.write(reg(name), limits[stage]) == OKAY
     await bench.commit()
     await bench.enable()
 
+    # Each processing stage is timed by its own register from its own start
     for stage, code in [("p1", 1), ("ego", 2), ("p2", 3)]:
         bench.pipe.hang = {stage}
         start = bench.frame_start(acq_cycles=20)
@@ -599,7 +607,8 @@ async def test_watchdog_and_errors(dut):
         assert flush in bench.seen, f"{stage}: no flush"
         assert ("o_out_flush" in bench.seen) == (stage == "p2")
         bench.seen.clear()
-        assert rec["cycle"] > started + 300, "watchdog fired early"
+        assert rec["cycle"] > started + limits[stage], f"{stage} watchdog fired early"
+        assert rec["cycle"] < started + limits[stage] + 80, f"{stage} watchdog fired late"
         bench.pipe.hang = set()
 
     # The frame after a pass-2 drop restarts the grid
@@ -614,6 +623,37 @@ async def test_watchdog_and_errors(dut):
     start["expect_reason"] = 0
     await drain(bench)
     assert bench.pipe.frames[start["tag"]]["grid_restart"] == 0
+
+    # Acquisition drain: the drop is decided WDOG_ACQ cycles after the frame
+    # end, and the record waits for the last cube write response
+    bench.pipe.hang = {"acq"}
+    bench.pipe.acq_hold = 600
+    drops = await bench.read(reg("DROP_COUNT"))
+    start = bench.frame_start(acq_cycles=20)
+    start["expect_reason"] = DROP_WATCHDOG
+    await bench.run(3)
+    end = start["end_cycle"]
+    await bench.wait_for(lambda: bench.cycle >= end + limits["acq"] - 12, 1000, "acq window")
+    assert await bench.read(reg("DROP_COUNT")) == drops, "acquisition watchdog fired early"
+    await bench.wait_for(lambda: bench.cycle >= end + limits["acq"] + 8, 1000, "acq expiry")
+    assert await bench.read(reg("DROP_COUNT")) == drops + 1, "acquisition watchdog missing"
+    assert not bench.pipe.frames[start["tag"]].get("p1_cycle"), "pass 1 ran for a dropped frame"
+    await bench.wait_for(lambda: len(bench.dma.records) == len(bench.starts), 3000,
+                         "acquisition watchdog record")
+    rec = bench.dma.records[-1]
+    assert rec["stage"] == 0 and rec["reason"] == DROP_WATCHDOG
+    assert rec["cycle"] > start["cube_cycle"], "record written before the last cube response"
+    bench.pipe.hang = set()
+    bench.pipe.acq_hold = 8
+
+    # A drain that ends just inside the window keeps the frame
+    bench.pipe.hang = {"acq"}
+    bench.pipe.acq_hold = limits["acq"] - 20
+    start = bench.frame_start(acq_cycles=20)
+    start["expect_reason"] = 0
+    await drain(bench)
+    bench.pipe.hang = set()
+    bench.pipe.acq_hold = 8
 
     # AXI errors reported by the units
     start = bench.frame_start(acq_cycles=20, cube_err=True)
@@ -739,8 +779,8 @@ async def test_soft_reset_lost_response(dut):
     assert not bench.dma.records, "a record was written for an abandoned frame"
 
     # Registers keep working; another soft reset does not clear the state
-    assert await bench.write(reg("WATCHDOG"), 0x77) == OKAY
-    assert await bench.read(reg("WATCHDOG")) == 0x77
+    assert await bench.write(reg("WDOG_PASS1"), 0x77) == OKAY
+    assert await bench.read(reg("WDOG_PASS1")) == 0x77
     assert await bench.write(reg("CTRL"), 0x5) == OKAY
     await bench.run(5)
     assert bench.out["o_soft_reset"] == 0
@@ -781,6 +821,94 @@ async def test_soft_reset_drains(dut):
     await drain(bench)
     check_records(bench)
     assert bench.dma.records[0]["seq"] == 0
+
+
+# =============================================================================
+# Ring lock-out
+# =============================================================================
+STATUS_RING_READY = 1 << 11
+
+
+async def chirps(bench, count):
+    for _ in range(count):
+        bench.at(1, i_chirp_start=1)
+        await bench.step()
+    await bench.run(2)
+
+
+@cocotb.test()
+async def test_ring_lockout(dut):
+    """No frame before RING_SETUP; discarded chirps counted in NO_RING_COUNT."""
+    bench = await make_bench(dut)
+
+    # ENABLE before the ring: nothing may start, chirps are counted
+    assert await bench.write(reg("CTRL"), 0x1) == OKAY
+    await bench.run(2)
+    assert not await bench.read(reg("STATUS")) & STATUS_RING_READY
+    assert bench.out["o_acq_enable"] == 0
+    await chirps(bench, 3)
+    assert await bench.read(reg("NO_RING_COUNT")) == 3
+
+    # With ENABLE clear the chirps are not counted
+    assert await bench.write(reg("CTRL"), 0x0) == OKAY
+    await chirps(bench, 2)
+    assert await bench.read(reg("NO_RING_COUNT")) == 3
+    assert await bench.write(reg("CTRL"), 0x1) == OKAY
+
+    # A refused RING_SETUP leaves the lock-out in place
+    assert await bench.write(reg("RING_BASE_LO"), 0x40) == OKAY
+    assert await bench.write(reg("CTRL"), 0x9) == SLVERR
+    assert not await bench.read(reg("STATUS")) & STATUS_RING_READY
+    assert await bench.write(reg("RING_BASE_LO"), 0) == OKAY
+
+    # Chirps every cycle across the accepted RING_SETUP write: those up to two
+    # cycles before BVALID are counted, later ones see the ring
+    assert await bench.write(reg("RING_SIZE"), 8) == OKAY
+    before = await bench.read(reg("NO_RING_COUNT"))
+    write = bench.axil.post_write(reg("CTRL"), 0x9)
+    first = bench.cycle + 1
+    while write["resp"] is None:
+        bench.at(1, i_chirp_start=1)
+        await bench.step()
+    last = bench.cycle
+    await bench.run(3)
+    assert write["resp"] == OKAY
+    counted = await bench.read(reg("NO_RING_COUNT")) - before
+    expected = max(0, min(last, write["b_cycle"] - 2) - first + 1)
+    assert counted == expected, f"{counted} chirps counted, expected {expected}"
+    assert await bench.read(reg("STATUS")) & STATUS_RING_READY
+    assert bench.out["o_acq_enable"] == 1
+    await chirps(bench, 4)
+    assert await bench.read(reg("NO_RING_COUNT")) == before + expected, "counted with a ring"
+
+    # The first frame runs normally
+    bench.dma.ring_size = 8
+    assert await bench.write(reg("RING_DOORBELL"), 8) == OKAY
+    start = bench.frame_start(acq_cycles=20)
+    start["expect_reason"] = 0
+    await drain(bench)
+    check_records(bench)
+
+    # A soft reset clears RING_READY and the count; ENABLE stays set
+    assert await bench.write(reg("CTRL"), 0x5) == OKAY
+    await bench.wait_for(lambda: not bench.out["o_soft_reset"], 500, "soft reset end")
+    assert not await bench.read(reg("STATUS")) & STATUS_RING_READY
+    assert await bench.read(reg("NO_RING_COUNT")) == 0
+    assert await bench.read(reg("CTRL")) & 0x1
+    assert bench.out["o_acq_enable"] == 0
+    await chirps(bench, 5)
+    assert await bench.read(reg("NO_RING_COUNT")) == 5
+
+    # The count saturates
+    for _ in range(0x1_0005):
+        bench.at(1, i_chirp_start=1)
+        await bench.step()
+    await bench.run(2)
+    assert await bench.read(reg("NO_RING_COUNT")) == 0xFFFF
+
+    # A hardware reset clears it
+    await bench.reset()
+    assert await bench.read(reg("NO_RING_COUNT")) == 0
 
 
 # =============================================================================

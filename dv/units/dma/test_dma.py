@@ -35,6 +35,11 @@ class AxiSlave:
         self.log = []
         self.r_current = None
         self.b_current = None
+        # Bursts (numbered from 1 in address order) whose response never comes
+        self.hold_r = set()
+        self.hold_b = set()
+        self.ar_made = 0
+        self.aw_made = 0
 
     def is_err(self, addr):
         return any(lo <= addr < hi for lo, hi in self.err_ranges)
@@ -128,14 +133,22 @@ class AxiSlave:
             if last:
                 self.aw_queue.pop(0)
                 resp = 2 if self.is_err(head[1]) else 0
-                self.b_pending.append((self.cycle + self.rng.randint(*self.latency), head[0], resp))
+                self.aw_made += 1
+                when = self.cycle + self.rng.randint(*self.latency)
+                if self.aw_made in self.hold_b:
+                    when = 1 << 40
+                self.b_pending.append((when, head[0], resp))
         for ev in events:
             kind = ev[0]
             if kind == "ar":
                 _, arid, addr, length = ev
                 assert (addr % 256) + 16 * (length + 1) <= 256, "burst crosses 256 B"
+                self.ar_made += 1
+                when = self.cycle + self.rng.randint(*self.latency)
+                if self.ar_made in self.hold_r:
+                    when = 1 << 40
                 self.r_pending.append({"rid": arid, "addr": addr, "len": length, "beat": 0,
-                                       "time": self.cycle + self.rng.randint(*self.latency)})
+                                       "time": when})
             elif kind == "b":
                 self.b_pending.remove(self.b_current)
             elif kind == "r":
@@ -484,6 +497,91 @@ async def test_cube_paths(dut):
     assert cmr_beats == exp_cmr, "cell-map reads out of order"
     ids = [e[2] for e in bench.slave.log if e[1] == "ar"]
     assert len(set(i for i in ids if i < 16)) > 4, "reads did not use many IDs"
+
+
+
+@cocotb.test()
+async def test_lost_response_timeout(dut):
+    """FATAL within FATAL_TIMEOUT + 1 to + 63 cycles of a lost burst, among live traffic."""
+    timeout = 300
+    bench = Bench(dut, 53, latency=(20, 260))
+    await bench.start()
+    await FallingEdge(dut.i_clk)
+    dut.i_fatal_timeout.value = timeout
+    rng = random.Random(5)
+
+    # Bursts: (handshake cycle, response cycle) per direction, matched in order per ID
+    bursts = []
+    open_ids = {}
+    wr_addr = [0x100000 + 256 * i for i in range(400)]
+    aw_q = list(wr_addr)
+    w_q = [(rng.getrandbits(128), i) for _ in wr_addr for i in range(16)]
+    free = list(range(16))
+    ar_count = [0]
+    aw_count = [0]
+    fatal_cycles = []
+    lost = {("r", 40), ("w", 70)}
+    bench.slave.hold_r = {40}
+    bench.slave.hold_b = {70}
+
+    for _ in range(30_000):
+        await FallingEdge(dut.i_clk)
+        bench.slave.cycle = bench.cycle
+        bench.slave.drive()
+        dut.i_cube_aw_valid.value = int(bool(aw_q))
+        if aw_q:
+            dut.i_cube_aw.value = (aw_q[0] << 4) | 15
+        dut.i_cube_w_valid.value = int(bool(w_q))
+        if w_q:
+            data, i = w_q[0]
+            dut.i_cube_w.value = (data << 17) | (0xFFFF << 1) | int(i == 15)
+        dut.i_cube_ar_valid.value = int(bool(free))
+        if free:
+            dut.i_cube_ar.value = (0x200000 << 8) | (15 << 4) | free[0]
+        await ReadOnly()
+        if int(dut.o_fatal.value):
+            fatal_cycles.append(bench.cycle)
+        ev = bench.slave.sample()
+        if int(dut.i_cube_aw_valid.value) and int(dut.o_cube_aw_ready.value):
+            aw_q.pop(0)
+        if int(dut.i_cube_w_valid.value) and int(dut.o_cube_w_ready.value):
+            w_q.pop(0)
+        if int(dut.i_cube_ar_valid.value) and int(dut.o_cube_ar_ready.value):
+            free.pop(0)
+        if int(dut.o_cube_r_valid.value) and int(dut.o_cube_r.value) & 2:
+            free.append((int(dut.o_cube_r.value) >> 2) & 0xF)
+        for e in ev:
+            if e[0] in ("ar", "aw"):
+                kind = "r" if e[0] == "ar" else "w"
+                count = ar_count if kind == "r" else aw_count
+                count[0] += 1
+                burst = {"kind": kind, "id": e[1], "h": bench.cycle, "r": None,
+                         "lost": (kind, count[0]) in lost}
+                bursts.append(burst)
+                open_ids.setdefault((kind, e[1]), []).append(burst)
+        if bench.slave.b_current is not None and ("b",) in ev:
+            open_ids[("w", bench.slave.b_current[1])].pop(0)["r"] = bench.cycle
+        if bench.slave.r_current is not None and ("r",) in ev:
+            r = bench.slave.r_current
+            if r["beat"] == r["len"]:
+                open_ids[("r", r["rid"])].pop(0)["r"] = bench.cycle
+        bench.slave.commit(ev)
+        bench.cycle += 1
+    end = bench.cycle
+
+    # Reference: a burst is late when unanswered by h + timeout
+    late = [b for b in bursts if b["r"] is None or b["r"] > b["h"] + timeout]
+    assert any(b["lost"] for b in late) and len([b for b in bursts if b["lost"]]) == 2
+    assert sum(1 for b in bursts if b["r"] is not None) > 500, "too little live traffic"
+    fatal = set(fatal_cycles)
+    for c in fatal_cycles:
+        assert any(b["h"] + timeout < c and (b["r"] is None or b["r"] > b["h"] + timeout)
+                   for b in late), f"FATAL at cycle {c} with no late burst"
+    for b in late:
+        if (b["r"] is None or b["r"] > b["h"] + timeout + 63) and b["h"] + timeout + 63 < end:
+            window = range(b["h"] + timeout + 1, b["h"] + timeout + 64)
+            assert any(c in fatal for c in window), \
+                f"{b['kind']} burst ID {b['id']} from cycle {b['h']}: no FATAL by +{timeout + 63}"
 
 
 def test_dma():
