@@ -3,7 +3,7 @@
 # =============================================================================
 
 import cocotb
-from cocotb.triggers import FallingEdge
+from cocotb.triggers import ClockCycles, FallingEdge
 
 from dv.common.runner import run
 from dv.units.ctl.ctl_bench import REGS, CtlBench, ROOT
@@ -900,9 +900,12 @@ async def test_ring_lockout(dut):
     assert await bench.read(reg("NO_RING_COUNT")) == 5
 
     # The count saturates
-    for _ in range(0x1_0005):
-        bench.at(1, i_chirp_start=1)
-        await bench.step()
+    await FallingEdge(dut.i_clk)
+    dut.i_chirp_start.value = 1
+    await ClockCycles(dut.i_clk, 0x1_0005)
+    await FallingEdge(dut.i_clk)
+    dut.i_chirp_start.value = 0
+    bench.at_falling = True
     await bench.run(2)
     assert await bench.read(reg("NO_RING_COUNT")) == 0xFFFF
 
