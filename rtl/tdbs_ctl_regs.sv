@@ -586,10 +586,10 @@ module tdbs_ctl_regs
       staged_r.wdog_pass1    <= 24'h40_0000;
       staged_r.vel_span      <= 24'h20_7230;
       staged_r.range_bin     <= 16'h199A;
-      staged_r.itfm_enable   <= 1'b0;
+      staged_r.itfm_enable   <= 1'b1;
       staged_r.itfm_dilate   <= 2'd2;
       staged_r.itfm_factor   <= 8'h60;
-      staged_r.itfm_whole    <= 4'd8;
+      staged_r.itfm_whole    <= 4'd11;
       staged_r.wdog_acq      <= 24'h10_0000;
       staged_r.wdog_ego      <= 24'h01_0000;
       staged_r.wdog_pass2    <= 24'h40_0000;
