@@ -255,11 +255,12 @@ descriptor claim are complete and the previous frame's processing has ended,
 so time waiting for the previous frame does not count in stages 1 to 3. The
 processing stages follow one another without a gap.
 
-The start and end events are internal and follow the port transfers named in
-the table by at most a few cycles. A frame whose stage needs fewer cycles than
-its register minus 64 is never dropped by the watchdog, and one whose stage
-needs more than the register plus 64 always is. A value of 0 drops the frame
-as soon as the stage starts.
+The events are internal. An end event tied to a B response follows that
+response within a few cycles, and pass 2 reads the cell map only after the
+ego result. A stage whose start and end events are fewer than its register
+value minus 64 cycles apart is never dropped by the watchdog, and one whose
+events are more than the register value plus 64 cycles apart always is. A
+value of 0 drops the frame as soon as the stage starts.
 
 A watchdog drop drains the stage as any drop does (section 5.4). After a pass-1
 or ego drop, pass 1 and ego are flushed; after a pass-2 drop, pass 2 and the
