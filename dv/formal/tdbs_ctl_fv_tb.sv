@@ -155,9 +155,15 @@ module tdbs_ctl_fv_tb
           sel  = 4'd0;
           data = 32'h8;
         end
-        default: begin
+        2'd2: begin
           sel  = 4'd0;
           data = 32'h1;
+        end
+        // A misaligned ring base would refuse every setup, and with chirps
+        // no longer queueing frames before the ring, nothing else ends it
+        default: begin
+          sel  = 4'd11;
+          data = 32'h0;
         end
       endcase
     end
