@@ -359,7 +359,36 @@ module tdbs_dma
       .o_expired  (wr_expired)
   );
 
-  assign o_fatal = rd_expired || wr_expired;
+  // Address and write-data channels held without ready
+  logic [AGE_W-1:0] aw_wait_r;
+  logic [AGE_W-1:0] ar_wait_r;
+  logic [AGE_W-1:0] w_wait_r;
+  logic [AGE_W-1:0] wait_limit_r;
+  logic             wait_enabled_r;
+  logic             stalled_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      aw_wait_r      <= '0;
+      ar_wait_r      <= '0;
+      w_wait_r       <= '0;
+      wait_enabled_r <= 1'b0;
+      stalled_r      <= 1'b0;
+    end else begin
+      aw_wait_r <= (o_m_axi_awvalid && !i_m_axi_awready) ? aw_wait_r + 1'b1 : '0;
+      ar_wait_r <= (o_m_axi_arvalid && !i_m_axi_arready) ? ar_wait_r + 1'b1 : '0;
+      w_wait_r <= (o_m_axi_wvalid && !i_m_axi_wready) ? w_wait_r + 1'b1 : '0;
+      wait_enabled_r <= i_fatal_timeout != '0;
+      stalled_r <= wait_enabled_r &&
+          ((aw_wait_r > wait_limit_r) || (ar_wait_r > wait_limit_r) || (w_wait_r > wait_limit_r));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    wait_limit_r <= AGE_W'(i_fatal_timeout);
+  end
+
+  assign o_fatal = rd_expired || wr_expired || stalled_r;
 
   assign o_idle  = !outstanding && out_idle && ring_idle;
 

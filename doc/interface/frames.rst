@@ -294,6 +294,11 @@ h + ``FATAL_TIMEOUT`` + 1 to h + ``FATAL_TIMEOUT`` + 64, whatever the responses 
 other bursts and IDs. A burst answered by cycle h + ``FATAL_TIMEOUT`` never sets
 ``FATAL``. Responses are matched to bursts in address order within each ID.
 
+A request that the interconnect does not take sets ``FATAL`` in the same way.
+When ``o_m_axi_awvalid``, ``o_m_axi_arvalid`` or ``o_m_axi_wvalid`` is high from
+cycle v through cycle v + ``FATAL_TIMEOUT`` without its ready, ``FATAL`` is set
+in a cycle from v + ``FATAL_TIMEOUT`` + 1 to v + ``FATAL_TIMEOUT`` + 64.
+
 ``FATAL`` stops frame starts until a hardware or soft reset. While a soft reset
 drains the master, the time-out does not set ``FATAL``; the drain has its own
 bound of ``FATAL_TIMEOUT`` cycles from the ``SOFT_RESET`` write (section 3.2).

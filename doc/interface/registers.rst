@@ -85,7 +85,8 @@ CTRL.RING_SETUP    3       W1S     Take RING_BASE and RING_SIZE, clear head, tai
                                    queued, in the cycle of a frame start, during a soft reset, with
                                    HARD_RESET_REQUIRED set, when RING_SIZE exceeds 256 or when
                                    RING_BASE is not 128-byte aligned.
-STATUS.FATAL       0       RO      A burst waited FATAL_TIMEOUT cycles for its response (section 5.9).
+STATUS.FATAL       0       RO      A burst waited FATAL_TIMEOUT cycles for its response, or a request
+                                   for its ready (section 5.9).
 STATUS.RING_ERROR  1       RO      An AXI error hit a descriptor read or record write.
 STATUS.COMMIT_PEND 2       RO      Same as CTRL.COMMIT.
 STATUS.SOFT_RESET  3       RO      Soft reset in progress.

@@ -584,6 +584,68 @@ async def test_lost_response_timeout(dut):
                 f"{b['kind']} burst ID {b['id']} from cycle {b['h']}: no FATAL by +{timeout + 63}"
 
 
+
+@cocotb.test()
+async def test_stalled_channel_timeout(dut):
+    """FATAL when AR, AW or W waits FATAL_TIMEOUT cycles for its ready."""
+    timeout = 200
+    bench = Bench(dut, 61, latency=(20, 60))
+    await bench.start()
+    await FallingEdge(dut.i_clk)
+    dut.i_fatal_timeout.value = timeout
+    for channel in ["ar", "aw", "w"]:
+        stall_from = bench.cycle + 50
+        stall_to = stall_from + timeout + 150
+        first_wait = None
+        first_event = None
+        fatal = []
+        # Client requests are held until taken; each write is one beat
+        held = {"ar": False, "aw": False}
+        w_owed = 0
+        while bench.cycle < stall_to + 400:
+            await FallingEdge(dut.i_clk)
+            bench.slave.cycle = bench.cycle
+            bench.slave.drive()
+            active = stall_from <= bench.cycle < stall_to
+            if active:
+                getattr(dut, f"i_m_axi_{channel}ready").value = 0
+            dut.i_cube_ar_valid.value = int(held["ar"] or (channel == "ar" and active))
+            dut.i_cube_ar.value = (0x200000 << 8) | (15 << 4)
+            dut.i_cube_aw_valid.value = int(held["aw"] or (channel != "ar" and active))
+            dut.i_cube_aw.value = 0x100000 << 4
+            dut.i_cube_w_valid.value = int(w_owed > 0)
+            dut.i_cube_w.value = (0xFFFF << 1) | 1
+            await ReadOnly()
+            for kind in ("ar", "aw"):
+                valid = int(getattr(dut, f"i_cube_{kind}_valid").value)
+                taken = valid and int(getattr(dut, f"o_cube_{kind}_ready").value)
+                held[kind] = bool(valid and not taken)
+                if taken and kind == "aw":
+                    w_owed += 1
+            if int(dut.i_cube_w_valid.value) and int(dut.o_cube_w_ready.value):
+                w_owed -= 1
+            ev = bench.slave.sample()
+            waiting = int(getattr(dut, f"o_m_axi_{channel}valid").value) and \
+                not int(getattr(dut, f"i_m_axi_{channel}ready").value)
+            handshake = any(e[0] in ("ar", "aw") for e in ev)
+            if bench.cycle >= stall_from:
+                if waiting and first_wait is None:
+                    first_wait = bench.cycle
+                if (waiting or handshake) and first_event is None:
+                    first_event = bench.cycle
+            if int(dut.o_fatal.value):
+                fatal.append(bench.cycle)
+            bench.slave.commit(ev)
+            bench.cycle += 1
+        assert first_wait is not None, f"{channel} never waited"
+        assert fatal, f"{channel}: no FATAL for a ready held low"
+        # A burst whose address was taken may also expire, from its own handshake
+        assert fatal[0] - first_event >= timeout + 1, \
+            f"{channel}: FATAL early at +{fatal[0] - first_event}"
+        assert fatal[0] - first_wait <= timeout + 63, \
+            f"{channel}: FATAL late at +{fatal[0] - first_wait}"
+        assert fatal[-1] < stall_to + 200, f"{channel}: FATAL after the traffic drained"
+
 def test_dma():
     files = [f for f in common_files()] + [
         ROOT / "rtl" / "tdbs_dma_age.sv",
