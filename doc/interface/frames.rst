@@ -302,4 +302,4 @@ in a cycle from v + ``FATAL_TIMEOUT`` + 1 to v + ``FATAL_TIMEOUT`` + 64.
 ``FATAL`` stops frame starts until a hardware or soft reset. While a soft reset
 drains the master, the time-out does not set ``FATAL``; the drain has its own
 bound of ``FATAL_TIMEOUT`` cycles from the ``SOFT_RESET`` write (section 3.2).
-A value of 0 turns off both the response time-out and the drain bound.
+A value of 0 turns off the response and ready time-outs and the drain bound.

@@ -112,8 +112,9 @@ RING_DOORBELL.N    8:0     WO      Add N descriptors. A write that would make CO
                                    is refused with SLVERR and changes nothing.
 RING_ERROR_INFO    7:0     RO      Descriptor index of the failing access; bit 8: 1 record write,
                                    0 descriptor read.
-FATAL_TIMEOUT      23:0    RW      Cycles a burst may wait for its response before FATAL, and the
-                                   bound of the soft-reset drain (section 5.9). 0 turns both off.
+FATAL_TIMEOUT      23:0    RW      Cycles a burst may wait for its response, or a request for its
+                                   ready, before FATAL, and the bound of the soft-reset drain
+                                   (section 5.9). 0 turns all three off.
 NO_RING_COUNT      15:0    RO      Chirp starts discarded while ENABLE was 1 and RING_READY was 0,
                                    saturating at FFFF. Cleared by a hardware or soft reset only.
 RING_SIZE          8:0     RW      Descriptors in the ring, 0 to 256.
