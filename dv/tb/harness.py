@@ -24,7 +24,11 @@ RTL_DIR = _path("TDBS_RTL_DIR", ROOT / "rtl")
 # TDBS_BUILD_DIR keeps a second build apart from the default one.
 BUILD_DIR = _path("TDBS_BUILD_DIR", ROOT / "build" / "dv" / ("top" if RTL_DIR == ROOT / "rtl" else "top_snapshot"))
 WRAPPER = ROOT / "dv" / "tb" / "tdbs_tb_top.sv"
+PUBLIC = ROOT / "dv" / "tb" / "tdbs_tb_top.vlt"
 TOPLEVEL = "tdbs_tb_top"
+
+# Simulation speed, without touching random initial state or assertions
+SPEED_ARGS = os.environ.get("TDBS_SPEED_ARGS", "").split()
 
 _built = {}
 
@@ -47,9 +51,11 @@ def build(build_dir=BUILD_DIR):
     if key in _built:
         return _built[key]
     files = sources()
-    args = BUILD_ARGS + ["-j", "2", "-Wno-fatal"]
+    # The runner makes every signal public, which stops most of Verilator's
+    # optimisation, so only the signals in the control file are kept visible.
+    args = BUILD_ARGS + ["-j", "2", "-Wno-fatal", "--no-public-flat-rw", str(PUBLIC)] + SPEED_ARGS
     digest = hashlib.sha256(" ".join(args).encode())
-    for name in files:
+    for name in files + [str(PUBLIC)]:
         digest.update(name.encode())
         digest.update(Path(name).read_bytes())
     stamp = Path(build_dir) / "sources.sha256"
