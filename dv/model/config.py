@@ -25,6 +25,7 @@ REG = {
     "FRAME_COUNT": 0x030,
     "DROP_COUNT": 0x034,
     "RING_ERROR_INFO": 0x038,
+    "NO_RING_COUNT": 0x03C,
     "FRAME_SIZE": 0x040,
     "FFT_SCALE": 0x044,
     "CUBE_BASE0_LO": 0x048,
@@ -47,10 +48,13 @@ REG = {
     "DBS_TOL": 0x090,
     "DBS_XTOL": 0x094,
     "GRID_DECAY": 0x098,
-    "WATCHDOG": 0x09C,
+    "WDOG_PASS1": 0x09C,
     "VEL_SPAN": 0x0A0,
     "RANGE_BIN": 0x0A4,
     "ITFM_CTRL": 0x0A8,
+    "WDOG_ACQ": 0x0AC,
+    "WDOG_EGO": 0x0B0,
+    "WDOG_PASS2": 0x0B4,
     "CAN_SPEED_TS_LO": 0x100,
     "CAN_SPEED_TS_HI": 0x104,
     "CAN_SPEED": 0x108,
@@ -83,6 +87,7 @@ RESET = {
     "FRAME_COUNT": 0,
     "DROP_COUNT": 0,
     "RING_ERROR_INFO": 0,
+    "NO_RING_COUNT": 0,
     "FRAME_SIZE": 0x3100_0200,
     "FFT_SCALE": 0,
     "CUBE_BASE0_LO": 0,
@@ -105,10 +110,13 @@ RESET = {
     "DBS_TOL": 0x0100_0080,
     "DBS_XTOL": 0x0000_0148,
     "GRID_DECAY": 0x0000_0040,
-    "WATCHDOG": 0x0040_0000,
+    "WDOG_PASS1": 0x0040_0000,
     "VEL_SPAN": 0x0020_7230,
     "RANGE_BIN": 0x0000_199A,
     "ITFM_CTRL": 0x0008_6020,
+    "WDOG_ACQ": 0x0010_0000,
+    "WDOG_EGO": 0x0001_0000,
+    "WDOG_PASS2": 0x0040_0000,
     "CAN_SPEED_TS_LO": 0,
     "CAN_SPEED_TS_HI": 0,
     "CAN_SPEED": 0,
@@ -141,10 +149,13 @@ STAGED_MASK = {
     "DBS_TOL": 0xFFFF_FFFF,
     "DBS_XTOL": 0xFFFF,
     "GRID_DECAY": 0xFFFF,
-    "WATCHDOG": 0xFF_FFFF,
+    "WDOG_PASS1": 0xFF_FFFF,
     "VEL_SPAN": 0xFF_FFFF,
     "RANGE_BIN": 0xFFFF,
     "ITFM_CTRL": 0x000F_FF31,
+    "WDOG_ACQ": 0xFF_FFFF,
+    "WDOG_EGO": 0xFF_FFFF,
+    "WDOG_PASS2": 0xFF_FFFF,
 }
 STAGED = list(STAGED_MASK)
 
@@ -186,10 +197,13 @@ class Config:
     dbs_atol: int = 0x100
     dbs_xtol: int = 0x148
     grid_decay: int = 0x40
-    watchdog: int = 0x40_0000
+    wdog_pass1: int = 0x40_0000
     vel_span: int = 0x20_7230
     range_bin: int = 0x199A
     itfm_ctrl: int = 0x0008_6020
+    wdog_acq: int = 0x10_0000
+    wdog_ego: int = 0x1_0000
+    wdog_pass2: int = 0x40_0000
     # tables of the frame's bank
     range_window: list = field(default_factory=lambda: [0] * 512)
     doppler_window: list = field(default_factory=lambda: [0] * 256)
@@ -261,10 +275,13 @@ class Config:
             "DBS_TOL": (self.dbs_atol << 16) | self.dbs_vtol,
             "DBS_XTOL": self.dbs_xtol,
             "GRID_DECAY": self.grid_decay,
-            "WATCHDOG": self.watchdog,
+            "WDOG_PASS1": self.wdog_pass1,
             "VEL_SPAN": self.vel_span,
             "RANGE_BIN": self.range_bin,
             "ITFM_CTRL": self.itfm_ctrl,
+            "WDOG_ACQ": self.wdog_acq,
+            "WDOG_EGO": self.wdog_ego,
+            "WDOG_PASS2": self.wdog_pass2,
         }
         return regs
 
@@ -300,10 +317,13 @@ class Config:
             dbs_atol=(g("DBS_TOL") >> 16) & 0xFFFF,
             dbs_xtol=g("DBS_XTOL") & 0xFFFF,
             grid_decay=g("GRID_DECAY") & 0xFFFF,
-            watchdog=g("WATCHDOG") & 0xFF_FFFF,
+            wdog_pass1=g("WDOG_PASS1") & 0xFF_FFFF,
             vel_span=g("VEL_SPAN") & 0xFF_FFFF,
             range_bin=g("RANGE_BIN") & 0xFFFF,
             itfm_ctrl=g("ITFM_CTRL") & 0x000F_FF31,
+            wdog_acq=g("WDOG_ACQ") & 0xFF_FFFF,
+            wdog_ego=g("WDOG_EGO") & 0xFF_FFFF,
+            wdog_pass2=g("WDOG_PASS2") & 0xFF_FFFF,
         )
         if tables is not None:
             cfg.range_window = list(tables["RANGE_WINDOW"])

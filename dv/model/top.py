@@ -21,6 +21,8 @@ CTRL_ENABLE = 1 << 0
 CTRL_COMMIT = 1 << 1
 CTRL_SOFT_RESET = 1 << 2
 CTRL_RING_SETUP = 1 << 3
+STATUS_FATAL = 1 << 0
+STATUS_RING_READY = 1 << 11
 IRQ_FRAME = 1 << 0
 IRQ_DROP = 1 << 1
 IRQ_DESC_ERROR = 1 << 2
@@ -28,6 +30,14 @@ IRQ_RING_ERROR = 1 << 3
 IRQ_FATAL = 1 << 4
 IRQ_TABLE_BUSY = 1 << 5
 IRQ_MASK = 0x3F
+
+# record stage field of a WATCHDOG drop
+STAGE_ACQ = 0
+STAGE_PASS1 = 1
+STAGE_EGO = 2
+STAGE_PASS2 = 3
+# drops decided after the frame acquired, taken from the observed record
+PROCESSING_DROPS = (ing.DROP_WATCHDOG, ing.DROP_AXI_ERROR)
 
 # The first frame after a reset takes sequence number SEQ_BASE.
 SEQ_BASE = 0
@@ -178,13 +188,15 @@ class TopModel:
     ADC beats (beat) and the host's descriptors (set_descriptor), then call
     finish(). `oracle(seq)` may return the observed drop reason of a frame
     for the outcomes that depend on processing time (BUSY, INPUT_OVERFLOW);
-    `record_cycle(seq)` returns the cycle a frame's record was handed back.
+    `record_cycle(seq)` returns the cycle a frame's record was handed back,
+    `stage_of(seq)` the stage field of its record.
     """
 
-    def __init__(self, time_of, oracle=None, record_cycle=None):
+    def __init__(self, time_of, oracle=None, record_cycle=None, stage_of=None):
         self.time_of = time_of
         self.oracle = oracle or (lambda seq: None)
         self.record_cycle = record_cycle or (lambda seq: None)
+        self.stage_of = stage_of or (lambda seq: None)
         self.reset()
 
     # reset state
@@ -206,6 +218,7 @@ class TopModel:
         self.ring_base = 0
         self.ring_size = 0
         self.ring_ready = False
+        self.no_ring_count = 0
         self.count = 0
         self.claims = 0
         self.frame_count = 0
@@ -329,7 +342,7 @@ class TopModel:
         if not self.quiet:
             return None
         if name == "STATUS":
-            return int(self.commit) << 2
+            return (int(self.commit) << 2) | (STATUS_RING_READY if self.ring_ready else 0)
         if name == "IRQ_STATUS":
             return self.irq_status
         if name == "RING_STATUS":
@@ -341,6 +354,8 @@ class TopModel:
             return self.drop_count
         if name == "RING_ERROR_INFO":
             return 0
+        if name == "NO_RING_COUNT":
+            return self.no_ring_count
         return None
 
     def doorbell(self, cycle, n):
@@ -362,6 +377,7 @@ class TopModel:
         self.claims = 0
         self.ring_epoch = len(self.frames)
         self.ring_ready = False
+        self.no_ring_count = 0
         self.frame_count = 0
         self.drop_count = 0
         self.queue = []
@@ -380,7 +396,7 @@ class TopModel:
 
     # frame start (called by ingest)
     def may_start(self):
-        return self.enable
+        return self.enable and self.ring_ready
 
     def upcoming_config(self):
         """The set the next frame start would take."""
@@ -389,7 +405,9 @@ class TopModel:
         return self.active
 
     def frame_start(self, cycle, loop, tx):
-        # without a ring set up COUNT is 0, so the frame is dropped with NO_DESCRIPTOR
+        # no frame starts before the first RING_SETUP since the last reset
+        if self.enable and not self.ring_ready:
+            self.no_ring_count = min(self.no_ring_count + 1, 0xFFFF)
         if not self.may_start():
             return None
         seq = SEQ_BASE + self.frame_count
@@ -464,6 +482,8 @@ class TopModel:
         observed = self.oracle(frame.seq)
         if frame.drop == ing.DROP_NONE and observed == ing.DROP_INPUT_OVERFLOW:
             frame.drop = ing.DROP_INPUT_OVERFLOW
+        elif frame.drop == ing.DROP_NONE and frame.acquiring and observed in PROCESSING_DROPS:
+            frame.drop = observed
         if frame.drop != ing.DROP_NONE:
             self.drop_count += 1
 
@@ -484,7 +504,12 @@ class TopModel:
         for frame in self.frames:
             if upto_seq is not None and frame.seq > upto_seq:
                 break
-            if frame.seq <= self.grid_done or not frame.kept:
+            if frame.seq <= self.grid_done:
+                continue
+            if not frame.kept:
+                # a drop in pass 2 comes after the grid pass began (section 5.4)
+                if frame.acquiring and frame.drop in PROCESSING_DROPS and self.stage_of(frame.seq) == STAGE_PASS2:
+                    self.grid.restart()
                 continue
             p1 = frame.expect_pass1()
             ego = p2.ego(frame.cfg, self.can_at(frame.end_cycle), frame.t_last, p1.detections(),

@@ -221,7 +221,8 @@ class TopEnv:
         captures = {c.record["seq"]: c for c in self.host.captures}
         oracle = lambda seq: captures[seq].record["reason"] if seq in captures else None  # noqa: E731
         done = lambda seq: captures[seq].cycle if seq in captures else None  # noqa: E731
-        model = TopModel(self.time_of, oracle, done)
+        stage = lambda seq: captures[seq].record["stage"] if seq in captures else None  # noqa: E731
+        model = TopModel(self.time_of, oracle, done, stage)
         events = []
         for cycle, addr, data, resp in self.reg_log:
             if cycle > start:
