@@ -339,6 +339,8 @@ class TopModel:
             return self.regs[name]
         if name in self.can_visible:
             return self.can_visible[name]
+        if name == "NO_RING_COUNT":
+            return self.no_ring_count
         if not self.quiet:
             return None
         if name == "STATUS":
@@ -354,8 +356,6 @@ class TopModel:
             return self.drop_count
         if name == "RING_ERROR_INFO":
             return 0
-        if name == "NO_RING_COUNT":
-            return self.no_ring_count
         return None
 
     def doorbell(self, cycle, n):

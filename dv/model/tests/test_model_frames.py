@@ -312,3 +312,33 @@ def test_records_past_sixteen_are_counted():
     model.reg_write(10**7, REG["RING_DOORBELL"], 16)
     assert [f.desc_index for f in frames[:16]] == list(range(16))
     assert [f.seq for f in model.queue] == [f.seq for f in frames[16:]]
+
+
+def test_ring_lockout():
+    cfg = small_cfg()
+    model = TopModel(time_of)
+    for addr, value in staged_writes(cfg):
+        assert model.reg_write(0, addr, value) == OKAY
+    model.reg_write(0, REG["CTRL"], CTRL_ENABLE | CTRL_COMMIT)
+    samples = samples_for(cfg)
+    stream = Stream()
+    stream.frame(samples, 2, chirp_period(128))
+    cycles, tusers, data = stream.arrays()
+    for c, u, d in zip(cycles, tusers, data):
+        model.beat(int(c), int(u), d)
+    assert model.frames == []
+    assert model.reg_read(REG["NO_RING_COUNT"]) == 2 * cfg.n_l
+    assert not model.reg_read(REG["STATUS"]) & (1 << 11)
+
+    # the ring set up, the next radar frame starts and takes the pending commit
+    end = int(cycles[-1]) + 5000
+    model.reg_write(end, REG["RING_SIZE"], 4)
+    assert model.reg_write(end, REG["CTRL"], CTRL_RING_SETUP | CTRL_ENABLE) == OKAY
+    model.set_descriptor(0, Descriptor(True, 0x100000, 0x200000, 0x300000, 64))
+    model.reg_write(end, REG["RING_DOORBELL"], 1)
+    assert model.reg_read(REG["STATUS"]) & (1 << 11)
+    stream = Stream(start_cycle=end + 100)
+    stream.frame(samples, 2, chirp_period(128))
+    frames = run(model, stream)
+    assert len(frames) == 1 and frames[0].kept
+    assert model.reg_read(REG["NO_RING_COUNT"]) == 2 * cfg.n_l
