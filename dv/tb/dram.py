@@ -7,15 +7,18 @@ from collections import deque
 from dataclasses import dataclass, field
 
 import cocotb
-from cocotb.triggers import ClockCycles, Event, RisingEdge
+from cocotb.triggers import Event, RisingEdge
 from cocotbext.axi import AxiBus
 from cocotbext.axi.axi_channels import AxiARSink, AxiAWSink, AxiBSource, AxiRSource, AxiWSink
+
+from .clock import cycles
 
 BEAT = 16
 OKAY = 0
 SLVERR = 2
 DECERR = 3
 FILL = 0xCD
+FULL_STROBE = (1 << BEAT) - 1
 
 
 def stall_generator(rng, probability):
@@ -76,6 +79,9 @@ class Dram:
         self.stats = DramStats()
         self.error_ranges = []          # (lo, hi, resp, kind)
         self.silent_ranges = []         # never answer (lo, hi)
+        self.withhold_rules = []        # [kind, lo, hi, bursts to let pass]
+        self.withheld = []              # bursts whose response is never given
+        self.blocked = {"write": set(), "read": set()}
         bus = AxiBus.from_prefix(dut, prefix)
         self.aw = AxiAWSink(bus.write.aw, clock, reset, False)
         self.w = AxiWSink(bus.write.w, clock, reset, False)
@@ -110,6 +116,7 @@ class Dram:
         self._start()
         self.pending_b.clear()
         self.pending_r.clear()
+        self.blocked = {"write": set(), "read": set()}
         self.outstanding_reads = 0
         self.outstanding_writes = 0
         for channel in (self.aw, self.w, self.ar, self.b, self.r):
@@ -130,6 +137,9 @@ class Dram:
         return bytes(out)
 
     def write(self, addr, data, strobe=None):
+        if addr % BEAT == 0 and len(data) == BEAT and strobe in (None, FULL_STROBE):
+            self.mem[addr] = bytearray(data)
+            return
         for i, byte in enumerate(data):
             if strobe is not None and not (strobe >> ((addr + i) % BEAT)) & 1:
                 continue
@@ -153,6 +163,26 @@ class Dram:
 
     def silent(self, addr):
         return any(lo <= addr < hi for lo, hi in self.silent_ranges)
+
+    def withhold(self, kind, lo, hi, skip=0):
+        """Never answer the burst after the first `skip` of `kind` in [lo, hi).
+        Responses stay in order within an ID, so later bursts of its ID are not
+        answered either; other IDs are answered as usual."""
+        self.withhold_rules.append([kind, lo, hi, skip])
+
+    def _withheld(self, kind, burst):
+        ident = burst.awid if kind == "write" else burst.arid
+        if ident in self.blocked[kind]:
+            return True
+        for rule in self.withhold_rules:
+            if rule[0] == kind and rule[1] <= burst.addr < rule[2]:
+                if rule[3] == 0:
+                    self.withhold_rules.remove(rule)
+                    self.withheld.append(burst)
+                    self.blocked[kind].add(ident)
+                    return True
+                rule[3] -= 1
+        return False
 
     def error(self, text):
         self.stats.errors.append(text)
@@ -203,7 +233,7 @@ class Dram:
                     self.write(addr + n * BEAT, data, strobe)
             burst.last_w_cycle = self.cycle()
             self.write_log.append(burst)
-            if self.silent(addr):
+            if self.silent(addr) or self._withheld("write", burst):
                 continue
             self.pending_b.setdefault(burst.awid, deque()).append((burst.last_w_cycle + self.latency, burst))
             self.b_event.set()
@@ -219,7 +249,7 @@ class Dram:
             if not ready:
                 # later bursts are due later still, so sleep to the earliest
                 due = min(q[0][0] for q in self.pending_b.values() if q)
-                await ClockCycles(self.clock, max(1, due - now))
+                await cycles(self.clock, max(1, due - now))
                 continue
             if not self.b.full():
                 queue = self.rng.choice(ready)
@@ -246,7 +276,7 @@ class Dram:
             if self.outstanding_reads > self.limit:
                 self.error(f"{self.outstanding_reads} reads outstanding")
             self.read_log.append(burst)
-            if self.silent(addr):
+            if self.silent(addr) or self._withheld("read", burst):
                 continue
             self.pending_r.setdefault(burst.arid, deque()).append(burst)
             self.r_event.set()
@@ -261,7 +291,7 @@ class Dram:
             ready = [q for q in self.pending_r.values() if q and q[0].ready <= now]
             if not ready:
                 due = min(q[0].ready for q in self.pending_r.values() if q)
-                await ClockCycles(self.clock, max(1, due - now))
+                await cycles(self.clock, max(1, due - now))
                 continue
             if not self.r.full():
                 queue = self.rng.choice(ready)

@@ -8,7 +8,7 @@ import random
 import cocotb
 import numpy as np
 from cocotb.handle import Immediate
-from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge, Timer
+from cocotb.triggers import FallingEdge, RisingEdge
 from cocotbext.axi import AxiLiteBus, AxiLiteMaster, AxiStreamBus, AxiStreamFrame, AxiStreamSource
 
 from dv.common.tb import CLOCK_NS, start_clock
@@ -16,6 +16,7 @@ from dv.model.config import REG
 from dv.model.top import TopModel, staged_writes
 from dv.scene.stream import unpack_tdata
 
+from .clock import cycles, timeout
 from .dram import Dram
 from .host import Host
 
@@ -98,7 +99,7 @@ class TopEnv:
 
     def watchdog(self, cycles, what="test"):
         async def dog():
-            await ClockCycles(self.dut.clk, cycles)
+            await timeout(cycles)
             self.fail(f"watchdog: {what} still running after {cycles} cycles")
             raise CheckFailure(f"watchdog: {what} still running after {cycles} cycles")
         return cocotb.start_soon(dog())
@@ -161,34 +162,31 @@ class TopEnv:
 
     async def send(self, stream, offset=None):
         """Send a Stream's chirps, each at its scheduled cycle plus `offset`."""
-        cycles, tusers, data = stream.arrays()
+        times, tusers, data = stream.arrays()
         if offset is None:
-            offset = self.cycle() + 20 - int(cycles[0])
+            offset = self.cycle() + 20 - int(times[0])
         starts = np.flatnonzero(tusers & 1)
-        bounds = list(starts) + [len(cycles)]
+        bounds = list(starts) + [len(times)]
         if bounds[0] != 0:
             bounds = [0] + bounds
         for a, b in zip(bounds[:-1], bounds[1:]):
-            when = int(cycles[a]) + offset
+            when = int(times[a]) + offset
             now = self.cycle()
             if when > now:
-                await ClockCycles(self.dut.clk, when - now)
-            payload = bytearray()
-            for beat in data[a:b]:
-                for r in range(4):
-                    payload += int(beat[r, 0] & 0xFFFF).to_bytes(2, "little")
-                    payload += int(beat[r, 1] & 0xFFFF).to_bytes(2, "little")
+                await cycles(self.dut.clk, when - now)
+            # RX r in bytes 4r to 4r+3 of a beat, I first, little endian
+            payload = (np.asarray(data[a:b]) & 0xFFFF).astype("<u2").tobytes()
             # cocotbext-axi takes tuser per byte and drives the last byte's value
-            per_byte = [int(u) for u in tusers[a:b] for _ in range(16)]
-            await self.source.send(AxiStreamFrame(bytes(payload), tuser=per_byte))
+            per_byte = np.repeat(tusers[a:b], 16).tolist()
+            await self.source.send(AxiStreamFrame(payload, tuser=per_byte))
         await self.source.wait()
         # the stream's closing idle keeps the chirp rate across back-to-back sends
         end = int(stream.cycle) + offset
         if end > self.cycle():
-            await ClockCycles(self.dut.clk, end - self.cycle())
+            await cycles(self.dut.clk, end - self.cycle())
 
-    async def idle(self, cycles):
-        await ClockCycles(self.dut.clk, cycles)
+    async def idle(self, count):
+        await cycles(self.dut.clk, count)
 
     async def wait_records(self, count, timeout):
         """Wait until the host holds `count` records."""
@@ -197,7 +195,7 @@ class TopEnv:
             if waited > timeout:
                 self.fail(f"{len(self.host.captures)} records after {timeout} cycles, expected {count}")
                 return False
-            await ClockCycles(self.dut.clk, 500)
+            await cycles(self.dut.clk, 500)
             waited += 500
         return True
 

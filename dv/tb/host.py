@@ -5,11 +5,13 @@
 from dataclasses import dataclass, field
 
 import cocotb
-from cocotb.triggers import ClockCycles, First, RisingEdge
+from cocotb.triggers import First, RisingEdge
 
 from dv.model.config import REG
 from dv.model.records import DONE, OWN, Descriptor, parse_record
 from dv.model.top import CTRL_ENABLE, CTRL_RING_SETUP
+
+from .clock import cycles, timeout
 
 RING_BASE = 0x0010_0000
 IMAGE_BASE = 0x0400_0000
@@ -82,7 +84,7 @@ class Host:
         for _ in range(retries):
             if resp == 0:
                 break
-            await ClockCycles(self.env.dut.clk, 50)
+            await cycles(self.env.dut.clk, 50)
             resp = await self.env.write(REG["RING_DOORBELL"], count, expect=None)
         if resp != 0:
             self.env.fail(f"doorbell of {count} refused {retries + 1} times")
@@ -122,9 +124,9 @@ class Host:
         env = self.env
         while True:
             if not int(env.dut.irq.value):
-                await First(RisingEdge(env.dut.irq), ClockCycles(env.dut.clk, 2000))
+                await First(RisingEdge(env.dut.irq), timeout(2000))
             if env.in_reset:
-                await ClockCycles(env.dut.clk, 10)
+                await cycles(env.dut.clk, 10)
                 continue
             if int(env.dut.irq.value):
                 self.irq_count += 1

@@ -6,11 +6,11 @@ import os
 
 import cocotb
 import pytest
-from cocotb.triggers import ClockCycles
 
 from dv.model import ingest as ing
 from dv.model.config import REG
 from dv.tb import harness
+from dv.tb.clock import cycles
 from dv.tb.checks import Report, check_cube, check_records, check_record_order, drop_name, frame_writes, WID_CUBE
 from dv.tb.env import TopEnv, CheckFailure
 from dv.tb.scenario import BASES, load_cases, make_config, make_samples, make_stream
@@ -26,7 +26,7 @@ async def settle_cube(env, quiet=3000, limit=400_000):
     last = -1
     still = 0
     while waited < limit:
-        await ClockCycles(env.dut.clk, 500)
+        await cycles(env.dut.clk, 500)
         waited += 500
         count = len(env.dram.write_log)
         if count == last and env.dram.outstanding_writes == 0:

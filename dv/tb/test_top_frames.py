@@ -6,12 +6,12 @@ import os
 
 import cocotb
 import pytest
-from cocotb.triggers import ClockCycles
 
 from dv.model import ingest as ing
 from dv.model import pass2 as p2
 from dv.model.config import REG
 from dv.tb import harness
+from dv.tb.clock import cycles
 from dv.tb.checks import Report, check_all, drop_name
 from dv.tb.env import CheckFailure, TopEnv
 from dv.tb.scenario import BASES, load_cases, make_config, make_samples, make_stream
@@ -30,8 +30,8 @@ def latency_target(cfg):
 async def run_frames(env, case, cfg, samples, scene, frames=None, can_speed=None):
     """Reset, configure, stream the frames and collect every record."""
     stream = make_stream(case, cfg, samples, frames)
-    cycles = stream.arrays()[0]
-    env.watchdog(int(cycles[-1]) + 900_000 * max(1, case.get("frames", 1)), case["name"])
+    times = stream.arrays()[0]
+    env.watchdog(int(times[-1]) + 900_000 * max(1, case.get("frames", 1)), case["name"])
     await env.reset()
     env.host.start()
     await env.write(REG["IRQ_ENABLE"], 0x3F)
@@ -194,7 +194,7 @@ async def busy_discard(dut):
     # start the next radar frame so that the waiting frame's cube is read out during its loop 5
     waited = 0
     while not cube_reads(BASES[1]) and waited < 600_000:
-        await ClockCycles(dut.clk, 50)
+        await cycles(dut.clk, 50)
         waited += 50
     reads = cube_reads(BASES[1])
     report = Report(env)
@@ -202,7 +202,7 @@ async def busy_discard(dut):
         report.fail(f"no cube read of the waiting frame to time the BUSY frame by (span {pass1_span})")
     else:
         start = reads[0].ar_cycle + pass1_span - int(5.5 * period)
-        await ClockCycles(dut.clk, max(1, start - env.cycle()))
+        await cycles(dut.clk, max(1, start - env.cycle()))
     busy_start = env.cycle()
     await env.send(make_stream(case, cfg, samples, 2, gap=period))
     model = env.build_model()

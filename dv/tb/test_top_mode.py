@@ -3,11 +3,11 @@
 # =============================================================================
 
 import cocotb
-from cocotb.triggers import ClockCycles
 
 from dv.model.config import REG
 from dv.model.top import staged_writes
 from dv.tb import harness
+from dv.tb.clock import cycles
 from dv.tb.checks import Report, check_all
 from dv.tb.env import CheckFailure, TopEnv
 from dv.tb.scenario import BASES, make_config, make_samples
@@ -48,7 +48,7 @@ async def mode_change(dut):
     sender = cocotb.start_soon(env.send(stream, offset=start))
 
     # stage the large set while the small frame is acquiring
-    await ClockCycles(dut.clk, boundary // 3)
+    await cycles(dut.clk, boundary // 3)
     regs = [(a, v) for a, v in staged_writes(large) if a < 0x1000]
     for addr, value in regs:
         await env.write(addr, value)

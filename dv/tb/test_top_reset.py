@@ -3,11 +3,12 @@
 # =============================================================================
 
 import cocotb
-from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
+from cocotb.triggers import FallingEdge, RisingEdge
 
 from dv.model.config import REG, RESET
 from dv.model.top import CTRL_SOFT_RESET
 from dv.tb import harness
+from dv.tb.clock import cycles
 from dv.tb.checks import Report, check_all, check_cube
 from dv.tb.env import CheckFailure, TopEnv
 from dv.tb.scenario import BASES, make_config, make_samples, make_stream
@@ -116,7 +117,7 @@ async def reset_in_flight(dut):
         got, _ = await env.read(REG["CTRL"])
         if not got & CTRL_SOFT_RESET:
             break
-        await ClockCycles(dut.clk, 20)
+        await cycles(dut.clk, 20)
     else:
         env.fail("soft reset did not end")
     # frame state is cleared, registers kept
