@@ -78,12 +78,29 @@ class FrameModel(ing.AcqFrame):
     queue_position: int = 0
     start_cycle_record: int = None
     counted: bool = False
+    drop_stage: int = None
     record_unknown: set = field(default_factory=set)
     _expect: dict = field(default_factory=dict)
 
     @property
     def kept(self):
         return self.acquiring and self.drop == ing.DROP_NONE
+
+    def _processing_drop(self, rec):
+        """A watchdog drop after the frame ended keeps the counts of the stages
+        that completed; the dropped stage's own fields are not known."""
+        stage = self.drop_stage
+        rec.unknown -= {"missing", "crc", "short_long", "duplicate", "sat_rx", "itfm_bursts"}
+        if stage >= STAGE_PASS1:
+            rec.unknown.discard("rfft_sat")
+            rec.rfft_sat = self.rfft_sat()
+        if stage == STAGE_PASS1:
+            rec.unknown |= {"det_count", "dfft_sat"}
+        if stage >= STAGE_EGO:
+            p1 = self.expect_pass1()
+            rec.det_count = p1.det_count
+            rec.dfft_sat = p1.dfft_sat
+            rec.unknown |= PASS2_FIELDS
 
     # expected data of a kept frame
     def expect_cube(self, base):
@@ -142,6 +159,8 @@ class FrameModel(ing.AcqFrame):
                 rec.unknown |= {"missing", "crc", "short_long", "duplicate", "sat_rx", "t_last",
                                 "rfft_sat", "stage", "itfm_bursts"}
                 rec.quality_unknown |= 0xFFFF
+            if self.drop == ing.DROP_WATCHDOG and self.end_cycle is not None and self.drop_stage is not None:
+                self._processing_drop(rec)
             rec.unknown |= self.record_unknown
             return rec
         rec.rfft_sat = self.rfft_sat()
@@ -484,6 +503,7 @@ class TopModel:
             frame.drop = ing.DROP_INPUT_OVERFLOW
         elif frame.drop == ing.DROP_NONE and frame.acquiring and observed in PROCESSING_DROPS:
             frame.drop = observed
+            frame.drop_stage = self.stage_of(frame.seq)
         if frame.drop != ing.DROP_NONE:
             self.drop_count += 1
 

@@ -98,8 +98,9 @@ def check_record_order(env, report):
 # =============================================================================
 # Cube
 # =============================================================================
-# Drops during acquisition after which the number of pairs written is not known
-PARTIAL_CUBE = (ing.DROP_INPUT_OVERFLOW, ing.DROP_DESC_ERROR)
+# Drops after which the number of pairs written is not known (a watchdog or AXI
+# error can end the acquisition drain)
+PARTIAL_CUBE = (ing.DROP_INPUT_OVERFLOW, ing.DROP_DESC_ERROR, ing.DROP_WATCHDOG, ing.DROP_AXI_ERROR)
 
 
 def split_cube_writes(env, model, kept):
