@@ -12,7 +12,7 @@ from cocotb.triggers import FallingEdge, RisingEdge
 from cocotbext.axi import AxiLiteBus, AxiLiteMaster, AxiStreamBus, AxiStreamFrame, AxiStreamSource
 
 from dv.common.tb import CLOCK_NS, start_clock
-from dv.model.config import REG
+from dv.tb.regs import REG
 from dv.model.top import TopModel, staged_writes
 from dv.scene.stream import unpack_tdata
 

@@ -7,9 +7,9 @@ from dataclasses import dataclass, field
 import cocotb
 from cocotb.triggers import First, RisingEdge
 
-from dv.model.config import REG
+from dv.tb.regs import REG
 from dv.model.records import DONE, OWN, Descriptor, parse_record
-from dv.model.top import CTRL_ENABLE, CTRL_RING_SETUP
+from .regs import CTRL_ENABLE, CTRL_RING_SETUP
 
 from .clock import cycles, timeout
 

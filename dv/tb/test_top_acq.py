@@ -8,7 +8,7 @@ import cocotb
 import pytest
 
 from dv.model import ingest as ing
-from dv.model.config import REG
+from dv.tb.regs import IRQ_ALL, REG
 from dv.tb import harness
 from dv.tb.clock import cycles
 from dv.tb.checks import Report, check_cube, check_records, check_record_order, drop_name, frame_writes, WID_CUBE
@@ -55,7 +55,7 @@ async def acquisition(dut):
 
     await env.reset()
     env.host.start()
-    await env.write(REG["IRQ_ENABLE"], 0x3F)
+    await env.write(REG["IRQ_ENABLE"], IRQ_ALL)
     await env.host.setup()
     await env.configure(cfg)
     await env.can(scene.can(0)["speed"], scene.can(0)["yaw"])

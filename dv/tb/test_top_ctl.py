@@ -8,15 +8,14 @@ import cocotb
 import pytest
 
 from dv.model import ingest as ing
-from dv.model.config import REG
-from dv.model.top import (CTRL_ENABLE, CTRL_SOFT_RESET, IRQ_FATAL, STAGE_ACQ, STAGE_EGO, STAGE_PASS1, STAGE_PASS2,
-                          STATUS_FATAL, STATUS_RING_READY)
 from dv.scene.stream import chirp_period
 from dv.tb import harness
 from dv.tb.clock import cycles
 from dv.tb.checks import Report, check_all, drop_name
 from dv.tb.env import CheckFailure, TopEnv
 from dv.tb.host import IMAGE_BASE, IMAGE_STRIDE
+from dv.tb.regs import (CTRL_ENABLE, CTRL_SOFT_RESET, IRQ_ALL, IRQ_FATAL, REG, STAGE_ACQ, STAGE_EGO, STAGE_PASS1,
+                        STAGE_PASS2, STATUS_FATAL, STATUS_RING_READY)
 from dv.tb.scenario import BASES, make_config, make_samples, make_stream
 from dv.tb.units import FULL, needs
 
@@ -40,7 +39,7 @@ FATAL_SLACK = 64
 
 async def start(env, cfg, scene, ring=True):
     await env.reset()
-    await env.write(REG["IRQ_ENABLE"], 0x3F)
+    await env.write(REG["IRQ_ENABLE"], IRQ_ALL)
     if ring:
         env.host.start()
         await env.host.setup()

@@ -9,7 +9,7 @@ import pytest
 
 from dv.model import ingest as ing
 from dv.model import pass2 as p2
-from dv.model.config import REG
+from dv.tb.regs import IRQ_ALL, REG
 from dv.tb import harness
 from dv.tb.clock import cycles
 from dv.tb.checks import Report, check_all, drop_name
@@ -34,7 +34,7 @@ async def run_frames(env, case, cfg, samples, scene, frames=None, can_speed=None
     env.watchdog(int(times[-1]) + 900_000 * max(1, case.get("frames", 1)), case["name"])
     await env.reset()
     env.host.start()
-    await env.write(REG["IRQ_ENABLE"], 0x3F)
+    await env.write(REG["IRQ_ENABLE"], IRQ_ALL)
     await env.host.setup()
     await env.configure(cfg)
     can = scene.can(0)
@@ -79,7 +79,7 @@ async def record_conservation(dut):
     env.watchdog(3_000_000, "record conservation")
     await env.reset()
     env.host.start()
-    await env.write(REG["IRQ_ENABLE"], 0x3F)
+    await env.write(REG["IRQ_ENABLE"], IRQ_ALL)
     env.host.auto_return = False
     await env.host.setup(count=2)
     await env.configure(cfg)
@@ -132,7 +132,7 @@ async def health_gate(dut):
     env.watchdog(1_500_000, "health gate")
     await env.reset()
     env.host.start()
-    await env.write(REG["IRQ_ENABLE"], 0x3F)
+    await env.write(REG["IRQ_ENABLE"], IRQ_ALL)
     await env.host.setup()
     await env.configure(cfg)
 
@@ -178,7 +178,7 @@ async def busy_discard(dut):
     env.watchdog(2_000_000, "busy discard")
     await env.reset()
     env.host.start()
-    await env.write(REG["IRQ_ENABLE"], 0x3F)
+    await env.write(REG["IRQ_ENABLE"], IRQ_ALL)
     await env.host.setup()
     await env.configure(cfg)
     await env.can(scene.can(0)["speed"], scene.can(0)["yaw"])
@@ -235,13 +235,11 @@ def test_frames(name):
 
 
 @needs(FULL)
-@long_case("seven frames with drops, about 250,000 cycles")
 def test_record_conservation():
     harness.run("dv.tb.test_top_frames", "record_conservation", name="conservation")
 
 
 @needs(FULL)
-@long_case("five radar frames back to back with four processed, about 330,000 cycles")
 def test_busy_discard():
     harness.run("dv.tb.test_top_frames", "busy_discard", name="busy_discard")
 

@@ -4,7 +4,7 @@
 
 import cocotb
 
-from dv.model.config import REG
+from dv.tb.regs import IRQ_ALL, REG
 from dv.model.top import staged_writes
 from dv.tb import harness
 from dv.tb.clock import cycles
@@ -12,7 +12,7 @@ from dv.tb.checks import Report, check_all
 from dv.tb.env import CheckFailure, TopEnv
 from dv.tb.scenario import BASES, make_config, make_samples
 from dv.scene.stream import Stream, chirp_period
-from dv.tb.units import long_case, FULL, needs
+from dv.tb.units import FULL, needs
 
 SMALL = {"name": "small", "n_s": 128, "n_l": 32, "n_tx": 1, "seed": 51, "speed": 9.0}
 LARGE = {"name": "large", "n_s": 128, "n_l": 256, "n_tx": 3, "seed": 52, "speed": 9.0}
@@ -37,7 +37,7 @@ async def mode_change(dut):
 
     await env.reset()
     env.host.start()
-    await env.write(REG["IRQ_ENABLE"], 0x3F)
+    await env.write(REG["IRQ_ENABLE"], IRQ_ALL)
     await env.host.setup()
     # all tables hold the large frame's windows, so the commit carries registers only
     small.doppler_window = large.doppler_window
@@ -71,6 +71,5 @@ async def mode_change(dut):
 
 
 @needs(FULL)
-@long_case("about 1.2 million cycles (a 256 x 3 frame of 768 chirps and its processing)")
 def test_mode_change():
     harness.run("dv.tb.test_top_mode", "mode_change", name="mode_change")

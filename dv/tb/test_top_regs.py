@@ -5,8 +5,9 @@
 import cocotb
 from cocotb.triggers import FallingEdge, RisingEdge
 
-from dv.model.config import REG, RESET, STAGED_MASK
-from dv.model.top import CTRL_COMMIT, CTRL_ENABLE, CTRL_RING_SETUP, CTRL_SOFT_RESET, OKAY, SLVERR, TopModel
+from dv.model.top import TopModel
+from dv.tb.regs import (CTRL_COMMIT, CTRL_ENABLE, CTRL_RING_SETUP, CTRL_SOFT_RESET, IRQ_ALL, OKAY, REG, RESET,
+                         SLVERR, STAGED_MASK)
 from dv.tb import harness
 from dv.tb.env import CheckFailure, TopEnv
 from dv.tb.units import REGISTERS, needs
@@ -130,7 +131,7 @@ async def registers(dut):
 
     # live registers
     await write_checked(env, model, REG["FATAL_TIMEOUT"], 0x00AB_CDEF)
-    await write_checked(env, model, REG["IRQ_ENABLE"], 0x3F)
+    await write_checked(env, model, REG["IRQ_ENABLE"], IRQ_ALL)
     await write_checked(env, model, REG["RING_BASE_LO"], 0x0012_3400)
     await write_checked(env, model, REG["RING_BASE_HI"], 0x3)
     await write_checked(env, model, REG["RING_SIZE"], 4)

@@ -5,8 +5,7 @@
 import cocotb
 from cocotb.triggers import FallingEdge, RisingEdge
 
-from dv.model.config import REG, RESET
-from dv.model.top import CTRL_SOFT_RESET
+from dv.tb.regs import CTRL_SOFT_RESET, IRQ_ALL, REG, RESET
 from dv.tb import harness
 from dv.tb.clock import cycles
 from dv.tb.checks import Report, check_all, check_cube
@@ -75,7 +74,7 @@ async def reset_in_flight(dut):
     # hardware reset in the middle of a cube write burst
     await env.reset()
     env.host.start()
-    await env.write(REG["IRQ_ENABLE"], 0x3F)
+    await env.write(REG["IRQ_ENABLE"], IRQ_ALL)
     await env.host.setup()
     await env.configure(cfg)
     sender = cocotb.start_soon(env.send(make_stream(CASE, cfg, samples, 1)))
