@@ -90,6 +90,10 @@ class Dram:
         self.r = AxiRSource(bus.read.r, clock, reset, False)
         for channel in (self.aw, self.w, self.ar):
             channel.queue_occupancy_limit = 2
+        # An address can wait in its sink's queue behind the W beats of the burst
+        # before it, so each one is stamped with its handshake cycle.
+        for channel in (self.aw, self.ar):
+            channel._transaction_obj = self._stamped(channel._transaction_obj)
         self.b.queue_occupancy_limit = 1
         self.r.queue_occupancy_limit = 1
         if stall:
@@ -103,6 +107,13 @@ class Dram:
         self.outstanding_writes = 0
         self._tasks = []
         self._start()
+
+    def _stamped(self, make):
+        def stamp():
+            txn = make()
+            txn.cycle = self.cycle()
+            return txn
+        return stamp
 
     def _start(self):
         self._tasks = [cocotb.start_soon(self._write_process()), cocotb.start_soon(self._b_process()),
@@ -213,7 +224,7 @@ class Dram:
     async def _write_process(self):
         while True:
             aw = await self.aw.recv()
-            aw_cycle = self.cycle()
+            aw_cycle = aw.cycle
             addr, length = self._check_addr("AW", aw, "aw")
             burst = WriteBurst(int(aw.awid), addr, [], aw_cycle)
             self.outstanding_writes += 1
@@ -268,7 +279,7 @@ class Dram:
             ar = await self.ar.recv()
             now = self.cycle()
             addr, length = self._check_addr("AR", ar, "ar")
-            burst = ReadBurst(int(ar.arid), addr, length, now, now + self.latency)
+            burst = ReadBurst(int(ar.arid), addr, length, ar.cycle, now + self.latency)
             burst.resp = self.response_for(addr, "read")
             self.outstanding_reads += 1
             self.stats.reads += 1
