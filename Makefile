@@ -76,9 +76,10 @@ elab:
 # =============================================================================
 # Tests
 # =============================================================================
-# Tests of one file share a worker, because they share a build folder
+# Workers take unit tests a file at a time and top-level cases one by one
+# (dv/conftest.py)
 test: $(VENV)/.done
-	$(PYTHON) -m pytest -q -n $(TEST_JOBS) --dist loadfile dv --ignore=dv/formal
+	$(PYTHON) -m pytest -q -n $(TEST_JOBS) --dist loadgroup --durations=15 dv --ignore=dv/formal
 
 # SymbiYosys proofs of descriptor ownership, staged-set atomicity and cube reordering
 formal: $(VENV)/.done
@@ -89,9 +90,9 @@ latency: $(VENV)/.done
 	TDBS_LATENCY=1 $(PYTHON) -m pytest -q dv/tb/test_top_latency.py
 	cat $(BUILD)/dv/top/latency.txt
 
-# Top-level cases too long for CI (full size, long sequences)
+# Top-level cases too long for CI (full size)
 test-long: $(VENV)/.done
-	TDBS_LONG=1 $(PYTHON) -m pytest -q -n $(TEST_JOBS) --dist loadfile -m long dv/tb
+	TDBS_LONG=1 $(PYTHON) -m pytest -q -n $(TEST_JOBS) --dist loadgroup --durations=0 -m long dv/tb
 
 venv: $(VENV)/.done
 
