@@ -3,8 +3,9 @@
 // =============================================================================
 
 // Every model reacts to choice inputs, so any input sequence is legal stimulus.
-// With BOUNDED set, each model answers within WAIT cycles and the host keeps
-// the ring supplied, which the bounded-liveness proof needs.
+// With BOUNDED set, each model answers within WAIT cycles and the host sets up
+// a ring of LIVE_RING descriptors and keeps it supplied, which the
+// bounded-liveness proof needs.
 module tdbs_ctl_fv
   import tdbs_pkg::*;
 #(
@@ -16,7 +17,9 @@ module tdbs_ctl_fv
     parameter bit SOFT       = 1'b1,
     parameter int START_GAP  = 0,
     parameter int LIVE_BOUND = 64,
-    parameter bit HOST_SMALL = 1'b0
+    parameter bit HOST_SMALL = 1'b0,
+    parameter int LIVE_RING  = RING_MAX,
+    parameter int WATCH_FROM = 0
 ) (
     input logic              i_clk,
     input logic              i_rst_n,
@@ -528,7 +531,7 @@ module tdbs_ctl_fv
     if (BOUNDED) begin
       if (script_r == 2'd0) begin
         host_sel  = H_RING_SIZE;
-        host_data = 32'(RING_MAX);
+        host_data = 32'(LIVE_RING);
       end else if (script_r == 2'd1) begin
         host_sel  = H_CTRL;
         host_data = CTRL_SETUP;
@@ -968,7 +971,8 @@ module tdbs_ctl_fv
     end else begin
       if (soft_active) begin
         watch_r <= 1'b0;
-      end else if (frame_start && i_watch_req && !watch_r) begin
+      end else if (frame_start && i_watch_req && !watch_r &&
+                   (frame_count >= SEQ_W'(WATCH_FROM))) begin
         watch_r     <= 1'b1;
         watch_seq_r <= frame_count;
         watch_age_r <= '0;
@@ -1165,6 +1169,32 @@ module tdbs_ctl_fv
   assert property (@(posedge i_clk) !checking || !watch_r || (watch_age_r <= LIVE_W'(LIVE_BOUND)));
   c_record_requested :
   cover property (@(posedge i_clk) checking && watch_done_r);
+`endif
+
+`ifdef FV_WRAP
+  // Every unit takes its full WAIT cycles, so the cover step is the latest
+  // first wrap after the shortest start sequence
+  x_slow_units :
+  assume property (@(posedge i_clk) !(i_end_req || i_cube_req || i_claim_req || i_rd_req ||
+                                      i_p1_req || i_ego_req || i_p2_req || i_grid_req ||
+                                      i_out_req || i_idle_req || i_rec_ready_req ||
+                                      i_rec_done_req || i_host_go));
+
+  // Records of frames that ran through every stage
+  logic [RING_CNT_W-1:0] kept_count_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) kept_count_r <= '0;
+    else if (rec_take && !rec.dropped && (kept_count_r != '1)) kept_count_r <= kept_count_r + 1'b1;
+  end
+
+  // First claim of a descriptor the ring has used and returned before, after
+  // frames that were processed and not dropped. The task expects this to
+  // fail and reads the step of the first wrap from the trace, because abc
+  // finds it much faster than a cover run.
+  a_ring_wrap_search :
+  assert property (@(posedge i_clk) !checking || !(claim_now && (exp_seq_r == SEQ_W'(LIVE_RING)) &&
+                                                   (kept_count_r >= RING_CNT_W'(LIVE_RING))));
 `endif
 `endif
 

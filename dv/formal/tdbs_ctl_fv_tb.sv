@@ -7,13 +7,15 @@ module tdbs_ctl_fv_tb
 #(
     parameter int CYCLES     = 200000,
     parameter int SEED       = 1,
+    parameter int RING_MAX   = 4,
     parameter bit BOUNDED    = 1'b0,
     parameter bit DATA_ERR   = 1'b1,
     parameter bit RING_ERR   = 1'b1,
     parameter bit SOFT       = 1'b1,
     parameter int WAIT       = 2,
     parameter int START_GAP  = 0,
-    parameter int LIVE_BOUND = 64
+    parameter int LIVE_BOUND = 64,
+    parameter int LIVE_RING  = RING_MAX
 );
 
   logic              clk = 1'b0;
@@ -45,13 +47,15 @@ module tdbs_ctl_fv_tb
   logic [TIME_W-1:0] time_ns;
 
   tdbs_ctl_fv #(
+      .RING_MAX  (RING_MAX),
       .WAIT      (WAIT),
       .BOUNDED   (BOUNDED),
       .DATA_ERR  (DATA_ERR),
       .RING_ERR  (RING_ERR),
       .SOFT      (SOFT),
       .START_GAP (START_GAP),
-      .LIVE_BOUND(LIVE_BOUND)
+      .LIVE_BOUND(LIVE_BOUND),
+      .LIVE_RING (LIVE_RING)
   ) u_fv (
       .i_clk          (clk),
       .i_rst_n        (rst_n),

@@ -22,10 +22,22 @@ WORKERS = 2
 PROOFS = [
     ("cube", "slots", 600),
     ("ctl", "shadow", 300),
+    ("ctl", "livewrap", 300),
     ("cube", "data", 300),
     ("ctl", "live", 300),
+    ("ctl", "wrap", 240),
     ("ctl", "ring", 240),
 ]
+
+# The wrap search is an assertion that must fail, at the first wrap
+EXPECT_FAIL = {("ctl", "wrap")}
+
+# Proofs that do not yet decide within their limit
+SLOW = {
+    ("ctl", "livewrap"): "the record-liveness bound over one wrap of a one-descriptor ring "
+                         "(depth 78) does not finish in 300 s; abc bmc3 took over 4 minutes "
+                         "per step from step 62",
+}
 
 CTL_SOURCES = [
     RTL / "pkg" / "tdbs_pkg.sv",
@@ -61,8 +73,8 @@ SIMULATIONS = [
         "ctl_live",
         "tdbs_ctl_fv_tb",
         CTL_SOURCES,
-        ["-GBOUNDED=1", "-GRING_ERR=0", "-GSOFT=0", "-GWAIT=1", "-GSTART_GAP=8",
-         "-GLIVE_BOUND=48"],
+        ["-GBOUNDED=1", "-GRING_ERR=0", "-GSOFT=0", "-GWAIT=2", "-GSTART_GAP=8",
+         "-GLIVE_BOUND=64", "-GRING_MAX=2", "-GLIVE_RING=1"],
         [1, 2],
     ),
     ("cube", "tdbs_cube_fv_tb", CUBE_SOURCES, [], [1, 2]),
@@ -110,8 +122,8 @@ def run_proof(sby, task, limit):
     status = re.search(r"DONE \((\w+), rc=\d+\)", log)
     if not status:
         return "no status", summary
-    if returncode != 0 and status.group(1) == "PASS":
-        return f"return code {returncode}", summary
+    if returncode != 0:
+        return f"{status.group(1)} with return code {returncode}", summary
     return status.group(1), summary
 
 
@@ -134,7 +146,8 @@ def jobs(request):
         tool(name)
     BUILD.mkdir(parents=True, exist_ok=True)
     selected = {item.name for item in request.session.items}
-    proofs = [p for p in PROOFS if f"test_proof[{p[0]}_{p[1]}]" in selected]
+    proofs = [p for p in PROOFS if f"test_proof[{p[0]}_{p[1]}]" in selected or
+              (p[:2] == ("ctl", "wrap") and "test_wrap_within_bound" in selected)]
     sims = [s for s in SIMULATIONS
             if any(f"test_simulation[{s[0]}_seed{seed}]" in selected for seed in s[4])]
     with ThreadPoolExecutor(max_workers=WORKERS) as pool:
@@ -147,10 +160,45 @@ def jobs(request):
 # =============================================================================
 # SymbiYosys
 # =============================================================================
-@pytest.mark.parametrize("sby, task", [p[:2] for p in PROOFS], ids=[f"{s}_{t}" for s, t, _ in PROOFS])
+@pytest.mark.parametrize(
+    "sby, task",
+    [pytest.param(*p[:2], marks=pytest.mark.xfail(reason=f"known issue: {SLOW[p[:2]]}", strict=False))
+     if p[:2] in SLOW else p[:2] for p in PROOFS],
+    ids=[f"{s}_{t}" for s, t, _ in PROOFS])
 def test_proof(jobs, sby, task):
     status, summary = jobs[0][(sby, task)]
-    assert status == "PASS", f"{sby} {task}: {status}\n{summary}"
+    expected = "FAIL" if (sby, task) in EXPECT_FAIL else "PASS"
+    assert status == expected, f"{sby} {task}: {status}\n{summary}"
+
+
+def sby_task_options(sby, task):
+    """Depth and -G parameters of one task of an sby file."""
+    depth, params = None, {}
+    for line in (HERE / f"{sby}.sby").read_text().splitlines():
+        if not line.startswith(f"{task}:"):
+            continue
+        body = line.split(":", 1)[1].strip()
+        if body.startswith("depth"):
+            depth = int(body.split()[1])
+        params.update(re.findall(r"-G (\w+)=(\w+)", body))
+    return depth, params
+
+
+def test_wrap_within_bound(jobs):
+    # The wrap search runs every unit at its full delay. The step of the first
+    # wrap plus the liveness bound must fit in the bounded proof, or the proof
+    # misses the record of the frame that takes a reused descriptor.
+    status, summary = jobs[0][("ctl", "wrap")]
+    assert status == "FAIL", f"ctl wrap: {status}\n{summary}"
+    log = (BUILD / "ctl_wrap.log").read_text()
+    reached = re.search(r"was asserted in frame (\d+)", log)
+    assert reached, f"no step for the first ring wrap\n{summary}"
+    depth, params = sby_task_options("ctl", "livewrap")
+    _, search_params = sby_task_options("ctl", "wrap")
+    for name in ("WAIT", "LIVE_RING", "RING_MAX", "START_GAP"):
+        assert params.get(name) == search_params.get(name), f"{name} differs between the tasks"
+    need = int(reached.group(1)) + int(params["LIVE_BOUND"]) + 1
+    assert depth >= need, f"livewrap depth {depth} is short of {need}"
 
 
 # =============================================================================
