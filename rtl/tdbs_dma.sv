@@ -106,6 +106,77 @@ module tdbs_dma
   localparam int CNT_W = $clog2(MAX_OUTSTANDING + 1);
 
   // ===========================================================================
+  // Client request buffers
+  // ===========================================================================
+  // Every client request passes a skid buffer, so no ready returned to a unit
+  // depends on a valid in the same cycle. A request taken here counts as
+  // granted for the client, which drains its W beats as for any grant.
+  logic    cube_aw_valid;
+  logic    cube_aw_ready;
+  dma_aw_t cube_aw;
+  logic    cmw_aw_valid;
+  logic    cmw_aw_ready;
+  dma_aw_t cmw_aw;
+  logic    cube_ar_valid;
+  logic    cube_ar_ready;
+  dma_ar_t cube_ar;
+  logic    cmr_ar_valid;
+  logic    cmr_ar_ready;
+  dma_ar_t cmr_ar;
+
+  tdbs_skid #(
+      .WIDTH($bits(dma_aw_t))
+  ) u_cube_aw_skid (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_cube_aw_valid),
+      .o_ready(o_cube_aw_ready),
+      .i_data (i_cube_aw),
+      .o_valid(cube_aw_valid),
+      .i_ready(cube_aw_ready),
+      .o_data (cube_aw)
+  );
+
+  tdbs_skid #(
+      .WIDTH($bits(dma_aw_t))
+  ) u_cmw_aw_skid (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_cmw_aw_valid),
+      .o_ready(o_cmw_aw_ready),
+      .i_data (i_cmw_aw),
+      .o_valid(cmw_aw_valid),
+      .i_ready(cmw_aw_ready),
+      .o_data (cmw_aw)
+  );
+
+  tdbs_skid #(
+      .WIDTH($bits(dma_ar_t))
+  ) u_cube_ar_skid (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_cube_ar_valid),
+      .o_ready(o_cube_ar_ready),
+      .i_data (i_cube_ar),
+      .o_valid(cube_ar_valid),
+      .i_ready(cube_ar_ready),
+      .o_data (cube_ar)
+  );
+
+  tdbs_skid #(
+      .WIDTH($bits(dma_ar_t))
+  ) u_cmr_ar_skid (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_cmr_ar_valid),
+      .o_ready(o_cmr_ar_ready),
+      .i_data (i_cmr_ar),
+      .o_valid(cmr_ar_valid),
+      .i_ready(cmr_ar_ready),
+      .o_data (cmr_ar)
+  );
+
+  // ===========================================================================
   // Write clients, indexed by write ID
   // ===========================================================================
   logic    [NUM_WR-1:0] aw_valid;
@@ -119,20 +190,20 @@ module tdbs_dma
   logic    [ CNT_W-1:0] wr_outstanding;
   logic                 w_pending;
 
-  assign aw_valid[WID_CUBE] = i_cube_aw_valid;
-  assign aw[WID_CUBE]       = i_cube_aw;
+  assign aw_valid[WID_CUBE] = cube_aw_valid;
+  assign aw[WID_CUBE]       = cube_aw;
   assign w_valid[WID_CUBE]  = i_cube_w_valid;
   assign w[WID_CUBE]        = i_cube_w;
-  assign o_cube_aw_ready    = aw_ready[WID_CUBE];
+  assign cube_aw_ready      = aw_ready[WID_CUBE];
   assign o_cube_w_ready     = w_ready[WID_CUBE];
   assign o_cube_b_valid     = b_valid[WID_CUBE];
   assign o_cube_b_resp      = b_resp;
 
-  assign aw_valid[WID_CMAP] = i_cmw_aw_valid;
-  assign aw[WID_CMAP]       = i_cmw_aw;
+  assign aw_valid[WID_CMAP] = cmw_aw_valid;
+  assign aw[WID_CMAP]       = cmw_aw;
   assign w_valid[WID_CMAP]  = i_cmw_w_valid;
   assign w[WID_CMAP]        = i_cmw_w;
-  assign o_cmw_aw_ready     = aw_ready[WID_CMAP];
+  assign cmw_aw_ready       = aw_ready[WID_CMAP];
   assign o_cmw_w_ready      = w_ready[WID_CMAP];
   assign o_cmw_b_valid      = b_valid[WID_CMAP];
   assign o_cmw_b_resp       = b_resp;
@@ -192,14 +263,14 @@ module tdbs_dma
   tdbs_dma_rd u_rd (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
-      .i_cube_ar_valid(i_cube_ar_valid),
-      .o_cube_ar_ready(o_cube_ar_ready),
-      .i_cube_ar      (i_cube_ar),
+      .i_cube_ar_valid(cube_ar_valid),
+      .o_cube_ar_ready(cube_ar_ready),
+      .i_cube_ar      (cube_ar),
       .o_cube_r_valid (o_cube_r_valid),
       .o_cube_r       (o_cube_r),
-      .i_cmr_ar_valid (i_cmr_ar_valid),
-      .o_cmr_ar_ready (o_cmr_ar_ready),
-      .i_cmr_ar       (i_cmr_ar),
+      .i_cmr_ar_valid (cmr_ar_valid),
+      .o_cmr_ar_ready (cmr_ar_ready),
+      .i_cmr_ar       (cmr_ar),
       .o_cmr_r_valid  (o_cmr_r_valid),
       .o_cmr_r        (o_cmr_r),
       .i_desc_ar_valid(desc_ar_valid),
@@ -235,6 +306,73 @@ module tdbs_dma
 
   assign out_flush = i_out_flush || i_soft_reset;
 
+  // Output beats pass a skid buffer each. A flush empties them a cycle late,
+  // from a registered copy, so that no ready depends on an input port; beats
+  // offered meanwhile are taken and dropped as dma_out drops them.
+  logic       flush_r;
+  logic       stream_rst_n;
+  logic       img_valid;
+  logic       img_ready;
+  logic       img_skid_ready;
+  img_beat_t  img;
+  logic       grid_valid;
+  logic       grid_ready;
+  logic       grid_skid_ready;
+  grid_beat_t grid;
+  logic       list_valid;
+  logic       list_ready;
+  logic       list_skid_ready;
+  list_beat_t list;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) flush_r <= 1'b0;
+    else flush_r <= out_flush;
+  end
+
+  assign stream_rst_n = i_rst_n && !flush_r;
+  assign o_img_ready  = flush_r || img_skid_ready;
+  assign o_grid_ready = flush_r || grid_skid_ready;
+  assign o_list_ready = flush_r || list_skid_ready;
+
+  tdbs_skid #(
+      .WIDTH($bits(img_beat_t))
+  ) u_img_skid (
+      .i_clk  (i_clk),
+      .i_rst_n(stream_rst_n),
+      .i_valid(i_img_valid && !flush_r),
+      .o_ready(img_skid_ready),
+      .i_data (i_img),
+      .o_valid(img_valid),
+      .i_ready(img_ready),
+      .o_data (img)
+  );
+
+  tdbs_skid #(
+      .WIDTH($bits(grid_beat_t))
+  ) u_grid_skid (
+      .i_clk  (i_clk),
+      .i_rst_n(stream_rst_n),
+      .i_valid(i_grid_valid && !flush_r),
+      .o_ready(grid_skid_ready),
+      .i_data (i_grid),
+      .o_valid(grid_valid),
+      .i_ready(grid_ready),
+      .o_data (grid)
+  );
+
+  tdbs_skid #(
+      .WIDTH($bits(list_beat_t))
+  ) u_list_skid (
+      .i_clk  (i_clk),
+      .i_rst_n(stream_rst_n),
+      .i_valid(i_list_valid && !flush_r),
+      .o_ready(list_skid_ready),
+      .i_data (i_list),
+      .o_valid(list_valid),
+      .i_ready(list_ready),
+      .o_data (list)
+  );
+
   tdbs_dma_out u_out (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
@@ -245,15 +383,15 @@ module tdbs_dma
       .i_desc_grid     (desc_grid),
       .i_desc_list     (desc_list),
       .i_desc_cap      (desc_cap),
-      .i_img_valid     (i_img_valid),
-      .o_img_ready     (o_img_ready),
-      .i_img           (i_img),
-      .i_grid_valid    (i_grid_valid),
-      .o_grid_ready    (o_grid_ready),
-      .i_grid          (i_grid),
-      .i_list_valid    (i_list_valid),
-      .o_list_ready    (o_list_ready),
-      .i_list          (i_list),
+      .i_img_valid     (img_valid),
+      .o_img_ready     (img_ready),
+      .i_img           (img),
+      .i_grid_valid    (grid_valid),
+      .o_grid_ready    (grid_ready),
+      .i_grid          (grid),
+      .i_list_valid    (list_valid),
+      .o_list_ready    (list_ready),
+      .i_list          (list),
       .o_aw_valid      (aw_valid[WID_LIST:WID_IMAGE]),
       .i_aw_ready      (aw_ready[WID_LIST:WID_IMAGE]),
       .o_aw            (aw[WID_LIST:WID_IMAGE]),
@@ -390,7 +528,8 @@ module tdbs_dma
 
   assign o_fatal = rd_expired || wr_expired || stalled_r;
 
-  assign o_idle  = !outstanding && out_idle && ring_idle;
+  assign o_idle = !outstanding && out_idle && ring_idle && !cube_aw_valid && !cmw_aw_valid &&
+      !cube_ar_valid && !cmr_ar_valid && !img_valid && !grid_valid && !list_valid;
 
   // ===========================================================================
   // Assertions

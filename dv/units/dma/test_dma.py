@@ -281,32 +281,34 @@ async def test_claim_outputs_record(dut):
     list_q = list(entries) + [None]
     done = {}
 
-    # Drive streams with their own handshakes, checked in ReadOnly
+    # Drive streams with their own handshakes, checked in ReadOnly; a beat
+    # once offered is held until it is taken
+    offered = {"img": False, "grid": False, "list": False}
     for _ in range(60_000):
         await FallingEdge(dut.i_clk)
         bench.slave.cycle = bench.cycle
         bench.slave.drive()
-        dut.i_img_valid.value = int(bool(img_q) and rng.random() < 0.8)
+        dut.i_img_valid.value = int(bool(img_q) and (offered["img"] or rng.random() < 0.8))
         if img_q:
             r, i, b = img_q[0]
             dut.i_img.value = (2 << 138) | (r << 130) | (int(len(img_q) == 1) << 128) | b
-        dut.i_grid_valid.value = int(bool(grid_q) and rng.random() < 0.8)
+        dut.i_grid_valid.value = int(bool(grid_q) and (offered["grid"] or rng.random() < 0.8))
         if grid_q:
             r, b = grid_q[0]
             dut.i_grid.value = (2 << 137) | (r << 129) | (int(len(grid_q) == 1) << 128) | b
-        dut.i_list_valid.value = int(bool(list_q) and rng.random() < 0.8)
+        dut.i_list_valid.value = int(bool(list_q) and (offered["list"] or rng.random() < 0.8))
         if list_q:
             e = list_q[0]
             entry = 0 if e is None else 1
             dut.i_list.value = (2 << 130) | (entry << 129) | (int(len(list_q) == 1) << 128) | (e or 0)
         await ReadOnly()
         ev = bench.slave.sample()
-        if int(dut.i_img_valid.value) and int(dut.o_img_ready.value):
-            img_q.pop(0)
-        if int(dut.i_grid_valid.value) and int(dut.o_grid_ready.value):
-            grid_q.pop(0)
-        if int(dut.i_list_valid.value) and int(dut.o_list_ready.value):
-            list_q.pop(0)
+        for name, queue in (("img", img_q), ("grid", grid_q), ("list", list_q)):
+            valid = int(getattr(dut, f"i_{name}_valid").value)
+            taken = valid and int(getattr(dut, f"o_{name}_ready").value)
+            offered[name] = bool(valid and not taken)
+            if taken:
+                queue.pop(0)
         if int(dut.o_out_done_valid.value):
             done["out"] = bench.snapshot("o_out_done_valid")
         bench.slave.commit(ev)
