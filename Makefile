@@ -35,7 +35,8 @@ PRIM_TOPS := tdbs_skid \
              tdbs_div_iter@FRAC=8
 
 PIP_PACKAGES := cocotb==2.1.0 cocotbext-axi==0.1.28 numpy scipy pytest pytest-xdist
-TEST_JOBS    ?= 4
+# one test a core: every simulation is single-threaded and needs under 0.5 GB
+TEST_JOBS    ?= $(shell nproc)
 
 ORFS_MAKE  = $(MAKE) -C $(BUILD)/syn -f $(FLOW_HOME)/Makefile \
              DESIGN_CONFIG=$(ROOT)/syn/config.mk WORK_HOME=$(BUILD)/syn
@@ -79,7 +80,7 @@ elab:
 # Workers take unit tests a file at a time and top-level cases one by one
 # (dv/conftest.py)
 test: $(VENV)/.done
-	$(PYTHON) -m pytest -q -n $(TEST_JOBS) --dist loadgroup --durations=15 dv --ignore=dv/formal
+	$(PYTHON) -m pytest -q -n $(TEST_JOBS) --dist loadgroup --no-loadscope-reorder --durations=15 dv --ignore=dv/formal
 
 # SymbiYosys proofs of descriptor ownership, staged-set atomicity and cube reordering
 formal: $(VENV)/.done
@@ -92,7 +93,7 @@ latency: $(VENV)/.done
 
 # Top-level cases too long for CI (full size)
 test-long: $(VENV)/.done
-	TDBS_LONG=1 $(PYTHON) -m pytest -q -n $(TEST_JOBS) --dist loadgroup --durations=0 -m long dv/tb
+	TDBS_LONG=1 $(PYTHON) -m pytest -q -n $(TEST_JOBS) --dist loadgroup --no-loadscope-reorder --durations=0 -m long dv/tb
 
 venv: $(VENV)/.done
 
