@@ -6,12 +6,12 @@ import os
 
 import cocotb
 import pytest
-from cocotb.triggers import ClockCycles
 
 from dv.model import ingest as ing
 from dv.model import pass2 as p2
-from dv.model.config import REG
+from dv.tb.regs import IRQ_ALL, REG
 from dv.tb import harness
+from dv.tb.clock import cycles
 from dv.tb.checks import Report, check_all, drop_name
 from dv.tb.env import CheckFailure, TopEnv
 from dv.tb.scenario import BASES, load_cases, make_config, make_samples, make_stream
@@ -30,11 +30,11 @@ def latency_target(cfg):
 async def run_frames(env, case, cfg, samples, scene, frames=None, can_speed=None):
     """Reset, configure, stream the frames and collect every record."""
     stream = make_stream(case, cfg, samples, frames)
-    cycles = stream.arrays()[0]
-    env.watchdog(int(cycles[-1]) + 900_000 * max(1, case.get("frames", 1)), case["name"])
+    times = stream.arrays()[0]
+    env.watchdog(int(times[-1]) + 900_000 * max(1, case.get("frames", 1)), case["name"])
     await env.reset()
     env.host.start()
-    await env.write(REG["IRQ_ENABLE"], 0x3F)
+    await env.write(REG["IRQ_ENABLE"], IRQ_ALL)
     await env.host.setup()
     await env.configure(cfg)
     can = scene.can(0)
@@ -79,7 +79,7 @@ async def record_conservation(dut):
     env.watchdog(3_000_000, "record conservation")
     await env.reset()
     env.host.start()
-    await env.write(REG["IRQ_ENABLE"], 0x3F)
+    await env.write(REG["IRQ_ENABLE"], IRQ_ALL)
     env.host.auto_return = False
     await env.host.setup(count=2)
     await env.configure(cfg)
@@ -132,7 +132,7 @@ async def health_gate(dut):
     env.watchdog(1_500_000, "health gate")
     await env.reset()
     env.host.start()
-    await env.write(REG["IRQ_ENABLE"], 0x3F)
+    await env.write(REG["IRQ_ENABLE"], IRQ_ALL)
     await env.host.setup()
     await env.configure(cfg)
 
@@ -178,7 +178,7 @@ async def busy_discard(dut):
     env.watchdog(2_000_000, "busy discard")
     await env.reset()
     env.host.start()
-    await env.write(REG["IRQ_ENABLE"], 0x3F)
+    await env.write(REG["IRQ_ENABLE"], IRQ_ALL)
     await env.host.setup()
     await env.configure(cfg)
     await env.can(scene.can(0)["speed"], scene.can(0)["yaw"])
@@ -194,7 +194,7 @@ async def busy_discard(dut):
     # start the next radar frame so that the waiting frame's cube is read out during its loop 5
     waited = 0
     while not cube_reads(BASES[1]) and waited < 600_000:
-        await ClockCycles(dut.clk, 50)
+        await cycles(dut.clk, 50)
         waited += 50
     reads = cube_reads(BASES[1])
     report = Report(env)
@@ -202,7 +202,7 @@ async def busy_discard(dut):
         report.fail(f"no cube read of the waiting frame to time the BUSY frame by (span {pass1_span})")
     else:
         start = reads[0].ar_cycle + pass1_span - int(5.5 * period)
-        await ClockCycles(dut.clk, max(1, start - env.cycle()))
+        await cycles(dut.clk, max(1, start - env.cycle()))
     busy_start = env.cycle()
     await env.send(make_stream(case, cfg, samples, 2, gap=period))
     model = env.build_model()
@@ -235,13 +235,11 @@ def test_frames(name):
 
 
 @needs(FULL)
-@long_case("seven frames with drops, about 250,000 cycles")
 def test_record_conservation():
     harness.run("dv.tb.test_top_frames", "record_conservation", name="conservation")
 
 
 @needs(FULL)
-@long_case("five radar frames back to back with four processed, about 330,000 cycles")
 def test_busy_discard():
     harness.run("dv.tb.test_top_frames", "busy_discard", name="busy_discard")
 
