@@ -488,6 +488,12 @@ def unwrap(cfg, words, d, g, vx10, vy10):
             "det": (words >> 31) & 1, "power": words & 0xFFFF}
 
 
+def angle_tolerance(cfg):
+    """ATOL' of section 9.10, widened for the smaller arrays."""
+    atol = cfg.dbs_atol
+    return {1: 3 * atol, 2: atol + (atol >> 1)}.get(cfg.n_tx, atol)
+
+
 def map_cells(cfg, words, ego_result, seq):
     """Pass 2 over the cell map words [r, d]."""
     words = np.asarray(words, dtype=np.int64)
@@ -517,7 +523,7 @@ def map_cells(cfg, words, ego_result, seq):
         theta_d = np.where(dp <= dm, theta_p, theta_m)
         delta = np.minimum(dp, dm)
         x_ok = np.abs(x) <= (1 << 22) + 128 * cfg.dbs_xtol
-        a_ok = delta <= cfg.dbs_atol
+        a_ok = delta <= angle_tolerance(cfg)
         dbs = g & (~mover) & x_ok & a_ok
         theta_out = np.where(dbs, wrap16(theta_d), theta_c)
     else:

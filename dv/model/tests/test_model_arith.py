@@ -351,3 +351,11 @@ def test_grid_first_frame_and_motion():
     # one metre forward moves the window by five cells and decays the value
     assert rows[:, 128 + 20].max() == 4000 - 0x40
     assert rows.max() == 4000 - 0x40
+
+
+def test_angle_tolerance_by_tx_count():
+    from dv.model import pass2
+    from dv.model.config import Config
+    assert [pass2.angle_tolerance(Config(n_tx=n, dbs_atol=0x0100)) for n in (1, 2, 3)] == \
+        [0x0300, 0x0180, 0x0100]
+    assert pass2.angle_tolerance(Config(n_tx=2, dbs_atol=0x0101)) == 0x0101 + 0x80

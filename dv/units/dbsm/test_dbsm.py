@@ -2,17 +2,15 @@
 # test_dbsm.py : tdbs_dbsm unit tests against the pass-2 reference model
 # =============================================================================
 
-import json
 import math
 import os
 import random
 
 import cocotb
 import numpy as np
-import pytest
 from cocotb.triggers import FallingEdge, ReadOnly
 
-from dv.common.runner import ROOT, SIM_BUILD, common_files, run
+from dv.common.runner import ROOT, common_files, run
 from dv.common.tb import reset, start_clock
 from dv.model import pass2
 from dv.model.config import Config
@@ -568,10 +566,6 @@ async def test_azimuth_points(dut):
     rms = math.sqrt(np.mean(errors ** 2))
     dut._log.info("ATOL %#06x, azimuth over %d points: RMS %.4f deg, worst %.4f deg (target RMS "
                   "%.2f deg)", atol, errors.size, rms, np.abs(errors).max(), dbsm_points.TARGET_RMS)
-    # every frame matched the model, so the figure alone decides
-    with open("azimuth.json", "w") as out:
-        json.dump(dict(atol=atol, points=int(errors.size), rms=rms,
-                       worst=float(np.abs(errors).max())), out)
     assert errors.size >= 200, f"only {errors.size} points"
     assert rms <= dbsm_points.TARGET_RMS, f"azimuth RMS error {rms:.4f} deg"
 
@@ -646,21 +640,9 @@ def test_dbsm_azimuth():
 
 
 def test_dbsm_azimuth_reset_tolerance():
-    summary = SIM_BUILD / "dbsm_azimuth_reset" / "azimuth.json"
-    summary.unlink(missing_ok=True)
-    try:
-        run("tb_dbsm", name="dbsm_azimuth_reset", sources=sources("tb_dbsm.sv"),
-            test_module="dv.units.dbsm.test_dbsm", testcase=["test_azimuth_points"],
-            extra_env={"DBSM_ATOL": "0x0100"})
-    except (AssertionError, SystemExit):
-        # a model mismatch leaves no summary and fails outright
-        figure = json.loads(summary.read_text())
-        if figure["points"] >= 200 and figure["rms"] > dbsm_points.TARGET_RMS:
-            pytest.xfail(f"known issue: at the reset DBS_TOL.ATOL of 0x0100 the coarse angle of "
-                         f"N_tx = 1 misses the DBS angle of a point's neighbouring Doppler cells, "
-                         f"which keep their coarse angle; {figure['points']} points give "
-                         f"{figure['rms']:.3f} deg RMS, worst {figure['worst']:.3f} deg")
-        raise
+    run("tb_dbsm", name="dbsm_azimuth_reset", sources=sources("tb_dbsm.sv"),
+        test_module="dv.units.dbsm.test_dbsm", testcase=["test_azimuth_points"],
+        extra_env={"DBSM_ATOL": "0x0100"})
 
 
 def test_dbsm_arcsine():
