@@ -3,6 +3,7 @@
 # =============================================================================
 
 import math
+import os
 import random
 
 import cocotb
@@ -13,6 +14,7 @@ from dv.common.runner import ROOT, common_files, run
 from dv.common.tb import reset, start_clock
 from dv.model import pass2
 from dv.model.config import Config
+from dv.units.dbsm import dbsm_points
 
 RTL = [
     "rtl/tdbs_dbsm_pkg.sv",
@@ -542,6 +544,32 @@ async def test_throughput(dut):
     assert cycles < cells * 1.05 + 400, f"{cycles} cycles for {cells} cells"
 
 
+@cocotb.test()
+async def test_azimuth_points(dut):
+    """Isolated stationary points at 20 dB and 10 m/s: azimuth RMS error against truth."""
+    bench = Bench(dut, 17, p_ready=1.0, latency=(60, 60))
+    await bench.start()
+    atol = int(os.environ.get("DBSM_ATOL", str(dbsm_points.ATOL)), 0)
+    errors = []
+    for index, (n_tx, mount_yaw, yaw_rate) in enumerate(dbsm_points.FRAMES):
+        frame = dbsm_points.point_frame(n_tx, mount_yaw, yaw_rate, seed=100 + index)
+        frame.cfg.dbs_atol = atol
+        await run_checked(bench, frame.cfg, frame.ego, frame.words)
+        image = np.array([bench.img_rows[r] for r in range(frame.cfg.n_r)], dtype=np.int64)
+        err = dbsm_points.azimuth_errors(image, frame.truth)
+        dut._log.info("n_tx %d mount yaw %.0f heading %.2f: %d points, RMS %.4f deg, worst %.4f deg",
+                      n_tx, mount_yaw, frame.heading, err.size, math.sqrt(np.mean(err ** 2)),
+                      np.abs(err).max())
+        errors.extend(err)
+        bench.reset_outputs()
+    errors = np.array(errors)
+    rms = math.sqrt(np.mean(errors ** 2))
+    dut._log.info("ATOL %#06x, azimuth over %d points: RMS %.4f deg, worst %.4f deg (target RMS "
+                  "%.2f deg)", atol, errors.size, rms, np.abs(errors).max(), dbsm_points.TARGET_RMS)
+    assert errors.size >= 200, f"only {errors.size} points"
+    assert rms <= dbsm_points.TARGET_RMS, f"azimuth RMS error {rms:.4f} deg"
+
+
 # =============================================================================
 # Arcsine harness
 # =============================================================================
@@ -604,6 +632,17 @@ def test_dbsm():
         test_module="dv.units.dbsm.test_dbsm",
         testcase=["test_random_frames", "test_unwrap_across_span", "test_velocity_direction",
                   "test_standstill_movers", "test_flush_and_soft_reset", "test_throughput"])
+
+
+def test_dbsm_azimuth():
+    run("tb_dbsm", name="dbsm_azimuth", sources=sources("tb_dbsm.sv"),
+        test_module="dv.units.dbsm.test_dbsm", testcase=["test_azimuth_points"])
+
+
+def test_dbsm_azimuth_reset_tolerance():
+    run("tb_dbsm", name="dbsm_azimuth_reset", sources=sources("tb_dbsm.sv"),
+        test_module="dv.units.dbsm.test_dbsm", testcase=["test_azimuth_points"],
+        extra_env={"DBSM_ATOL": "0x0100"})
 
 
 def test_dbsm_arcsine():
