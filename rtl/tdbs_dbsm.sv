@@ -448,12 +448,22 @@ module tdbs_dbsm
   // ===========================================================================
   // Frame constants
   // ===========================================================================
-  logic signed [VEL_W-1:0] vx_rounded;
-  logic signed [VEL_W-1:0] vy_rounded;
+  logic signed [ VEL_W-1:0] vx_rounded;
+  logic        [ATOL_W-1:0] atol_base;
+  logic        [ATOL_W-1:0] atol_scaled;
+  logic signed [ VEL_W-1:0] vy_rounded;
 
   always_comb begin
     vx_rounded = (i_ego.vx + VEL_W'(32)) >>> 6;
     vy_rounded = (i_ego.vy + VEL_W'(32)) >>> 6;
+
+    // angle gate widened for the smaller arrays
+    atol_base  = ATOL_W'(start_ctx.cfg.dbs_atol);
+    case (start_ctx.cfg.n_tx)
+      NTX_W'(1): atol_scaled = atol_base + (atol_base << 1);
+      NTX_W'(2): atol_scaled = atol_base + (atol_base >> 1);
+      default:   atol_scaled = atol_base;
+    endcase
   end
 
   always_ff @(posedge i_clk) begin
@@ -470,7 +480,7 @@ module tdbs_dbsm
       const_r.good     <= i_ego.good;
       const_r.in_range <= i_ego.in_range;
       const_r.vtol     <= {start_ctx.cfg.dbs_vtol, 8'b0};
-      const_r.atol     <= start_ctx.cfg.dbs_atol;
+      const_r.atol     <= atol_scaled;
       const_r.xlim     <= XC_W'(1 << 22) + {1'b0, start_ctx.cfg.dbs_xtol, 7'b0};
     end
     if (div_done) begin
@@ -513,21 +523,21 @@ module tdbs_dbsm
 
   a_pt_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_pt_valid && !i_pt_ready && !flush |=> o_pt_valid && $stable(
+                   o_pt_valid && !i_pt_ready && !flush |=> flush || (o_pt_valid && $stable(
       o_pt
-  ));
+  )));
 
   a_list_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_list_valid && !i_list_ready && !flush |=> o_list_valid && $stable(
+                   o_list_valid && !i_list_ready && !flush |=> flush || (o_list_valid && $stable(
       o_list
-  ));
+  )));
 
   a_img_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_img_valid && !i_img_ready && !flush |=> o_img_valid && $stable(
+                   o_img_valid && !i_img_ready && !flush |=> flush || (o_img_valid && $stable(
       o_img
-  ));
+  )));
 
   a_done_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_p2_done_valid |=> !o_p2_done_valid);

@@ -79,7 +79,7 @@ module tdbs_dbsm_classify
   always_comb begin
     take_plus = dist_plus_2 <= dist_minus_2;
     distance  = take_plus ? dist_plus_2 : dist_minus_2;
-    angle_ok  = distance <= (ANG_W + 1)'(i_const.atol);
+    angle_ok  = ATOL_W'(distance) <= i_const.atol;
     dbs       = i_const.good && i_const.in_range && !side_2.mover && side_2.x_ok && angle_ok;
   end
 

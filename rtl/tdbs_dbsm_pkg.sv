@@ -12,6 +12,7 @@ package tdbs_dbsm_pkg;
   localparam int VEL_W = 24;
   localparam int PRED_W = 27;
   localparam int ANG_W = 16;
+  localparam int ATOL_W = ANG_W + 2;
   localparam int Z_W = 24;
   localparam int SIG_W = 11;
   localparam int TRIG_ADDR_W = 11;
@@ -54,7 +55,7 @@ package tdbs_dbsm_pkg;
     logic                    good;
     logic                    in_range;
     logic [VEL_W-1:0]        vtol;
-    logic [ANG_W-1:0]        atol;
+    logic [ATOL_W-1:0]       atol;
     logic [XC_W-1:0]         xlim;
   } frame_const_t;
 
