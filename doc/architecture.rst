@@ -74,7 +74,7 @@ tdbs_ego     detection list, CAN at the mount point,         ≤ 40,000 cycles  
              staleness gate, CORDIC vectoring, health
 tdbs_dbsm    unwrap, 1/v_s, arcsine CORDIC, mover test,      1 cell/cycle               row buffer 2 × 600 in 8 banks
              splat, image rows, target list
-tdbs_grid    pose, polar-to-world rotation, scrolling        1 cell/cycle               8,192 × 128 b
+tdbs_grid    pose, polar-to-world rotation, scrolling        1 cell per 2 cycles        4,096 × 256 b
              256 × 256 grid, decay, write-out
 tdbs_dma     AXI4 master, 16 + 16 credits, W order FIFO,     1 beat/cycle each way      small FIFOs
              image, grid and list writers, ring
@@ -181,10 +181,19 @@ in the same cycle. Results of one Doppler bin reach the dbf store for range
 offsets 0 to 3 back to back, so one 128-bit word per bin is written with the
 fourth offset.
 
-The grid merges one mapped cell per cycle at an arbitrary word, each merge
-reading and writing that word, so it keeps its 1R1W register files. The cube
-reorder buffer writes R beats as they arrive while it releases others, and
-it keeps its register files as well.
+The grid is a one-port RAM of 4,096 words of sixteen cells. A merge reads
+its word and writes it back in the next cycle, so the grid takes one cell
+every other cycle. The decay pass reads and writes every word in 8,192
+cycles. A merge rate of one cell a cycle would need a read and a
+write in every cycle, at an arbitrary word, and so 128 register files
+instead of 16 RAMs. The lower rate costs little. At 128 × 64 × 12 a pass-2
+row takes max(2·N_d, 115) cycles instead of max(N_d, 115), about 1,700
+cycles in total. At full size the 131,072 cells take 262,144 cycles
+instead of 131,072, while the end-of-frame target allows about 2.35 million
+cycles, of which pass 1 uses about 0.8 million.
+
+The cube reorder buffer writes R beats as they arrive while it releases
+others, so it keeps its register files.
 
 The table lists the macros of each unit at full size, as counted from a
 Yosys elaboration of the synthesis file list. Area is the macro area of the
@@ -204,7 +213,7 @@ tdbs_cfar    fakeram_256x128                                 3        4,128
 tdbs_dbf     fakeram_256x128                                 3        4,128
 tdbs_ego     fakeram_256x64, fakeram_256x128                 6        5,504
 tdbs_dbsm    fakeregfile_128x64, fakeregfile_64x64          20        5,320
-tdbs_grid    fakeregfile_128x64                            128       35,224
+tdbs_grid    fakeram7_256x256                               16       44,030
 tdbs_dma     fakeregfile_32x46                              12          989
-total                                                      217      150,925
+total                                                      105      159,731
 ===========  ==========================================  =====  ===========

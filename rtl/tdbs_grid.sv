@@ -60,6 +60,7 @@ module tdbs_grid
   logic               stop;
   logic               start;
   logic               accept;
+  logic               cell_in;
   logic               pose_start;
   logic               pose_done;
   logic               pose_busy;
@@ -76,6 +77,7 @@ module tdbs_grid
   assign stop       = i_flush || i_soft_reset;
   assign start      = state_r == ST_IDLE && i_p2_start_valid && !stop;
   assign accept     = i_pt_valid && ready_r;
+  assign cell_in    = accept && state_r == ST_MERGE && !stop;
   assign units_busy = pose_busy || rot_busy || store_busy || out_busy;
   assign unused_ego = i_ego;
 
@@ -143,7 +145,11 @@ module tdbs_grid
       start_pending_nxt = 1'b1;
     end
 
+    // The store merges one cell per two cycles
     ready_nxt = state_nxt == ST_MERGE || state_nxt == ST_FLUSH || (state_nxt == ST_IDLE && stop);
+    if (state_nxt == ST_MERGE && cell_in) begin
+      ready_nxt = 1'b0;
+    end
     if (state_r == ST_MERGE && accept && i_pt.last) begin
       ready_nxt = stop;
     end
@@ -233,9 +239,6 @@ module tdbs_grid
   // ===========================================================================
   // Rotation to world
   // ===========================================================================
-  logic cell_in;
-
-  assign cell_in = accept && state_r == ST_MERGE && !stop;
 
   tdbs_grid_rot #(
       .ROT_W (ROT_W),

@@ -2,11 +2,13 @@
 // tdbs_grid_store.sv : grid storage, decay pass and max-hold merge
 // =============================================================================
 
-// Word {row, column / 8} holds eight cells, column c in lane c mod 8. Decay
-// and merge share one read-modify-write pipeline: read in S0, modify in S1,
-// write from W. A word read while one of the two writes ahead of it is to
-// the same word takes that write's data instead, and the RAM read is
-// skipped when it would meet the write on the same edge.
+// The grid sits in a one-port RAM whose word {row, column / 16} holds
+// sixteen cells, column c in lane c mod 16. Decay and merge share one
+// read-modify-write pipeline: read in S0, then modify and write back in S1
+// as the word leaves the RAM. An operation takes two cycles, so cells
+// arrive at most every other cycle and the decay pass issues a word every
+// other cycle. A read always follows the write before it, so it needs no
+// bypass. Write-out reads return half a word, eight cells.
 module tdbs_grid_store
   import tdbs_pkg::*;
 #(
@@ -50,31 +52,37 @@ module tdbs_grid_store
     OP_MERGE
   } op_e;
 
-  localparam logic [ADDR_W-1:0] LAST_ADDR = '1;
+  localparam int unsigned RAM_LANES = 2 * LANES;
+  localparam int unsigned RAM_WORD_W = RAM_LANES * LOG_W;
+  localparam int unsigned RAM_ADDR_W = ADDR_W - 1;
+  localparam logic [RAM_ADDR_W-1:0] LAST_ADDR = '1;
 
   // ===========================================================================
   // Decay address generator
   // ===========================================================================
-  logic                     gen_active_r;
-  logic                     gen_active_nxt;
-  logic        [ADDR_W-1:0] gen_addr_r;
-  logic        [ADDR_W-1:0] gen_addr_nxt;
-  logic                     gen_clear_r;
-  logic        [       7:0] gen_origin_x_r;
-  logic        [       7:0] gen_origin_y_r;
-  logic signed [       9:0] gen_shift_x_r;
-  logic signed [       9:0] gen_shift_y_r;
-  logic        [ LOG_W-1:0] decay_r;
-  logic                     issued_r;
-  logic                     issued_nxt;
+  logic                         gen_active_r;
+  logic                         gen_active_nxt;
+  logic                         gen_issue_r;
+  logic                         gen_issue_nxt;
+  logic        [RAM_ADDR_W-1:0] gen_addr_r;
+  logic        [RAM_ADDR_W-1:0] gen_addr_nxt;
+  logic                         gen_clear_r;
+  logic        [           7:0] gen_origin_x_r;
+  logic        [           7:0] gen_origin_y_r;
+  logic signed [           9:0] gen_shift_x_r;
+  logic signed [           9:0] gen_shift_y_r;
+  logic        [     LOG_W-1:0] decay_r;
+  logic                         issued_r;
+  logic                         issued_nxt;
 
-  logic        [       7:0] gen_row;
-  logic        [       4:0] gen_word;
-  logic                     row_keep;
-  logic        [ LANES-1:0] gen_keep;
+  logic        [           7:0] gen_row;
+  logic        [           3:0] gen_word;
+  logic                         row_keep;
+  logic        [ RAM_LANES-1:0] gen_keep;
 
   always_comb begin
     gen_active_nxt = gen_active_r;
+    gen_issue_nxt  = 1'b0;
     gen_addr_nxt   = gen_addr_r;
     issued_nxt     = 1'b0;
 
@@ -82,15 +90,20 @@ module tdbs_grid_store
       gen_active_nxt = 1'b1;
       gen_addr_nxt   = '0;
     end else if (gen_active_r) begin
-      gen_addr_nxt = gen_addr_r + 1'b1;
-      if (gen_addr_r == LAST_ADDR) begin
-        gen_active_nxt = 1'b0;
-        issued_nxt     = 1'b1;
+      gen_issue_nxt = !gen_issue_r;
+      if (gen_issue_r) begin
+        gen_addr_nxt = gen_addr_r + 1'b1;
+        if (gen_addr_r == LAST_ADDR) begin
+          gen_active_nxt = 1'b0;
+          gen_issue_nxt  = 1'b0;
+          issued_nxt     = 1'b1;
+        end
       end
     end
 
     if (i_abort) begin
       gen_active_nxt = 1'b0;
+      gen_issue_nxt  = 1'b0;
       issued_nxt     = 1'b0;
     end
   end
@@ -98,9 +111,11 @@ module tdbs_grid_store
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       gen_active_r <= 1'b0;
+      gen_issue_r  <= 1'b0;
       issued_r     <= 1'b0;
     end else begin
       gen_active_r <= gen_active_nxt;
+      gen_issue_r  <= gen_issue_nxt;
       issued_r     <= issued_nxt;
     end
   end
@@ -129,11 +144,11 @@ module tdbs_grid_store
   endfunction
 
   always_comb begin
-    gen_row  = gen_addr_r[ADDR_W-1:5];
-    gen_word = gen_addr_r[4:0];
+    gen_row  = gen_addr_r[RAM_ADDR_W-1:4];
+    gen_word = gen_addr_r[3:0];
     row_keep = !gen_clear_r && keeps(gen_row, gen_origin_y_r, gen_shift_y_r);
-    for (int lane = 0; lane < LANES; lane++) begin
-      gen_keep[lane] = row_keep && keeps({gen_word, 3'(lane)}, gen_origin_x_r, gen_shift_x_r);
+    for (int lane = 0; lane < RAM_LANES; lane++) begin
+      gen_keep[lane] = row_keep && keeps({gen_word, 4'(lane)}, gen_origin_x_r, gen_shift_x_r);
     end
   end
 
@@ -165,28 +180,22 @@ module tdbs_grid_store
   // ===========================================================================
   // S0: read
   // ===========================================================================
-  logic              s0_valid_r;
-  logic              s0_valid_nxt;
-  op_e               s0_op_r;
-  op_e               s0_op_nxt;
-  logic [ADDR_W-1:0] s0_addr_r;
-  logic [ADDR_W-1:0] s0_addr_nxt;
-  logic [       2:0] s0_lane_r;
-  logic [       2:0] s0_lane_nxt;
-  logic [ LOG_W-1:0] s0_power_r;
-  logic [ LANES-1:0] s0_keep_r;
+  logic                  s0_valid_r;
+  logic                  s0_valid_nxt;
+  op_e                   s0_op_r;
+  op_e                   s0_op_nxt;
+  logic [RAM_ADDR_W-1:0] s0_addr_r;
+  logic [RAM_ADDR_W-1:0] s0_addr_nxt;
+  logic [           3:0] s0_lane_r;
+  logic [           3:0] s0_lane_nxt;
+  logic [     LOG_W-1:0] s0_power_r;
+  logic [ RAM_LANES-1:0] s0_keep_r;
 
-  logic              w_valid_r;
-  logic [ADDR_W-1:0] w_addr_r;
-  logic [WORD_W-1:0] w_data_r;
-  logic              wp_valid_r;
-  logic [ADDR_W-1:0] wp_addr_r;
-  logic [WORD_W-1:0] wp_data_r;
-
-  logic              s0_ren;
-  logic              ram_ren;
-  logic [ADDR_W-1:0] ram_raddr;
-  logic [WORD_W-1:0] ram_rdata;
+  logic                  ram_en;
+  logic                  ram_we;
+  logic [RAM_ADDR_W-1:0] ram_addr;
+  logic [RAM_WORD_W-1:0] ram_rdata;
+  logic                  out_half_r;
 
   always_comb begin
     s0_valid_nxt = 1'b0;
@@ -194,12 +203,12 @@ module tdbs_grid_store
     s0_addr_nxt  = gen_addr_r;
     s0_lane_nxt  = '0;
     if (gen_active_r) begin
-      s0_valid_nxt = 1'b1;
+      s0_valid_nxt = gen_issue_r;
     end else if (i_cell_valid && place_inside) begin
       s0_valid_nxt = 1'b1;
       s0_op_nxt    = OP_MERGE;
-      s0_addr_nxt  = {place_row, place_col[7:3]};
-      s0_lane_nxt  = place_col[2:0];
+      s0_addr_nxt  = {place_row, place_col[7:4]};
+      s0_lane_nxt  = place_col[3:0];
     end
     if (i_abort) begin
       s0_valid_nxt = 1'b0;
@@ -220,38 +229,21 @@ module tdbs_grid_store
     s0_lane_r  <= s0_lane_nxt;
     s0_power_r <= i_power;
     s0_keep_r  <= gen_keep;
+    if (i_out_ren) begin
+      out_half_r <= i_out_raddr[0];
+    end
   end
 
-  assign s0_ren    = s0_valid_r && !(w_valid_r && w_addr_r == s0_addr_r);
-  assign ram_ren   = s0_ren || i_out_ren;
-  assign ram_raddr = i_out_ren ? i_out_raddr : s0_addr_r;
-
-  tdbs_ram_1r1w #(
-      .DEPTH(1 << ADDR_W),
-      .WIDTH(WORD_W)
-  ) u_ram (
-      .i_clk  (i_clk),
-      .i_wen  (w_valid_r),
-      .i_waddr(w_addr_r),
-      .i_wdata(w_data_r),
-      .i_ren  (ram_ren),
-      .i_raddr(ram_raddr),
-      .o_rdata(ram_rdata)
-  );
-
-  assign o_rdata = ram_rdata;
-
   // ===========================================================================
-  // S1: modify
+  // S1: modify and write
   // ===========================================================================
-  logic              s1_valid_r;
-  op_e               s1_op_r;
-  logic [ADDR_W-1:0] s1_addr_r;
-  logic [       2:0] s1_lane_r;
-  logic [ LOG_W-1:0] s1_power_r;
-  logic [ LANES-1:0] s1_keep_r;
-  logic [WORD_W-1:0] s1_base;
-  logic [WORD_W-1:0] s1_word;
+  logic                  s1_valid_r;
+  op_e                   s1_op_r;
+  logic [RAM_ADDR_W-1:0] s1_addr_r;
+  logic [           3:0] s1_lane_r;
+  logic [     LOG_W-1:0] s1_power_r;
+  logic [ RAM_LANES-1:0] s1_keep_r;
+  logic [RAM_WORD_W-1:0] s1_word;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -269,28 +261,17 @@ module tdbs_grid_store
     s1_keep_r  <= s0_keep_r;
   end
 
-  // newest copy of the word
   always_comb begin
-    if (w_valid_r && w_addr_r == s1_addr_r) begin
-      s1_base = w_data_r;
-    end else if (wp_valid_r && wp_addr_r == s1_addr_r) begin
-      s1_base = wp_data_r;
-    end else begin
-      s1_base = ram_rdata;
-    end
-  end
-
-  always_comb begin
-    for (int lane = 0; lane < LANES; lane++) begin
+    for (int lane = 0; lane < RAM_LANES; lane++) begin
       logic [LOG_W-1:0] value;
-      value = s1_base[lane*LOG_W+:LOG_W];
+      value = ram_rdata[lane*LOG_W+:LOG_W];
       if (s1_op_r == OP_DECAY) begin
         if (s1_keep_r[lane] && value > decay_r) begin
           s1_word[lane*LOG_W+:LOG_W] = value - decay_r;
         end else begin
           s1_word[lane*LOG_W+:LOG_W] = '0;
         end
-      end else if (3'(lane) == s1_lane_r && s1_power_r > value) begin
+      end else if (4'(lane) == s1_lane_r && s1_power_r > value) begin
         s1_word[lane*LOG_W+:LOG_W] = s1_power_r;
       end else begin
         s1_word[lane*LOG_W+:LOG_W] = value;
@@ -299,27 +280,36 @@ module tdbs_grid_store
   end
 
   // ===========================================================================
-  // W: write
+  // RAM
   // ===========================================================================
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      w_valid_r  <= 1'b0;
-      wp_valid_r <= 1'b0;
+  always_comb begin
+    ram_en = s1_valid_r || s0_valid_r || i_out_ren;
+    ram_we = s1_valid_r;
+    if (s1_valid_r) begin
+      ram_addr = s1_addr_r;
+    end else if (i_out_ren) begin
+      ram_addr = i_out_raddr[ADDR_W-1:1];
     end else begin
-      w_valid_r  <= s1_valid_r;
-      wp_valid_r <= w_valid_r;
+      ram_addr = s0_addr_r;
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    w_addr_r  <= s1_addr_r;
-    w_data_r  <= s1_word;
-    wp_addr_r <= w_addr_r;
-    wp_data_r <= w_data_r;
-  end
+  tdbs_ram_sp #(
+      .DEPTH(1 << RAM_ADDR_W),
+      .WIDTH(RAM_WORD_W)
+  ) u_ram (
+      .i_clk  (i_clk),
+      .i_en   (ram_en),
+      .i_we   (ram_we),
+      .i_addr (ram_addr),
+      .i_wdata(s1_word),
+      .o_rdata(ram_rdata)
+  );
+
+  assign o_rdata        = ram_rdata[out_half_r*WORD_W+:WORD_W];
 
   assign o_decay_issued = issued_r;
-  assign o_busy         = gen_active_r || s0_valid_r || s1_valid_r || w_valid_r;
+  assign o_busy         = gen_active_r || s0_valid_r || s1_valid_r;
 
   // ===========================================================================
   // Assertions
@@ -328,9 +318,11 @@ module tdbs_grid_store
   a_one_reader :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_out_ren && s0_valid_r));
 
-  a_no_read_at_write :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   ram_ren && w_valid_r |-> ram_raddr != w_addr_r);
+  a_one_access :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(s1_valid_r && (s0_valid_r || i_out_ren)));
+
+  a_cell_spacing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cell_valid |=> !i_cell_valid);
 
   a_no_cells_in_decay :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_cell_valid && gen_active_r));
@@ -339,7 +331,7 @@ module tdbs_grid_store
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_decay_start |-> !o_busy);
 
   a_out_reads_quiet :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_out_ren |-> !w_valid_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_out_ren |-> !s1_valid_r);
 
   a_decay_runs_through :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

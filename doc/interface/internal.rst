@@ -41,7 +41,9 @@ cfar → dbf             cfar_dec_t    One decision per cell with its POWER, ran
 dbf → ego              det_t         Detected cells in decision order, all sent before pass 1 reports
                                      done; ``last`` on the frame's final detection. A frame without
                                      detections sends none.
-dbsm → grid            polar_t       One mapped cell per cell of the cell map, in cell-map order.
+dbsm → grid            polar_t       One mapped cell per cell of the cell map, in cell-map order. The
+                                     grid takes at most one cell every other cycle, because each merge
+                                     reads and writes a word of its one-port grid RAM.
 dbsm → dma             img_beat_t    75 beats a row (8 pixels a beat, pixel 8i in bits 15:0), rows 0 to
                                      N_r − 1; ``last`` on the frame's final beat.
 dbsm → dma             list_beat_t   One beat per target entry (``entry`` = 1); the frame's final beat
