@@ -356,7 +356,7 @@ async def test_motion(dut):
 
 @cocotb.test()
 async def test_full_rate(dut):
-    """One cell a cycle in, one beat a cycle out, and a pass of about 8,192 cycles."""
+    """One cell every other cycle in, one beat a cycle out, and a decay pass of about 8,192 cycles."""
     bench = Bench(dut, 21, p_valid=1.0, p_ready=1.0)
     await bench.start()
     rng = random.Random(22)
@@ -372,7 +372,7 @@ async def test_full_rate(dut):
         dut._log.info("write-out %d cycles for %d beats, start to write-out %d cycles",
                       span, BEATS, merge)
         assert span <= BEATS + 2, f"write-out took {span} cycles"
-        assert merge <= DECAY_BOUND + len(cells) + 60, f"decay and merge took {merge} cycles"
+        assert merge <= DECAY_BOUND + 2 * len(cells) + 60, f"decay and merge took {merge} cycles"
 
 
 @cocotb.test()
