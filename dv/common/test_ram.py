@@ -116,7 +116,7 @@ CONFIGS = [
     ("tdbs_ram_1r1w", 64, 32, None),
     ("tdbs_ram_1r1w", 600, 40, "128x64"),
     ("tdbs_ram_1r1w", 64, 100, "64x64"),
-    ("tdbs_ram_1r1w", 32, 90, "32x46"),
+    ("tdbs_ram_1r1w", 32, 180, "32x46"),
 ]
 
 
