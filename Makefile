@@ -46,7 +46,7 @@ ORFS_QUERY  = $(ORFS_MAKE) -s --no-print-directory
 STA_NETLIST = $(BUILD)/syn/results/asap7/$(DESIGN_NAME)/base/1_2_yosys.v
 STA_DIR     = $(BUILD)/syn/sta/$(DESIGN_NAME)
 
-.PHONY: all lint elab test formal latency test-long mutants venv format format-check synth sta pnr clean
+.PHONY: all lint elab test coverage formal latency test-long mutants venv format format-check synth sta pnr clean
 
 all: lint elab test
 
@@ -83,8 +83,20 @@ elab:
 # Tests
 # =============================================================================
 # Tests of one file share a worker, because they share a build folder
+CI_TESTS  = -q -n $(TEST_JOBS) --dist loadfile dv --ignore=dv/formal
+
 test: $(VENV)/.done
-	$(PYTHON) -m pytest -q -n $(TEST_JOBS) --dist loadfile dv --ignore=dv/formal
+	$(PYTHON) -m pytest $(CI_TESTS)
+
+# The tests of make test, with all their checks, on coverage builds, then the
+# code and functional coverage report. The report runs after failing tests too,
+# and the target fails if either does, so CI can run it in place of make test.
+coverage: $(VENV)/.done
+	rm -rf $(BUILD)/coverage/data $(BUILD)/coverage/fcov
+	status=0; \
+	TDBS_COVERAGE=1 $(PYTHON) -m pytest $(CI_TESTS) || status=$$?; \
+	$(PYTHON) dv/coverage/report.py || status=$$?; \
+	exit $$status
 
 # SymbiYosys proofs of descriptor ownership, staged-set atomicity and cube reordering
 formal: $(VENV)/.done

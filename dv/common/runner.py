@@ -3,6 +3,8 @@
 # =============================================================================
 
 import inspect
+import itertools
+import os
 import zlib
 from pathlib import Path
 
@@ -25,6 +27,38 @@ BUILD_ARGS = [
     "--x-initial",
     "unique",
 ]
+
+# =============================================================================
+# Coverage builds
+# =============================================================================
+# TDBS_COVERAGE=1 builds every testbench with line, branch and toggle coverage,
+# and every simulation writes its own counts file under build/coverage/data.
+# The Verilator class itself is wrapped, so that testbenches which call the
+# cocotb runner directly get their own file too.
+COVERAGE = bool(os.environ.get("TDBS_COVERAGE"))
+COVERAGE_DIR = ROOT / "build" / "coverage"
+COVERAGE_CONFIG = ROOT / "dv" / "coverage" / "coverage.vlt"
+_coverage_runs = itertools.count()
+
+
+def _coverage_file(kwargs):
+    where = Path(kwargs.get("test_dir") or kwargs.get("build_dir") or ".")
+    name = "-".join(where.resolve().parts[-2:])
+    data = COVERAGE_DIR / "data"
+    data.mkdir(parents=True, exist_ok=True)
+    return data / f"{name}-{os.getpid()}-{next(_coverage_runs)}.dat"
+
+
+if COVERAGE:
+    BUILD_ARGS += ["--coverage-line", "--coverage-toggle", str(COVERAGE_CONFIG)]
+    SIM_BUILD = COVERAGE_DIR / "sim"
+    _plain_test = cocotb_runner.Verilator.test
+
+    def _test_with_coverage(self, *args, plusargs=(), **kwargs):
+        plusargs = list(plusargs) + [f"+verilator+coverage+file+{_coverage_file(kwargs)}"]
+        return _plain_test(self, *args, plusargs=plusargs, **kwargs)
+
+    cocotb_runner.Verilator.test = _test_with_coverage
 
 
 # =============================================================================

@@ -3,12 +3,13 @@
 # =============================================================================
 
 import logging
+import os
 import random
 
 import cocotb
 import numpy as np
 from cocotb.handle import Immediate
-from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge, Timer
+from cocotb.triggers import ClockCycles, Event, FallingEdge, RisingEdge, Timer
 from cocotbext.axi import AxiLiteBus, AxiLiteMaster, AxiStreamBus, AxiStreamFrame, AxiStreamSource
 
 from dv.common.tb import CLOCK_NS, start_clock
@@ -16,6 +17,7 @@ from dv.model.config import REG
 from dv.model.top import TopModel, staged_writes
 from dv.scene.stream import unpack_tdata
 
+from . import fcov
 from .dram import Dram
 from .host import Host
 
@@ -58,6 +60,9 @@ class TopEnv:
         self.irq_log = []
         cocotb.start_soon(self._beat_monitor())
         cocotb.start_soon(self._irq_monitor())
+        self.model = None
+        if fcov.ENABLED:
+            cocotb.start_soon(self._coverage_at_end())
 
     def attach_axil(self):
         self.axil = AxiLiteMaster(AxiLiteBus.from_prefix(self.dut, "s_axil"), self.dut.clk, self.dut.rst_n,
@@ -154,6 +159,13 @@ class TopEnv:
             await RisingEdge(self.dut.irq)
             self.irq_log.append(self.cycle())
 
+    async def _coverage_at_end(self):
+        # cocotb cancels this task when the test ends, so the bins are sampled then
+        try:
+            await Event().wait()
+        finally:
+            fcov.write(self, os.path.basename(os.getcwd()))
+
     def latency(self, last_beat_cycle):
         """Cycles from a last ADC beat to the next interrupt."""
         later = [c for c in self.irq_log if c > last_beat_cycle]
@@ -217,6 +229,7 @@ class TopEnv:
     # model
     def build_model(self, since_reset=True):
         """Feed the logs since the last reset to a TopModel, in cycle order."""
+        fcov.before_model()
         start = self.reset_log[-1] if (since_reset and self.reset_log) else -1
         captures = {c.record["seq"]: c for c in self.host.captures}
         oracle = lambda seq: captures[seq].record["reason"] if seq in captures else None  # noqa: E731
@@ -250,4 +263,5 @@ class TopEnv:
             else:
                 model.beat(cycle, event[1], unpack_tdata(event[2]))
         model.finish(self.cycle())
+        self.model = model
         return model

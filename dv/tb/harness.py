@@ -10,7 +10,7 @@ from pathlib import Path
 
 from cocotb_tools.runner import get_results, get_runner
 
-from dv.common.runner import BUILD_ARGS, ROOT, read_filelist
+from dv.common.runner import BUILD_ARGS, COVERAGE, COVERAGE_DIR, ROOT, read_filelist
 
 
 def _path(name, default):
@@ -22,7 +22,8 @@ def _path(name, default):
 # TDBS_RTL_DIR points at a copy of rtl/ to simulate a fixed snapshot of the design.
 RTL_DIR = _path("TDBS_RTL_DIR", ROOT / "rtl")
 # TDBS_BUILD_DIR keeps a second build apart from the default one.
-BUILD_DIR = _path("TDBS_BUILD_DIR", ROOT / "build" / "dv" / ("top" if RTL_DIR == ROOT / "rtl" else "top_snapshot"))
+BUILD_DIR = _path("TDBS_BUILD_DIR", (COVERAGE_DIR if COVERAGE else ROOT / "build") / "dv"
+                  / ("top" if RTL_DIR == ROOT / "rtl" else "top_snapshot"))
 WRAPPER = ROOT / "dv" / "tb" / "tdbs_tb_top.sv"
 TOPLEVEL = "tdbs_tb_top"
 

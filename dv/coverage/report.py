@@ -1,0 +1,254 @@
+#!/usr/bin/env python3
+# =============================================================================
+# report.py : merge and print code and functional coverage
+# =============================================================================
+
+import json
+import re
+import subprocess
+import sys
+from collections import defaultdict
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+sys.path.insert(0, str(ROOT))
+
+from dv.tb import fcov  # noqa: E402
+
+COVERAGE = ROOT / "build" / "coverage"
+EXCLUSIONS = ROOT / "dv" / "coverage" / "exclusions.txt"
+UNITS = ("ingest", "itfm", "rfft", "cube", "dfft", "cfar", "dbf", "ego", "dbsm", "grid", "dma", "ctl",
+         "common", "top")
+GOAL = 90.0
+
+# Arms of every if and case. Verilator marks an if's arms as branch points, a
+# case item as a line point named "case", and the taken arm of an if whose else
+# holds another if as a line point named "elsif".
+ARM_COMMENTS = ("case", "elsif")
+
+POINT = re.compile(r"^C '(?P<keys>[^']*)' (?P<count>\d+)$")
+
+
+class ReportError(Exception):
+    pass
+
+
+# =============================================================================
+# Inputs
+# =============================================================================
+def unit_of(path):
+    """The unit of an RTL file, or None for macro models and testbench files."""
+    if "rtl" not in Path(path).parts:
+        return None
+    sub = rtl_path(path).split("/")[1:]
+    if sub[0] in ("common", "pkg"):
+        return "common"
+    if sub[0] != Path(path).name:
+        return None
+    match = re.match(r"tdbs_([a-z0-9]+)", Path(path).stem)
+    if match and match.group(1) in UNITS:
+        return match.group(1)
+    raise ReportError(f"{path}: no unit for this RTL file")
+
+
+def rtl_path(path):
+    """The path from rtl/ on, the same for every worktree or snapshot."""
+    parts = Path(path).parts
+    start = len(parts) - 1 - parts[::-1].index("rtl")
+    return "/".join(parts[start:])
+
+
+def read_points(path):
+    points = []
+    for number, line in enumerate(Path(path).read_text(errors="replace").splitlines(), 1):
+        if number == 1 and line.startswith("# SystemC::Coverage"):
+            continue
+        match = POINT.match(line)
+        if not match:
+            raise ReportError(f"{path}:{number}: unparsed line {line[:80]!r}")
+        keys = {}
+        for field in match.group("keys").split("\x01")[1:]:
+            key, _, value = field.partition("\x02")
+            keys[key] = value
+        for key in ("f", "l", "t"):
+            if key not in keys:
+                raise ReportError(f"{path}:{number}: coverage point without '{key}'")
+        points.append((keys, int(match.group("count"))))
+    return points
+
+
+def span_lines(keys):
+    """Source lines of a point: its S list (e.g. 4-5,9), or its own line."""
+    text = keys.get("S")
+    if not text:
+        return [int(keys["l"])]
+    lines = []
+    for part in text.split(","):
+        low, _, high = part.partition("-")
+        lines.extend(range(int(low), int(high or low) + 1))
+    return lines
+
+
+def read_exclusions():
+    """{file: [(first, last, reason)]} from the exclusion list."""
+    table = defaultdict(list)
+    for number, line in enumerate(EXCLUSIONS.read_text().splitlines(), 1):
+        line = line.strip()
+        if not line or line.startswith("#"):
+            continue
+        match = re.match(r"^(rtl/\S+\.sv):(\d+)(?:-(\d+))?\s+(\S.*)$", line)
+        if not match:
+            raise ReportError(f"{EXCLUSIONS.name}:{number}: expected 'rtl/FILE.sv:LINE[-LINE] reason'")
+        name, first, last, reason = match.group(1), int(match.group(2)), match.group(3), match.group(4)
+        last = int(last) if last else first
+        source = ROOT / name
+        if not source.exists() or last < first or last > len(source.read_text().splitlines()):
+            raise ReportError(f"{EXCLUSIONS.name}:{number}: {name}:{first}-{last} is not in the RTL")
+        table[name].append((first, last, reason))
+    return table
+
+
+def excluded(table, rel, line):
+    return any(first <= line <= last for first, last, _ in table.get(rel, ()))
+
+
+# =============================================================================
+# Code coverage
+# =============================================================================
+def code_coverage():
+    data = sorted((COVERAGE / "data").glob("*.dat"))
+    if not data:
+        raise ReportError(f"no coverage files in {COVERAGE / 'data'}")
+    merged = COVERAGE / "merged.dat"
+    run = subprocess.run(["verilator_coverage", "--write", str(merged)] + [str(d) for d in data],
+                         capture_output=True, text=True)
+    if run.returncode != 0 or not merged.exists():
+        raise ReportError(f"verilator_coverage merge failed: {run.stderr.strip()[:400]}")
+    subprocess.run(["verilator_coverage", "--write-info", str(COVERAGE / "merged.info"), str(merged)],
+                   check=True, capture_output=True)
+
+    exclusions = read_exclusions()
+    lines = defaultdict(dict)           # unit -> {(file, line): count}
+    arms = defaultdict(dict)            # unit -> {(file, line, column, comment): count}
+    toggles = defaultdict(dict)         # unit -> {(file, signal, edge): count}
+    for keys, count in read_points(merged):
+        unit = unit_of(keys["f"])
+        if unit is None:
+            continue
+        rel = rtl_path(keys["f"])
+        kind = keys["t"]
+        if kind == "toggle":
+            key = (rel, keys.get("o", ""), keys.get("l"))
+            toggles[unit][key] = toggles[unit].get(key, 0) + count
+            continue
+        if kind not in ("line", "branch"):
+            raise ReportError(f"{rel}:{keys['l']}: coverage point of unknown type {kind}")
+        if excluded(exclusions, rel, int(keys["l"])):
+            continue
+        for number in span_lines(keys):
+            if not excluded(exclusions, rel, number):
+                key = (rel, number)
+                lines[unit][key] = max(lines[unit].get(key, 0), count)
+        if kind == "branch" or keys.get("o") in ARM_COMMENTS:
+            key = (rel, int(keys["l"]), keys.get("n", ""), keys.get("o", ""))
+            arms[unit][key] = arms[unit].get(key, 0) + count
+    return lines, arms, toggles
+
+
+def percent(table):
+    hit = sum(1 for c in table.values() if c)
+    return hit, len(table), 100.0 * hit / len(table) if table else 0.0
+
+
+def print_code(lines, arms, toggles):
+    missing = [u for u in UNITS if u not in lines]
+    print("Code coverage (RTL only, unit and top-level testbenches merged)")
+    print(f"{'unit':8s} {'lines':>17s} {'branches':>17s} {'toggles':>19s}")
+    below = []
+    for unit in UNITS:
+        if unit in missing:
+            print(f"{unit:8s} {'no coverage data':>17s}")
+            continue
+        lh, lt, lp = percent(lines[unit])
+        bh, bt, bp = percent(arms[unit])
+        th, tt, tp = percent(toggles[unit])
+        mark = ""
+        if lp < GOAL or bp < GOAL:
+            mark = "  below 90 %"
+            below.append(unit)
+        print(f"{unit:8s} {lh:6d}/{lt:<6d}{lp:5.1f}% {bh:6d}/{bt:<6d}{bp:5.1f}% {th:7d}/{tt:<7d}{tp:5.1f}%{mark}")
+
+    with open(COVERAGE / "uncovered.txt", "w") as out:
+        for unit in UNITS:
+            for (rel, number), count in sorted(lines[unit].items()):
+                if not count:
+                    out.write(f"line   {rel}:{number}\n")
+            for (rel, number, column, comment), count in sorted(arms[unit].items()):
+                if not count:
+                    out.write(f"branch {rel}:{number} {comment} (point {column})\n")
+    print(f"uncovered lines and branches: {COVERAGE / 'uncovered.txt'}")
+    return missing, below
+
+
+# =============================================================================
+# Functional coverage
+# =============================================================================
+def functional_coverage():
+    files = sorted((COVERAGE / "fcov").glob("*.json"))
+    if not files:
+        raise ReportError(f"no functional coverage files in {COVERAGE / 'fcov'}")
+    hits = {name: 0 for name in fcov.BINS}
+    tests = set()
+    for path in files:
+        data = json.loads(path.read_text())
+        tests.add(data["test"])
+        for name, count in data["bins"].items():
+            if name not in hits:
+                raise ReportError(f"{path.name}: undeclared bin {name!r}")
+            hits[name] += count
+
+    # every top-level run that built an environment must have left its file
+    runs = COVERAGE / "dv" / "top" / "runs"
+    silent = [d.name for d in sorted(runs.glob("*")) if d.is_dir() and d.name not in tests] if runs.exists() else []
+    return hits, silent
+
+
+def print_functional(hits, silent):
+    print("Functional coverage (top-level tests)")
+    width = max(len(name) for name in hits)
+    for name, count in hits.items():
+        print(f"  {name:{width}s} {count:9d}")
+    empty = [name for name, count in hits.items() if not count]
+    print(f"{len(hits) - len(empty)} of {len(hits)} bins hit")
+    if empty:
+        print("never hit:")
+        for name in empty:
+            print(f"  {name}")
+    return empty
+
+
+def main():
+    try:
+        lines, arms, toggles = code_coverage()
+        missing, below = print_code(lines, arms, toggles)
+        print()
+        hits, silent = functional_coverage()
+        print_functional(hits, silent)
+    except ReportError as error:
+        print(f"coverage: {error}", file=sys.stderr)
+        return 1
+    status = 0
+    if missing:
+        print(f"coverage: no data for units {', '.join(missing)}", file=sys.stderr)
+        status = 1
+    if silent:
+        print(f"coverage: top-level runs without a functional coverage file: {', '.join(silent)}",
+              file=sys.stderr)
+        status = 1
+    if below:
+        print(f"units below the 90 % goal: {', '.join(below)}")
+    return status
+
+
+if __name__ == "__main__":
+    sys.exit(main())
