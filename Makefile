@@ -92,7 +92,7 @@ test: $(VENV)/.done
 # code and functional coverage report. The report runs after failing tests too,
 # and the target fails if either does, so CI can run it in place of make test.
 coverage: $(VENV)/.done
-	rm -rf $(BUILD)/coverage/data $(BUILD)/coverage/fcov
+	rm -rf $(BUILD)/coverage/data $(BUILD)/coverage/fcov $(BUILD)/coverage/runs.txt
 	status=0; \
 	TDBS_COVERAGE=1 $(PYTHON) -m pytest $(CI_TESTS) || status=$$?; \
 	$(PYTHON) dv/coverage/report.py || status=$$?; \

@@ -55,7 +55,11 @@ if COVERAGE:
     _plain_test = cocotb_runner.Verilator.test
 
     def _test_with_coverage(self, *args, plusargs=(), **kwargs):
-        plusargs = list(plusargs) + [f"+verilator+coverage+file+{_coverage_file(kwargs)}"]
+        path = _coverage_file(kwargs)
+        # listed first, so that a simulation that leaves no file is reported
+        with open(COVERAGE_DIR / "runs.txt", "a") as runs:
+            runs.write(f"{path}\n")
+        plusargs = list(plusargs) + [f"+verilator+coverage+file+{path}"]
         return _plain_test(self, *args, plusargs=plusargs, **kwargs)
 
     cocotb_runner.Verilator.test = _test_with_coverage

@@ -15,10 +15,13 @@ sys.path.insert(0, str(ROOT))
 
 from dv.tb import fcov  # noqa: E402
 
-COVERAGE = ROOT / "build" / "coverage"
+# the coverage folder of make coverage, or the one named on the command line
+COVERAGE = Path(sys.argv[1]).resolve() if len(sys.argv) > 1 else ROOT / "build" / "coverage"
 EXCLUSIONS = ROOT / "dv" / "coverage" / "exclusions.txt"
 UNITS = ("ingest", "itfm", "rfft", "cube", "dfft", "cfar", "dbf", "ego", "dbsm", "grid", "dma", "ctl",
-         "common", "top")
+         "common")
+# tdbs_top.sv only connects the units, so its row may be empty
+OPTIONAL = ("top",)
 GOAL = 90.0
 
 # Arms of every if and case. Verilator marks an if's arms as branch points, a
@@ -46,7 +49,7 @@ def unit_of(path):
     if sub[0] != Path(path).name:
         return None
     match = re.match(r"tdbs_([a-z0-9]+)", Path(path).stem)
-    if match and match.group(1) in UNITS:
+    if match and match.group(1) in UNITS + OPTIONAL:
         return match.group(1)
     raise ReportError(f"{path}: no unit for this RTL file")
 
@@ -119,6 +122,12 @@ def code_coverage():
     data = sorted((COVERAGE / "data").glob("*.dat"))
     if not data:
         raise ReportError(f"no coverage files in {COVERAGE / 'data'}")
+    runs = COVERAGE / "runs.txt"
+    if not runs.exists():
+        raise ReportError(f"{runs} is missing")
+    lost = [Path(line).name for line in runs.read_text().split() if not Path(line).exists()]
+    if lost:
+        raise ReportError(f"simulations without a coverage file: {', '.join(lost)}")
     merged = COVERAGE / "merged.dat"
     run = subprocess.run(["verilator_coverage", "--write", str(merged)] + [str(d) for d in data],
                          capture_output=True, text=True)
@@ -165,7 +174,7 @@ def print_code(lines, arms, toggles):
     print("Code coverage (RTL only, unit and top-level testbenches merged)")
     print(f"{'unit':8s} {'lines':>17s} {'branches':>17s} {'toggles':>19s}")
     below = []
-    for unit in UNITS:
+    for unit in UNITS + tuple(u for u in OPTIONAL if u in lines or u in toggles):
         if unit in missing:
             print(f"{unit:8s} {'no coverage data':>17s}")
             continue
@@ -179,7 +188,7 @@ def print_code(lines, arms, toggles):
         print(f"{unit:8s} {lh:6d}/{lt:<6d}{lp:5.1f}% {bh:6d}/{bt:<6d}{bp:5.1f}% {th:7d}/{tt:<7d}{tp:5.1f}%{mark}")
 
     with open(COVERAGE / "uncovered.txt", "w") as out:
-        for unit in UNITS:
+        for unit in UNITS + OPTIONAL:
             for (rel, number), count in sorted(lines[unit].items()):
                 if not count:
                     out.write(f"line   {rel}:{number}\n")
