@@ -133,8 +133,6 @@ def code_coverage():
                          capture_output=True, text=True)
     if run.returncode != 0 or not merged.exists():
         raise ReportError(f"verilator_coverage merge failed: {run.stderr.strip()[:400]}")
-    subprocess.run(["verilator_coverage", "--write-info", str(COVERAGE / "merged.info"), str(merged)],
-                   check=True, capture_output=True)
 
     exclusions = read_exclusions()
     lines = defaultdict(dict)           # unit -> {(file, line): count}
