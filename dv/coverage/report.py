@@ -180,7 +180,7 @@ def print_code(lines, arms, toggles):
         bh, bt, bp = percent(arms[unit])
         th, tt, tp = percent(toggles[unit])
         mark = ""
-        if lp < GOAL or bp < GOAL:
+        if unit in UNITS and (lp < GOAL or bp < GOAL):
             mark = "  below 90 %"
             below.append(unit)
         print(f"{unit:8s} {lh:6d}/{lt:<6d}{lp:5.1f}% {bh:6d}/{bt:<6d}{bp:5.1f}% {th:7d}/{tt:<7d}{tp:5.1f}%{mark}")
