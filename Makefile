@@ -35,7 +35,8 @@ PRIM_TOPS := tdbs_skid \
              tdbs_div_iter@FRAC=8
 
 PIP_PACKAGES := cocotb==2.1.0 cocotbext-axi==0.1.28 numpy scipy pytest pytest-xdist
-TEST_JOBS    ?= 4
+# one test a core: every simulation is single-threaded and needs under 0.5 GB
+TEST_JOBS    ?= $(shell nproc)
 
 DESIGN_NAME ?= tdbs_top
 export DESIGN_NAME
@@ -82,8 +83,9 @@ elab:
 # =============================================================================
 # Tests
 # =============================================================================
-# Tests of one file share a worker, because they share a build folder
-CI_TESTS  = -q -n $(TEST_JOBS) --dist loadfile dv --ignore=dv/formal
+# Workers take unit tests a file at a time and top-level cases one by one
+# (dv/conftest.py)
+CI_TESTS  = -q -n $(TEST_JOBS) --dist loadgroup --no-loadscope-reorder --durations=15 dv --ignore=dv/formal
 
 test: $(VENV)/.done
 	$(PYTHON) -m pytest $(CI_TESTS)
@@ -107,9 +109,9 @@ latency: $(VENV)/.done
 	TDBS_LATENCY=1 $(PYTHON) -m pytest -q dv/tb/test_top_latency.py
 	cat $(BUILD)/dv/top/latency.txt
 
-# Top-level cases too long for CI (full size, long sequences)
+# Top-level cases too long for CI (full size)
 test-long: $(VENV)/.done
-	TDBS_LONG=1 $(PYTHON) -m pytest -q -n $(TEST_JOBS) --dist loadfile -m long dv/tb
+	TDBS_LONG=1 $(PYTHON) -m pytest -q -n $(TEST_JOBS) --dist loadgroup --no-loadscope-reorder --durations=0 -m long dv/tb
 
 venv: $(VENV)/.done
 

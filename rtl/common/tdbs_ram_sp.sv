@@ -4,8 +4,8 @@
 
 // Read data appears the cycle after a read (i_en high, i_we low) and is
 // undefined in any other cycle. Arrays of up to 4,096 bits are flops. Larger
-// arrays are tiled from the one-port macro with the smallest total footprint
-// including its placement halo.
+// arrays are tiled from the one-port macro with the smallest cost, which is
+// the footprint including the placement halo plus a charge per macro.
 module tdbs_ram_sp #(
     parameter  int unsigned DEPTH  = 256,
     parameter  int unsigned WIDTH  = 32,
@@ -23,15 +23,22 @@ module tdbs_ram_sp #(
   // Macro table
   // ===========================================================================
   // Footprint is (width + 4 um) x (height + 4 um) in units of 0.01 um^2,
-  // which counts the 2 um macro halo on every side.
+  // which counts the 2 um macro halo on every side. Every macro is charged
+  // a further 300 um^2 for its straps and pin access, so that a few large
+  // macros win over many small ones of nearly the same area.
   localparam int unsigned FLOP_MAX_BITS = 4096;
-  localparam int unsigned NUM_MACROS = 3;
+  localparam int unsigned MACRO_CHARGE = 30000;
+  localparam int unsigned NUM_MACROS = 7;
 
   function automatic int unsigned macro_depth(int unsigned index);
     case (index)
       0:       return 2048;
       1:       return 256;
-      default: return 128;
+      2:       return 128;
+      3:       return 256;
+      4:       return 64;
+      5:       return 256;
+      default: return 256;
     endcase
   endfunction
 
@@ -39,6 +46,10 @@ module tdbs_ram_sp #(
     case (index)
       0:       return 39;
       1:       return 32;
+      2:       return 64;
+      3:       return 256;
+      4:       return 256;
+      5:       return 128;
       default: return 64;
     endcase
   endfunction
@@ -47,7 +58,11 @@ module tdbs_ram_sp #(
     case (index)
       0:       return 415070;
       1:       return 56856;
-      default: return 53043;
+      2:       return 53043;
+      3:       return 327800;
+      4:       return 189230;
+      5:       return 182336;
+      default: return 95312;
     endcase
   endfunction
 
@@ -56,7 +71,7 @@ module tdbs_ram_sp #(
     int unsigned slices;
     banks  = (DEPTH + macro_depth(index) - 1) / macro_depth(index);
     slices = (WIDTH + macro_width(index) - 1) / macro_width(index);
-    return banks * slices * macro_footprint(index);
+    return banks * slices * (macro_footprint(index) + MACRO_CHARGE);
   endfunction
 
   function automatic int unsigned best_macro();

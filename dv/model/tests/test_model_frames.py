@@ -150,7 +150,8 @@ def test_dc_removal_recursion():
 
 
 def test_saturation_weighting():
-    cfg = small_cfg(sat_thresh=3, sat_weight=0x4000)
+    # mitigation off, which would also flag the clipped samples as a burst
+    cfg = small_cfg(sat_thresh=3, sat_weight=0x4000, itfm_ctrl=0x000B_6020)
     samples = samples_for(cfg)
     samples[4, 0, 2, :10, 0] = 32767
     model = make_model(cfg)
@@ -312,3 +313,33 @@ def test_records_past_sixteen_are_counted():
     model.reg_write(10**7, REG["RING_DOORBELL"], 16)
     assert [f.desc_index for f in frames[:16]] == list(range(16))
     assert [f.seq for f in model.queue] == [f.seq for f in frames[16:]]
+
+
+def test_ring_lockout():
+    cfg = small_cfg()
+    model = TopModel(time_of)
+    for addr, value in staged_writes(cfg):
+        assert model.reg_write(0, addr, value) == OKAY
+    model.reg_write(0, REG["CTRL"], CTRL_ENABLE | CTRL_COMMIT)
+    samples = samples_for(cfg)
+    stream = Stream()
+    stream.frame(samples, 2, chirp_period(128))
+    cycles, tusers, data = stream.arrays()
+    for c, u, d in zip(cycles, tusers, data):
+        model.beat(int(c), int(u), d)
+    assert model.frames == []
+    assert model.reg_read(REG["NO_RING_COUNT"]) == 2 * cfg.n_l
+    assert not model.reg_read(REG["STATUS"]) & (1 << 11)
+
+    # the ring set up, the next radar frame starts and takes the pending commit
+    end = int(cycles[-1]) + 5000
+    model.reg_write(end, REG["RING_SIZE"], 4)
+    assert model.reg_write(end, REG["CTRL"], CTRL_RING_SETUP | CTRL_ENABLE) == OKAY
+    model.set_descriptor(0, Descriptor(True, 0x100000, 0x200000, 0x300000, 64))
+    model.reg_write(end, REG["RING_DOORBELL"], 1)
+    assert model.reg_read(REG["STATUS"]) & (1 << 11)
+    stream = Stream(start_cycle=end + 100)
+    stream.frame(samples, 2, chirp_period(128))
+    frames = run(model, stream)
+    assert len(frames) == 1 and frames[0].kept
+    assert model.reg_read(REG["NO_RING_COUNT"]) == 2 * cfg.n_l
