@@ -45,52 +45,61 @@ module tdbs_cfar
   // ===========================================================================
   // Frame state
   // ===========================================================================
-  state_e               state_r;
-  logic                 clear;
-  logic                 accept;
-  logic   [  TAG_W-1:0] frame_tag_r;
-  logic   [LOG2N_W-1:0] nd_log;
-  logic   [  DOP_W-1:0] nd_mask;
-  logic   [  BLK_W-1:0] blocks;
-  logic   [        1:0] guard;
-  logic   [        4:0] rank_k;
-  logic   [  LOG_W-1:0] os_alpha;
-  logic   [  LOG_W-1:0] ca_alpha;
-  logic   [   CH_W-1:0] last_ch;
+  state_e             state_r;
+  logic               clear;
+  logic               accept;
+  logic   [TAG_W-1:0] frame_tag_r;
+  logic   [TAG_W-1:0] frame_tag_nxt;
+  logic   [DOP_W-1:0] nd_mask_r;
+  logic   [BLK_W-1:0] blocks_r;
+  logic   [      1:0] guard_r;
+  logic   [      4:0] rank_k_r;
+  logic   [LOG_W-1:0] os_alpha_r;
+  logic   [LOG_W-1:0] ca_alpha_r;
+  logic   [ CH_W-1:0] last_ch;
 
-  logic   [  BLK_W-1:0] in_blk_r;
-  logic   [  BLK_W-1:0] in_blk_nxt;
-  logic   [  BLK_W-1:0] blk_written_r;
-  logic   [  BLK_W-1:0] be_r;
-  logic   [  BLK_W-1:0] be_done_r;
-  logic   [  BLK_W-1:0] be_done_nxt;
-  logic                 ready_r;
-  logic                 ready_nxt;
-  logic                 frame_done;
+  logic   [BLK_W-1:0] in_blk_r;
+  logic   [BLK_W-1:0] in_blk_nxt;
+  logic   [BLK_W-1:0] blk_written_r;
+  logic   [BLK_W-1:0] be_r;
+  logic   [BLK_W-1:0] be_done_r;
+  logic   [BLK_W-1:0] be_done_nxt;
+  logic               ready_r;
+  logic               ready_nxt;
+  logic               frame_done;
 
   assign clear  = i_flush || i_soft_reset;
   assign accept = i_dop_valid && ready_r && !clear;
 
   always_comb begin
-    nd_log   = i_ctx[frame_tag_r].log2_nd;
-    nd_mask  = DOP_W'((9'd1 << nd_log) - 1'b1);
-    blocks   = BLK_W'((10'd1 << i_ctx[frame_tag_r].log2_nr) >> 3);
-    guard    = i_ctx[frame_tag_r].cfg.cfar_guard;
-    rank_k   = i_ctx[frame_tag_r].cfg.cfar_rank;
-    os_alpha = i_ctx[frame_tag_r].cfg.cfar_os_alpha;
-    ca_alpha = i_ctx[frame_tag_r].cfg.cfar_ca_alpha;
+    frame_tag_nxt = frame_tag_r;
+    if (!i_rst_n || clear) begin
+      frame_tag_nxt = '0;
+    end else if (state_r == ST_IDLE && accept) begin
+      frame_tag_nxt = i_dop.tag;
+    end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || clear) begin
-      state_r     <= ST_IDLE;
-      frame_tag_r <= '0;
+      state_r <= ST_IDLE;
     end else if (state_r == ST_IDLE && accept) begin
-      state_r     <= ST_RUN;
-      frame_tag_r <= i_dop.tag;
+      state_r <= ST_RUN;
     end else if (frame_done) begin
       state_r <= ST_IDLE;
     end
+    frame_tag_r <= frame_tag_nxt;
+  end
+
+  // Frame constants are registered from the next tag, so they always match
+  // frame_tag_r. The context of a tag holds still while its frame runs.
+  always_ff @(posedge i_clk) begin
+    nd_mask_r  <= DOP_W'((9'd1 << i_ctx[frame_tag_nxt].log2_nd) - 1'b1);
+    blocks_r   <= BLK_W'((10'd1 << i_ctx[frame_tag_nxt].log2_nr) >> 3);
+    guard_r    <= i_ctx[frame_tag_nxt].cfg.cfar_guard;
+    rank_k_r   <= i_ctx[frame_tag_nxt].cfg.cfar_rank;
+    os_alpha_r <= i_ctx[frame_tag_nxt].cfg.cfar_os_alpha;
+    ca_alpha_r <= i_ctx[frame_tag_nxt].cfg.cfar_ca_alpha;
   end
 
   // Block c of the input overwrites the slot of block c-3, which block end
@@ -102,7 +111,7 @@ module tdbs_cfar
     end
     ready_nxt = 1'b1;
     if (state_r == ST_RUN || accept) begin
-      ready_nxt = in_blk_nxt < blocks && (in_blk_nxt < BLK_W'(2) || be_done_nxt + 1'b1 >= in_blk_nxt);
+      ready_nxt = in_blk_nxt < blocks_r && (in_blk_nxt < BLK_W'(2) || be_done_nxt + 1'b1 >= in_blk_nxt);
     end
     if (clear || frame_done) begin
       ready_nxt = 1'b1;
@@ -356,19 +365,19 @@ module tdbs_cfar
   logic                 push;
 
   always_comb begin
-    fill_len     = STREAM_W'(guard) * STREAM_W'(2) + STREAM_W'(24);
-    stream_last  = STREAM_W'(nd_mask) + fill_len;
-    rd_start     = DOP_W'(0) - DOP_W'(guard) - DOP_W'(12);
-    rd_start     = rd_start & nd_mask;
-    row_last     = (be_r == blocks - 1'b1) ? 4'd15 : 4'd11;
+    fill_len     = STREAM_W'(guard_r) * STREAM_W'(2) + STREAM_W'(24);
+    stream_last  = STREAM_W'(nd_mask_r) + fill_len;
+    rd_start     = DOP_W'(0) - DOP_W'(guard_r) - DOP_W'(12);
+    rd_start     = rd_start & nd_mask_r;
+    row_last     = (be_r == blocks_r - 1'b1) ? 4'd15 : 4'd11;
     rd_addr      = (stream_r == '0) ? rd_start : rd_addr_r;
     slot_a       = (slot_b_r == 2'd0) ? 2'(SLOTS - 1) : slot_b_r - 1'b1;
-    engine_ready = state_r == ST_RUN && be_r < blocks && blk_written_r > be_r;
+    engine_ready = state_r == ST_RUN && be_r < blocks_r && blk_written_r > be_r;
     credit_ok    = 32'(inflight_r) + 32'(fifo_count) < DEC_DEPTH - 1;
     issue        = engine_ready && credit_ok && !clear;
     issue_decide = stream_r >= fill_len;
-    issue_dop    = (rd_addr - DOP_W'(guard) - DOP_W'(12)) & nd_mask;
-    issue_last   = be_r == blocks - 1'b1 && row_r == 4'd15 && stream_r == stream_last;
+    issue_dop    = (rd_addr - DOP_W'(guard_r) - DOP_W'(12)) & nd_mask_r;
+    issue_last   = be_r == blocks_r - 1'b1 && row_r == 4'd15 && stream_r == stream_last;
 
     be_done_nxt  = be_done_r;
     if (issue && stream_r == stream_last && row_r == row_last) begin
@@ -398,7 +407,7 @@ module tdbs_cfar
           end
         end else begin
           stream_r  <= stream_r + 1'b1;
-          rd_addr_r <= (rd_addr + 1'b1) & nd_mask;
+          rd_addr_r <= (rd_addr + 1'b1) & nd_mask_r;
         end
       end
     end
@@ -563,7 +572,7 @@ module tdbs_cfar
       if (pos >= 19) begin
         member[pos] = 1'b1;
       end
-      if (pos >= 6 - 2 * int'(guard) && pos <= 17 - 2 * int'(guard)) begin
+      if (pos >= 6 - 2 * int'(guard_r) && pos <= 17 - 2 * int'(guard_r)) begin
         member[pos] = 1'b1;
       end
     end
@@ -617,12 +626,12 @@ module tdbs_cfar
           rank[x] = rank[x] + RANK_W'(before_r[x][y] && member[y]);
         end
       end
-      if (member[x] && rank[x] == RANK_W'(rank_k - 1'b1)) begin
+      if (member[x] && rank[x] == RANK_W'(rank_k_r - 1'b1)) begin
         os_level = os_level | win_level_r[x];
       end
     end
-    cut_level = win_level_r[5'd18-5'(guard)];
-    cut_ca    = win_ca_r[5'd18-5'(guard)];
+    cut_level = win_level_r[5'd18-5'(guard_r)];
+    cut_ca    = win_ca_r[5'd18-5'(guard_r)];
   end
 
   logic             os_valid_r;
@@ -664,8 +673,8 @@ module tdbs_cfar
   logic             dec_room;
 
   always_comb begin
-    detect = {1'b0, os_cell_r} > {1'b0, os_level_r} + {1'b0, os_alpha} &&
-        {1'b0, os_cell_r} > {1'b0, os_ca_r} + {1'b0, ca_alpha};
+    detect = {1'b0, os_cell_r} > {1'b0, os_level_r} + {1'b0, os_alpha_r} &&
+        {1'b0, os_cell_r} > {1'b0, os_ca_r} + {1'b0, ca_alpha_r};
     push = os_valid_r;
     dec = '0;
     dec.tag = frame_tag_r;
@@ -755,7 +764,7 @@ module tdbs_cfar
 
   a_one_kth :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   win_valid_r && win_decide_r |-> rank_k >= 5'd1 && rank_k <= 5'd24);
+                   win_valid_r && win_decide_r |-> rank_k_r >= 5'd1 && rank_k_r <= 5'd24);
 
   a_stat_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_stat_valid |=> !o_stat_valid);
