@@ -40,7 +40,6 @@ module tdbs_dbf
 );
 
   localparam int CNT_W = 3;
-  localparam int E_MOD = 1536;
 
   logic flush;
 
@@ -138,13 +137,7 @@ module tdbs_dbf
   // ===========================================================================
   // Calibration word and motion exponent
   // ===========================================================================
-  logic        [CPLX_W-1:0] cal_word;
-  logic        [  TX_W-1:0] tx;
-  logic signed [      11:0] dop_signed;
-  logic signed [      11:0] dop_scaled;
-  logic signed [      11:0] step;
-  logic signed [      11:0] e_raw;
-  logic        [   E_W-1:0] e_mod;
+  logic [CPLX_W-1:0] cal_word;
 
   tdbs_dbf_cal u_cal (
       .i_clk          (i_clk),
@@ -158,28 +151,6 @@ module tdbs_dbf
       .i_rd_index     (i_dop.ch),
       .o_rd_word      (cal_word)
   );
-
-  // e = (t * d_s * 1536 / (N_d * N_tx)) mod 1536, with |t * d_s * K| < 768
-  assign tx = i_dop.ch[CH_W-1:RX_W];
-
-  always_comb begin
-    dop_signed = 12'(i_dop.dop);
-    if (i_dop.dop[3'(log2_nd-LOG2N_W'(1))]) begin
-      dop_signed = 12'(i_dop.dop) - (12'sd1 <<< log2_nd);
-    end
-    dop_scaled = dop_signed <<< (LOG2N_W'(9) - log2_nd);
-    case (n_tx)
-      2'd2:    step = (dop_scaled + (dop_scaled <<< 1)) >>> 1;
-      2'd3:    step = dop_scaled;
-      default: step = dop_scaled + (dop_scaled <<< 1);
-    endcase
-    case (tx)
-      2'd0:    e_raw = '0;
-      2'd1:    e_raw = step;
-      default: e_raw = step <<< 1;
-    endcase
-    e_mod = (e_raw < 0) ? E_W'(e_raw + 12'sd1536) : E_W'(e_raw);
-  end
 
   // ===========================================================================
   // Beamformer
@@ -206,19 +177,22 @@ module tdbs_dbf
   tdbs_dbf_front #(
       .SIDE_W($bits(smp_info_t))
   ) u_front (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_clear(flush),
-      .i_valid(accept),
-      .i_x    (i_dop.lane),
-      .i_cal  (cal_word),
-      .i_e    (e_mod),
-      .i_side (in_info),
-      .o_valid(front_valid),
-      .o_u_re (front_u_re),
-      .o_u_im (front_u_im),
-      .o_side (front_info),
-      .o_busy (front_busy)
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_clear  (flush),
+      .i_valid  (accept),
+      .i_x      (i_dop.lane),
+      .i_cal    (cal_word),
+      .i_dop    (i_dop.dop),
+      .i_tx     (i_dop.ch[CH_W-1:RX_W]),
+      .i_log2_nd(log2_nd),
+      .i_n_tx   (n_tx),
+      .i_side   (in_info),
+      .o_valid  (front_valid),
+      .o_u_re   (front_u_re),
+      .o_u_im   (front_u_im),
+      .o_side   (front_info),
+      .o_busy   (front_busy)
   );
 
   tdbs_dbf_beam u_beam (
@@ -316,9 +290,6 @@ module tdbs_dbf
 
   a_ntx_legal :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) accept |-> n_tx != 2'd0);
-
-  a_e_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) accept |-> e_mod < E_W'(E_MOD));
 
   a_dop_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -11,19 +11,22 @@ module tdbs_dbf_front
     localparam int ROTS   = 8,
     localparam int E_W    = 11
 ) (
-    input  logic                                 i_clk,
-    input  logic                                 i_rst_n,
-    input  logic                                 i_clear,
-    input  logic                                 i_valid,
-    input  logic        [ LANES-1:0][CPLX_W-1:0] i_x,
-    input  logic        [CPLX_W-1:0]             i_cal,
-    input  logic        [   E_W-1:0]             i_e,
-    input  logic        [SIDE_W-1:0]             i_side,
-    output logic                                 o_valid,
-    output logic signed [ ROT_W-1:0]             o_u_re [LANES][ROTS],
-    output logic signed [ ROT_W-1:0]             o_u_im [LANES][ROTS],
-    output logic        [SIDE_W-1:0]             o_side,
-    output logic                                 o_busy
+    input  logic                                  i_clk,
+    input  logic                                  i_rst_n,
+    input  logic                                  i_clear,
+    input  logic                                  i_valid,
+    input  logic        [  LANES-1:0][CPLX_W-1:0] i_x,
+    input  logic        [ CPLX_W-1:0]             i_cal,
+    input  logic        [  DOP_W-1:0]             i_dop,
+    input  logic        [   TX_W-1:0]             i_tx,
+    input  logic        [LOG2N_W-1:0]             i_log2_nd,
+    input  logic        [  NTX_W-1:0]             i_n_tx,
+    input  logic        [ SIDE_W-1:0]             i_side,
+    output logic                                  o_valid,
+    output logic signed [  ROT_W-1:0]             o_u_re   [LANES][ROTS],
+    output logic signed [  ROT_W-1:0]             o_u_im   [LANES][ROTS],
+    output logic        [ SIDE_W-1:0]             o_side,
+    output logic                                  o_busy
 );
 
   localparam int STAGES = 7;
@@ -98,6 +101,14 @@ module tdbs_dbf_front
   // ===========================================================================
   // Motion twiddle
   // ===========================================================================
+  logic        [   DOP_W-1:0] dop_a;
+  logic        [    TX_W-1:0] tx_a;
+  logic        [ LOG2N_W-1:0] log2_nd_a;
+  logic        [   NTX_W-1:0] n_tx_a;
+  logic signed [        11:0] dop_signed;
+  logic signed [        11:0] dop_scaled;
+  logic signed [        11:0] step;
+  logic signed [        11:0] e_raw;
   logic        [     E_W-1:0] e_a;
   logic        [         1:0] quadrant_b;
   logic        [         8:0] index_b;
@@ -113,7 +124,33 @@ module tdbs_dbf_front
   logic                       e_zero_d;
 
   always_ff @(posedge i_clk) begin
-    e_a <= i_e;
+    dop_a     <= i_dop;
+    tx_a      <= i_tx;
+    log2_nd_a <= i_log2_nd;
+    n_tx_a    <= i_n_tx;
+  end
+
+  // e = (t * d_s * 1536 / (N_d * N_tx)) mod 1536, with |t * d_s * K| < 768
+  always_comb begin
+    dop_signed = 12'(dop_a);
+    if (dop_a[3'(log2_nd_a-LOG2N_W'(1))]) begin
+      dop_signed = 12'(dop_a) - (12'sd1 <<< log2_nd_a);
+    end
+    dop_scaled = dop_signed <<< (LOG2N_W'(9) - log2_nd_a);
+    case (n_tx_a)
+      2'd2:    step = (dop_scaled + (dop_scaled <<< 1)) >>> 1;
+      2'd3:    step = dop_scaled;
+      default: step = dop_scaled + (dop_scaled <<< 1);
+    endcase
+    case (tx_a)
+      2'd0:    e_raw = '0;
+      2'd1:    e_raw = step;
+      default: e_raw = step <<< 1;
+    endcase
+    e_a = (e_raw < 0) ? E_W'(e_raw + 12'sd1536) : E_W'(e_raw);
+  end
+
+  always_ff @(posedge i_clk) begin
     e_zero_b <= e_a == '0;
     if (e_a >= E_W'(3 * QUARTER)) begin
       quadrant_b <= 2'd3;
