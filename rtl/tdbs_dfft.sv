@@ -180,15 +180,26 @@ module tdbs_dfft
   logic [15:0] stream_half_sum[STAGES];
   logic [LAT_W-1:0] stream_all_sum;
 
+  // S is 16 N_tx, so each product by S is a shift and at most one add
+  function automatic logic [15:0] times_streams(input logic [STREAM_W-1:0] streams,
+                                                input logic [15:0] value);
+    logic [15:0] sum;
+    sum = streams[4] ? value : '0;
+    if (streams[5]) begin
+      sum = sum + (value << 1);
+    end
+    return sum << 4;
+  endfunction
+
   always_comb begin
     for (int k = 0; k < STAGES; k++) begin
       stream_half_sum[k] = '0;
       if (active_r[k]) begin
         // S * (N_d - 2^(7-k)): delay lines up to and including stage k
-        stream_half_sum[k] = 16'(streams_r) * 16'(16'(nd_mask_r) + 16'd1 - (16'd1 << (7 - k)));
+        stream_half_sum[k] = times_streams(streams_r, 16'(nd_mask_r) + 16'd1 - (16'd1 << (7 - k)));
       end
     end
-    stream_all_sum = LAT_W'(streams_r) * LAT_W'(nd_mask_r);
+    stream_all_sum = LAT_W'(times_streams(streams_r, 16'(nd_mask_r)));
   end
 
   always_ff @(posedge i_clk) begin
@@ -655,6 +666,9 @@ module tdbs_dfft
   // Assertions
   // ===========================================================================
 `ifndef SYNTHESIS
+  a_streams_whole :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) streams_r[3:0] == '0);
+
   a_col_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    accept && state_r == ST_RUN |->
