@@ -181,11 +181,11 @@ module tdbs_dfft
   logic [LAT_W-1:0] stream_all_sum;
 
   // S is 16 N_tx, so each product by S is a shift and at most one add
-  function automatic logic [15:0] times_streams(input logic [STREAM_W-1:0] streams,
+  function automatic logic [15:0] times_streams(input logic [1:0] tx_count,
                                                 input logic [15:0] value);
     logic [15:0] sum;
-    sum = streams[4] ? value : '0;
-    if (streams[5]) begin
+    sum = tx_count[0] ? value : '0;
+    if (tx_count[1]) begin
       sum = sum + (value << 1);
     end
     return sum << 4;
@@ -196,10 +196,11 @@ module tdbs_dfft
       stream_half_sum[k] = '0;
       if (active_r[k]) begin
         // S * (N_d - 2^(7-k)): delay lines up to and including stage k
-        stream_half_sum[k] = times_streams(streams_r, 16'(nd_mask_r) + 16'd1 - (16'd1 << (7 - k)));
+        stream_half_sum[k] =
+            times_streams(streams_r[5:4], 16'(nd_mask_r) + 16'd1 - (16'd1 << (7 - k)));
       end
     end
-    stream_all_sum = LAT_W'(times_streams(streams_r, 16'(nd_mask_r)));
+    stream_all_sum = LAT_W'(times_streams(streams_r[5:4], 16'(nd_mask_r)));
   end
 
   always_ff @(posedge i_clk) begin
