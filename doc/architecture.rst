@@ -58,8 +58,8 @@ Unit         Function                                        Rate               
 ===========  ==============================================  =========================  =================================
 tdbs_ingest  tuser decode, frame delimiting, sequence        1 beat/cycle in bursts     none
              check, DC removal, clipping counts, tokens
-tdbs_itfm    double-buffered chirp store, zeroing and        1 beat/cycle in,           2 × 2,048 × 33 b
-             weighting on read                               1 sample/cycle out
+tdbs_itfm    double-buffered chirp store, level histograms,  1 beat/cycle in,           2 × 2,048 × 32 b, histograms
+             burst flags, zeroing and weighting on read      1 sample/cycle out         2 × 4 × 72 × 10 b
 tdbs_rfft    range window, 512-point radix-2² SDF FFT,       1 sample/cycle             window 2 × 512 × 16 b, delays
              sizes 128 to 512 by stage bypass
 tdbs_cube    writer: eight chirp slots, pair write-out;      1 beat/cycle write,        staging 8 × 2,048 × 32 b,
@@ -74,7 +74,7 @@ tdbs_ego     detection list, CAN at the mount point,         ≤ 40,000 cycles  
              staleness gate, CORDIC vectoring, health
 tdbs_dbsm    unwrap, 1/v_s, arcsine CORDIC, mover test,      1 cell/cycle               row buffer 2 × 600 in 8 banks
              splat, image rows, target list
-tdbs_grid    pose, polar-to-world rotation, scrolling        1 cell/cycle               8,192 × 128 b
+tdbs_grid    pose, polar-to-world rotation, scrolling        1 cell per 2 cycles        4,096 × 256 b
              256 × 256 grid, decay, write-out
 tdbs_dma     AXI4 master, 16 + 16 credits, W order FIFO,     1 beat/cycle each way      small FIFOs
              image, grid and list writers, ring
@@ -140,3 +140,81 @@ Doppler SDF delays (0.9 Mbit), the cube staging (0.5 Mbit) and the CFAR and
 dbf block buffers (0.3 Mbit) are most of it. Every array above 4,096 bits
 sits behind the RAM wrappers, which map to the ASAP7 fakeram and fakeregfile
 macros.
+
+7. Storage and RAM macros
+=========================
+
+Every array above 4,096 bits sits behind one of two wrappers. A one-port
+array (``tdbs_ram_sp``) is tiled from the fakeram macros, which have one
+port and no write mask. A 1R1W array (``tdbs_ram_1r1w``) is tiled from the
+fakeregfile macros. Each wrapper picks the macro whose tiling costs least,
+the cost being the footprint with a 2 µm halo on every side plus 300 µm² per
+macro for its straps and pin access. A store uses a register file only where
+a read and a write must happen in the same cycle, because a register file
+holds at most 8 Kbit and so multiplies the macro count of a large store.
+
+The itfm chirp store has one RAM per buffer, and each word holds one sample
+index of all four RX. The buffer being filled is never the one being read.
+
+The range window has one RAM per bank. A bank is written only while it is
+neither the window in use nor the refresh source.
+
+The cube staging holds eight chirp slots of 4 × 512 samples. The rfft
+delivers each RX's bins in bit-reversed order, so eight consecutive bins
+(b, b + N_r/8, ..., b + 7·N_r/8) fill one 256-bit word, which is written
+whole in the cycle after its last sample. A pair write-out beat reads the
+same bin of all four RX, so each RX has its own RAM, split into two groups
+of four slots. The slot being staged never belongs to a queued job, and a
+read waits one cycle when the word write falls in its group, so the
+write-out keeps at least seven beats in eight against the quarter beat a
+cycle that acquisition needs.
+
+Each Doppler SDF delay line is a one-port RAM of two-entry words. An odd
+advance reads the word of the next two entries, and an even advance writes
+the pair completed by the two advances before it. The line length
+16·N_tx·2^(7−k) of stage k is always even.
+
+The CFAR NCI rows and the dbf result store hold three blocks in one RAM per
+block slot. A block is read only after it has been written, and its slot is
+written again only after its last decision, so no slot is read and written
+in the same cycle. Results of one Doppler bin reach the dbf store for range
+offsets 0 to 3 back to back, so one 128-bit word per bin is written with the
+fourth offset.
+
+The grid is a one-port RAM of 4,096 words of sixteen cells. A merge reads
+its word and writes it back in the next cycle, so the grid takes one cell
+every other cycle. The decay pass reads and writes every word in 8,192
+cycles. A merge rate of one cell a cycle would need a read and a
+write in every cycle, at an arbitrary word, and so 128 register files
+instead of 16 RAMs. The lower rate costs little. At 128 × 64 × 12 a pass-2
+row takes max(2·N_d, 115) cycles instead of max(N_d, 115), which adds about
+1,850 cycles to the end-of-frame latency (96,559 cycles measured by
+``make latency`` against a target of 287,626). At full size the 131,072
+cells take 262,144 cycles instead of 131,072, while the end-of-frame target
+allows about 2.35 million cycles, of which pass 1 uses about 0.8 million.
+
+The cube reorder buffer writes R beats as they arrive while it releases
+others, so it keeps its register files.
+
+The table lists the macros of each unit at full size, as counted from a
+Yosys elaboration of the synthesis file list. Area is the macro area of the
+liberty view, without the halo.
+
+===========  ==========================================  =====  ===========
+Unit         Macros                                      Count  Area (µm²)
+===========  ==========================================  =====  ===========
+tdbs_itfm    fakeram7_256x256                                4       11,008
+tdbs_rfft    fakeram7_256x32 (window),                       7        2,202
+             fakeregfile_128x64 (delays)
+tdbs_cube    fakeram7_256x256 (staging),                    12       23,116
+             fakeregfile_128x64 (reorder buffer)
+tdbs_dfft    fakeram7_2048x39, fakeram7_256x256,            22       59,307
+             fakeram7_128x64, fakeram7_64x256
+tdbs_cfar    fakeram_256x128                                 3        4,128
+tdbs_dbf     fakeram_256x128                                 3        4,128
+tdbs_ego     fakeram_256x64, fakeram_256x128                 6        5,504
+tdbs_dbsm    fakeregfile_128x64, fakeregfile_64x64          20        5,320
+tdbs_grid    fakeram7_256x256                               16       44,030
+tdbs_dma     fakeregfile_32x46                              12          989
+total                                                      105      159,731
+===========  ==========================================  =====  ===========

@@ -9,10 +9,15 @@ rtl/common/tdbs_fifo_ram.sv
 rtl/common/tdbs_cordic_stage.sv
 rtl/common/tdbs_div_iter.sv
 rtl/common/tdbs_log_lut.sv
+rtl/common/tdbs_exp_lut.sv
 rtl/common/tdbs_cos_lut.sv
 rtl/macros/fakeram7_2048x39.sv
 rtl/macros/fakeram7_256x32.sv
 rtl/macros/fakeram7_128x64.sv
+rtl/macros/fakeram7_256x256.sv
+rtl/macros/fakeram7_64x256.sv
+rtl/macros/fakeram_256x128.sv
+rtl/macros/fakeram_256x64.sv
 rtl/macros/fakeregfile_128x64.sv
 rtl/macros/fakeregfile_64x64.sv
 rtl/macros/fakeregfile_32x46.sv
@@ -51,6 +56,7 @@ rtl/tdbs_dfft.sv
 rtl/tdbs_dfft_stage.sv
 rtl/tdbs_dfft_twiddle_rom.sv
 rtl/tdbs_dma.sv
+rtl/tdbs_dma_age.sv
 rtl/tdbs_dma_out.sv
 rtl/tdbs_dma_rd.sv
 rtl/tdbs_dma_ring.sv

@@ -9,10 +9,15 @@ rtl/common/tdbs_fifo_ram.sv
 rtl/common/tdbs_cordic_stage.sv
 rtl/common/tdbs_div_iter.sv
 rtl/common/tdbs_log_lut.sv
+rtl/common/tdbs_exp_lut.sv
 rtl/common/tdbs_cos_lut.sv
 rtl/macros/bb/fakeram7_2048x39.sv
 rtl/macros/bb/fakeram7_256x32.sv
 rtl/macros/bb/fakeram7_128x64.sv
+rtl/macros/bb/fakeram7_256x256.sv
+rtl/macros/bb/fakeram7_64x256.sv
+rtl/macros/bb/fakeram_256x128.sv
+rtl/macros/bb/fakeram_256x64.sv
 rtl/macros/bb/fakeregfile_128x64.sv
 rtl/macros/bb/fakeregfile_64x64.sv
 rtl/macros/bb/fakeregfile_32x46.sv
@@ -51,6 +56,7 @@ rtl/tdbs_dfft.sv
 rtl/tdbs_dfft_stage.sv
 rtl/tdbs_dfft_twiddle_rom.sv
 rtl/tdbs_dma.sv
+rtl/tdbs_dma_age.sv
 rtl/tdbs_dma_out.sv
 rtl/tdbs_dma_rd.sv
 rtl/tdbs_dma_ring.sv

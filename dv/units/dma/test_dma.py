@@ -35,6 +35,11 @@ class AxiSlave:
         self.log = []
         self.r_current = None
         self.b_current = None
+        # Bursts (numbered from 1 in address order) whose response never comes
+        self.hold_r = set()
+        self.hold_b = set()
+        self.ar_made = 0
+        self.aw_made = 0
 
     def is_err(self, addr):
         return any(lo <= addr < hi for lo, hi in self.err_ranges)
@@ -128,14 +133,22 @@ class AxiSlave:
             if last:
                 self.aw_queue.pop(0)
                 resp = 2 if self.is_err(head[1]) else 0
-                self.b_pending.append((self.cycle + self.rng.randint(*self.latency), head[0], resp))
+                self.aw_made += 1
+                when = self.cycle + self.rng.randint(*self.latency)
+                if self.aw_made in self.hold_b:
+                    when = 1 << 40
+                self.b_pending.append((when, head[0], resp))
         for ev in events:
             kind = ev[0]
             if kind == "ar":
                 _, arid, addr, length = ev
                 assert (addr % 256) + 16 * (length + 1) <= 256, "burst crosses 256 B"
+                self.ar_made += 1
+                when = self.cycle + self.rng.randint(*self.latency)
+                if self.ar_made in self.hold_r:
+                    when = 1 << 40
                 self.r_pending.append({"rid": arid, "addr": addr, "len": length, "beat": 0,
-                                       "time": self.cycle + self.rng.randint(*self.latency)})
+                                       "time": when})
             elif kind == "b":
                 self.b_pending.remove(self.b_current)
             elif kind == "r":
@@ -268,32 +281,34 @@ async def test_claim_outputs_record(dut):
     list_q = list(entries) + [None]
     done = {}
 
-    # Drive streams with their own handshakes, checked in ReadOnly
+    # Drive streams with their own handshakes, checked in ReadOnly; a beat
+    # once offered is held until it is taken
+    offered = {"img": False, "grid": False, "list": False}
     for _ in range(60_000):
         await FallingEdge(dut.i_clk)
         bench.slave.cycle = bench.cycle
         bench.slave.drive()
-        dut.i_img_valid.value = int(bool(img_q) and rng.random() < 0.8)
+        dut.i_img_valid.value = int(bool(img_q) and (offered["img"] or rng.random() < 0.8))
         if img_q:
             r, i, b = img_q[0]
             dut.i_img.value = (2 << 138) | (r << 130) | (int(len(img_q) == 1) << 128) | b
-        dut.i_grid_valid.value = int(bool(grid_q) and rng.random() < 0.8)
+        dut.i_grid_valid.value = int(bool(grid_q) and (offered["grid"] or rng.random() < 0.8))
         if grid_q:
             r, b = grid_q[0]
             dut.i_grid.value = (2 << 137) | (r << 129) | (int(len(grid_q) == 1) << 128) | b
-        dut.i_list_valid.value = int(bool(list_q) and rng.random() < 0.8)
+        dut.i_list_valid.value = int(bool(list_q) and (offered["list"] or rng.random() < 0.8))
         if list_q:
             e = list_q[0]
             entry = 0 if e is None else 1
             dut.i_list.value = (2 << 130) | (entry << 129) | (int(len(list_q) == 1) << 128) | (e or 0)
         await ReadOnly()
         ev = bench.slave.sample()
-        if int(dut.i_img_valid.value) and int(dut.o_img_ready.value):
-            img_q.pop(0)
-        if int(dut.i_grid_valid.value) and int(dut.o_grid_ready.value):
-            grid_q.pop(0)
-        if int(dut.i_list_valid.value) and int(dut.o_list_ready.value):
-            list_q.pop(0)
+        for name, queue in (("img", img_q), ("grid", grid_q), ("list", list_q)):
+            valid = int(getattr(dut, f"i_{name}_valid").value)
+            taken = valid and int(getattr(dut, f"o_{name}_ready").value)
+            offered[name] = bool(valid and not taken)
+            if taken:
+                queue.pop(0)
         if int(dut.o_out_done_valid.value):
             done["out"] = bench.snapshot("o_out_done_valid")
         bench.slave.commit(ev)
@@ -486,8 +501,156 @@ async def test_cube_paths(dut):
     assert len(set(i for i in ids if i < 16)) > 4, "reads did not use many IDs"
 
 
+
+@cocotb.test()
+async def test_lost_response_timeout(dut):
+    """FATAL within FATAL_TIMEOUT + 1 to + 63 cycles of a lost burst, among live traffic."""
+    timeout = 300
+    bench = Bench(dut, 53, latency=(20, 260))
+    await bench.start()
+    await FallingEdge(dut.i_clk)
+    dut.i_fatal_timeout.value = timeout
+    rng = random.Random(5)
+
+    # Bursts: (handshake cycle, response cycle) per direction, matched in order per ID
+    bursts = []
+    open_ids = {}
+    wr_addr = [0x100000 + 256 * i for i in range(400)]
+    aw_q = list(wr_addr)
+    w_q = [(rng.getrandbits(128), i) for _ in wr_addr for i in range(16)]
+    free = list(range(16))
+    ar_count = [0]
+    aw_count = [0]
+    fatal_cycles = []
+    lost = {("r", 40), ("w", 70)}
+    bench.slave.hold_r = {40}
+    bench.slave.hold_b = {70}
+
+    for _ in range(30_000):
+        await FallingEdge(dut.i_clk)
+        bench.slave.cycle = bench.cycle
+        bench.slave.drive()
+        dut.i_cube_aw_valid.value = int(bool(aw_q))
+        if aw_q:
+            dut.i_cube_aw.value = (aw_q[0] << 4) | 15
+        dut.i_cube_w_valid.value = int(bool(w_q))
+        if w_q:
+            data, i = w_q[0]
+            dut.i_cube_w.value = (data << 17) | (0xFFFF << 1) | int(i == 15)
+        dut.i_cube_ar_valid.value = int(bool(free))
+        if free:
+            dut.i_cube_ar.value = (0x200000 << 8) | (15 << 4) | free[0]
+        await ReadOnly()
+        if int(dut.o_fatal.value):
+            fatal_cycles.append(bench.cycle)
+        ev = bench.slave.sample()
+        if int(dut.i_cube_aw_valid.value) and int(dut.o_cube_aw_ready.value):
+            aw_q.pop(0)
+        if int(dut.i_cube_w_valid.value) and int(dut.o_cube_w_ready.value):
+            w_q.pop(0)
+        if int(dut.i_cube_ar_valid.value) and int(dut.o_cube_ar_ready.value):
+            free.pop(0)
+        if int(dut.o_cube_r_valid.value) and int(dut.o_cube_r.value) & 2:
+            free.append((int(dut.o_cube_r.value) >> 2) & 0xF)
+        for e in ev:
+            if e[0] in ("ar", "aw"):
+                kind = "r" if e[0] == "ar" else "w"
+                count = ar_count if kind == "r" else aw_count
+                count[0] += 1
+                burst = {"kind": kind, "id": e[1], "h": bench.cycle, "r": None,
+                         "lost": (kind, count[0]) in lost}
+                bursts.append(burst)
+                open_ids.setdefault((kind, e[1]), []).append(burst)
+        if bench.slave.b_current is not None and ("b",) in ev:
+            open_ids[("w", bench.slave.b_current[1])].pop(0)["r"] = bench.cycle
+        if bench.slave.r_current is not None and ("r",) in ev:
+            r = bench.slave.r_current
+            if r["beat"] == r["len"]:
+                open_ids[("r", r["rid"])].pop(0)["r"] = bench.cycle
+        bench.slave.commit(ev)
+        bench.cycle += 1
+    end = bench.cycle
+
+    # Reference: a burst is late when unanswered by h + timeout
+    late = [b for b in bursts if b["r"] is None or b["r"] > b["h"] + timeout]
+    assert any(b["lost"] for b in late) and len([b for b in bursts if b["lost"]]) == 2
+    assert sum(1 for b in bursts if b["r"] is not None) > 500, "too little live traffic"
+    fatal = set(fatal_cycles)
+    for c in fatal_cycles:
+        assert any(b["h"] + timeout < c and (b["r"] is None or b["r"] > b["h"] + timeout)
+                   for b in late), f"FATAL at cycle {c} with no late burst"
+    for b in late:
+        if (b["r"] is None or b["r"] > b["h"] + timeout + 63) and b["h"] + timeout + 63 < end:
+            window = range(b["h"] + timeout + 1, b["h"] + timeout + 64)
+            assert any(c in fatal for c in window), \
+                f"{b['kind']} burst ID {b['id']} from cycle {b['h']}: no FATAL by +{timeout + 63}"
+
+
+
+@cocotb.test()
+async def test_stalled_channel_timeout(dut):
+    """FATAL when AR, AW or W waits FATAL_TIMEOUT cycles for its ready."""
+    timeout = 200
+    bench = Bench(dut, 61, latency=(20, 60))
+    await bench.start()
+    await FallingEdge(dut.i_clk)
+    dut.i_fatal_timeout.value = timeout
+    for channel in ["ar", "aw", "w"]:
+        stall_from = bench.cycle + 50
+        stall_to = stall_from + timeout + 150
+        first_wait = None
+        first_event = None
+        fatal = []
+        # Client requests are held until taken; each write is one beat
+        held = {"ar": False, "aw": False}
+        w_owed = 0
+        while bench.cycle < stall_to + 400:
+            await FallingEdge(dut.i_clk)
+            bench.slave.cycle = bench.cycle
+            bench.slave.drive()
+            active = stall_from <= bench.cycle < stall_to
+            if active:
+                getattr(dut, f"i_m_axi_{channel}ready").value = 0
+            dut.i_cube_ar_valid.value = int(held["ar"] or (channel == "ar" and active))
+            dut.i_cube_ar.value = (0x200000 << 8) | (15 << 4)
+            dut.i_cube_aw_valid.value = int(held["aw"] or (channel != "ar" and active))
+            dut.i_cube_aw.value = 0x100000 << 4
+            dut.i_cube_w_valid.value = int(w_owed > 0)
+            dut.i_cube_w.value = (0xFFFF << 1) | 1
+            await ReadOnly()
+            for kind in ("ar", "aw"):
+                valid = int(getattr(dut, f"i_cube_{kind}_valid").value)
+                taken = valid and int(getattr(dut, f"o_cube_{kind}_ready").value)
+                held[kind] = bool(valid and not taken)
+                if taken and kind == "aw":
+                    w_owed += 1
+            if int(dut.i_cube_w_valid.value) and int(dut.o_cube_w_ready.value):
+                w_owed -= 1
+            ev = bench.slave.sample()
+            waiting = int(getattr(dut, f"o_m_axi_{channel}valid").value) and \
+                not int(getattr(dut, f"i_m_axi_{channel}ready").value)
+            handshake = any(e[0] in ("ar", "aw") for e in ev)
+            if bench.cycle >= stall_from:
+                if waiting and first_wait is None:
+                    first_wait = bench.cycle
+                if (waiting or handshake) and first_event is None:
+                    first_event = bench.cycle
+            if int(dut.o_fatal.value):
+                fatal.append(bench.cycle)
+            bench.slave.commit(ev)
+            bench.cycle += 1
+        assert first_wait is not None, f"{channel} never waited"
+        assert fatal, f"{channel}: no FATAL for a ready held low"
+        # A burst whose address was taken may also expire, from its own handshake
+        assert fatal[0] - first_event >= timeout + 1, \
+            f"{channel}: FATAL early at +{fatal[0] - first_event}"
+        assert fatal[0] - first_wait <= timeout + 63, \
+            f"{channel}: FATAL late at +{fatal[0] - first_wait}"
+        assert fatal[-1] < stall_to + 200, f"{channel}: FATAL after the traffic drained"
+
 def test_dma():
     files = [f for f in common_files()] + [
+        ROOT / "rtl" / "tdbs_dma_age.sv",
         ROOT / "rtl" / "tdbs_dma_wr.sv",
         ROOT / "rtl" / "tdbs_dma_rd.sv",
         ROOT / "rtl" / "tdbs_dma_wbuf.sv",
