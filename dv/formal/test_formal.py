@@ -22,7 +22,7 @@ WORKERS = 2
 PROOFS = [
     ("cube", "slots", 600),
     ("ctl", "shadow", 300),
-    ("ctl", "livewrap", 300),
+    ("ctl", "livewrap", 120),
     ("cube", "data", 300),
     ("ctl", "live", 300),
     ("ctl", "wrap", 240),
@@ -35,8 +35,8 @@ EXPECT_FAIL = {("ctl", "wrap")}
 # Proofs that do not yet decide within their limit
 SLOW = {
     ("ctl", "livewrap"): "the record-liveness bound over one wrap of a one-descriptor ring "
-                         "(depth 78) does not finish in 300 s; abc bmc3 took over 4 minutes "
-                         "per step from step 62",
+                         "(depth 78) does not finish; in a 300 s run abc bmc3 reached step 65 "
+                         "and took minutes a step from step 62",
 }
 
 CTL_SOURCES = [
