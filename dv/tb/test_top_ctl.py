@@ -17,7 +17,7 @@ from dv.tb.host import IMAGE_BASE, IMAGE_STRIDE
 from dv.tb.regs import (CTRL_ENABLE, CTRL_SOFT_RESET, IRQ_ALL, IRQ_FATAL, REG, STAGE_ACQ, STAGE_EGO, STAGE_PASS1,
                         STAGE_PASS2, STATUS_FATAL, STATUS_RING_READY)
 from dv.tb.scenario import BASES, make_config, make_samples, make_stream
-from dv.tb.units import FULL, known, needs
+from dv.tb.units import FULL, needs
 
 SCENE = {"name": "ctl", "n_s": 128, "n_l": 32, "n_tx": 1, "seed": 91, "speed": 10.0, "field": True}
 POINT = {"name": "ctl_point", "n_s": 128, "n_l": 32, "n_tx": 1, "seed": 93, "road": False}
@@ -94,8 +94,7 @@ async def watchdog(dut):
 
 
 @needs(FULL)
-@pytest.mark.parametrize("stage", [
-    pytest.param(s, marks=known("pass2_flush_hold")) if s == "pass2" else s for s in WATCHDOGS])
+@pytest.mark.parametrize("stage", WATCHDOGS)
 def test_watchdog(stage):
     harness.run("dv.tb.test_top_ctl", "watchdog", extra_env={"TDBS_CASE": stage}, name=f"watchdog_{stage}")
 

@@ -15,13 +15,7 @@ LANDED = set(UNITS)
 
 # Known mismatches, each written up with inputs, expected and seen values. A test
 # listed here runs and is reported as an expected failure until the issue is fixed.
-KNOWN = {
-    "pass2_flush_hold": (
-        "a pass-2 watchdog drop (128 x 32 x 1 field scene, WDOG_PASS2 = 1000) stops the simulation on "
-        "tdbs_dbsm's a_pt_hold assertion in the first flush cycle, where a frame dropped WATCHDOG stage 3 "
-        "and a kept next frame are expected"
-    ),
-}
+KNOWN = {}
 
 REGISTERS = ("ctl",)
 ACQUISITION = ("ingest", "itfm", "rfft", "cube", "dma", "ctl")
