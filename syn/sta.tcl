@@ -27,6 +27,17 @@ puts $summary "worst_slack_ps [expr {[sta::worst_slack_cmd max] * 1e12}]"
 puts $summary "tns_ps [expr {[sta::total_negative_slack_cmd max] * 1e12}]"
 puts $summary "failing_endpoints [sta::endpoint_violation_count max]"
 
+# Register to register alone, apart from the port budgets of a unit run
+set reg_paths [find_timing_paths -from [all_registers -clock_pins] \
+                 -to [all_registers -data_pins] -path_delay max \
+                 -group_path_count 1 -endpoint_path_count 1]
+if {[llength $reg_paths] == 0} {
+  error "no register-to-register path"
+}
+puts $summary "reg_worst_slack_ps [expr {[[lindex $reg_paths 0] slack] * 1e12}]"
+report_checks -from [all_registers -clock_pins] -to [all_registers -data_pins] \
+  -path_delay max -group_path_count 20 -format summary > $report_dir/sta_reg_paths.txt
+
 # =============================================================================
 # Cells, flops and area by child instance of the top
 # =============================================================================

@@ -15,6 +15,7 @@ from pathlib import Path
 
 PATH_LINE = re.compile(r"^(\S+) \(([^)]*)\)\s+(\S+) \(([^)]*)\)\s+(-?\d+(?:\.\d+)?)$")
 PATH_COUNT = 20
+TOTALS = ("worst_slack_ps", "tns_ps", "failing_endpoints", "reg_worst_slack_ps")
 
 
 def fail(message):
@@ -41,14 +42,14 @@ def parse_summary(lines):
         fields = line.split()
         if not fields:
             continue
-        if fields[0] in ("worst_slack_ps", "tns_ps", "failing_endpoints") and len(fields) == 2:
+        if fields[0] in TOTALS and len(fields) == 2:
             totals[fields[0]] = float(fields[1])
         elif fields[0] == "cell" and len(fields) == 6 and fields[3] in "01" and fields[4] in "01":
             cells.append((fields[1], fields[2], fields[3] == "1", fields[4] == "1",
                           float(fields[5])))
         else:
             fail(f"cannot parse summary line: {line}")
-    for key in ("worst_slack_ps", "tns_ps", "failing_endpoints"):
+    for key in TOTALS:
         if key not in totals:
             fail(f"summary has no {key}")
     if not cells:
@@ -80,6 +81,7 @@ def main():
     folder = Path(sys.argv[1])
     totals, cells = parse_summary(read(folder / "sta_summary.txt"))
     paths = parse_paths(read(folder / "sta_paths.txt"))
+    reg_paths = parse_paths(read(folder / "sta_reg_paths.txt"))
 
     units = defaultdict(lambda: [0, 0, 0.0])
     macros = Counter()
@@ -94,6 +96,7 @@ def main():
     print(f"Worst slack (ps)       {totals['worst_slack_ps']:10.1f}")
     print(f"TNS (ps)               {totals['tns_ps']:10.1f}")
     print(f"Failing endpoints      {int(totals['failing_endpoints']):10d}")
+    print(f"Reg-to-reg slack (ps)  {totals['reg_worst_slack_ps']:10.1f}")
     print(f"Cells                  {len(cells):10d}")
     print(f"Flops                  {sum(c[2] for c in cells):10d}")
     print(f"Area (um2)             {sum(c[4] for c in cells):10.1f}")
@@ -112,6 +115,10 @@ def main():
     print(f"{PATH_COUNT} worst paths")
     print(f"{'Slack (ps)':>10}  {'From':<10} {'To':<10} Startpoint -> Endpoint")
     for slack, start_unit, end_unit, start, end in sorted(paths)[:PATH_COUNT]:
+        print(f"{slack:10.1f}  {start_unit:<10} {end_unit:<10} {start} -> {end}")
+    print()
+    print(f"{PATH_COUNT} worst register-to-register paths")
+    for slack, start_unit, end_unit, start, end in sorted(reg_paths)[:PATH_COUNT]:
         print(f"{slack:10.1f}  {start_unit:<10} {end_unit:<10} {start} -> {end}")
 
 
