@@ -6,9 +6,9 @@ Talavera-DBS Known Issues
 =========
 
 Every unit has RTL and its own testbench, and the units run together in the
-top-level testbench. This document lists what works, the measured results
-with the make target that measured them, and every open failure, missed or
-unmeasured target and weakness, one line and one reason each.
+top-level testbench. This document lists the measured results with the make
+target that measured them, and every open failure, missed or unmeasured
+target and weakness, one line and one reason each.
 
 2. Measured results
 ===================
@@ -23,44 +23,75 @@ The table gives each figure with the make target that measured it.
      - Target
      - Measured
      - Make target
-   * - Ego speed error, 200 frames, CAN fresh (fused)
-     - 0.1 m/s RMS
-     - 0.036 m/s RMS
-     - ``make test`` (ego unit testbench)
-   * - Ego heading error, 200 frames, CAN fresh (fused)
-     - 0.5° RMS
-     - 0.141° RMS
-     - ``make test`` (ego unit testbench)
-   * - Ego speed and heading, 200 frames, CAN stale (radar fit alone)
+   * - Ego speed and heading error, 200 frames, CAN fresh (fused)
      - 0.1 m/s, 0.5° RMS
-     - 0.045 m/s, 0.152° RMS
+     - 0.021 m/s, 0.124° RMS
      - ``make test`` (ego unit testbench)
+   * - Ego speed and heading error, 200 frames, CAN stale (radar fit alone)
+     - 0.1 m/s, 0.5° RMS
+     - 0.026 m/s, 0.140° RMS
+     - ``make test`` (ego unit testbench)
+   * - Ego beside a traffic jam, 60 % movers moving together, CAN fresh,
+       40 frames
+     - 0.1 m/s, 0.5° RMS, health good
+     - 0.039 m/s, 0.278° RMS, 40 of 40 good
+     - ``make test`` (ego unit testbench)
+   * - Ego fit bias beside a slow jam (movers about 1 m/s from the
+       stationary band)
+     - none set
+     - −0.088 m/s
+     - ``make test`` (ego unit testbench)
+   * - Mapper azimuth error, 256 loops, 20 dB, 10 m/s, ±45° of broadside,
+       248 points, N_tx 1 and 3
+     - 0.25° RMS
+     - 0.062° RMS at the reset angle tolerance (worst 0.352°), 0.048° RMS
+       at ATOL 0x0300
+     - ``make test`` (dbsm unit testbench)
+   * - Mapper azimuth error through the whole block, one frame, 31 points
+     - 0.25° RMS
+     - 0.096° RMS (worst 0.261°)
+     - ``make test-long`` (top-level azimuth case)
    * - CORDIC arcsine error, abs(x) ≤ 0.99
      - 0.01°
      - 0.000603°
      - ``make test`` (dbsm unit testbench)
    * - Noise-floor rise after mitigation, one 20 dB burst per chirp
      - 3 dB
-     - −0.15 to −3.15 dB (floor falls)
-     - ``make test`` (itfm target test, bit-accurate model of section 7.5)
+     - −3.16 to −0.13 dB (floor falls); −1.41 and −1.34 dB on road scenes
+     - ``make test`` (itfm target test)
+   * - Road scenes (guardrails, parked cars, vehicles) with mitigation on
+     - no chirp lost
+     - 0 bursts flagged on 10 scenes; top-level road cases bit exact
+     - ``make test`` (itfm unit testbench, top-level road cases)
    * - Range FFT against NumPy, every scale bit set
      - 3 LSB
      - 1.24 LSB worst
      - ``make test`` (rfft unit testbench)
    * - End-of-frame latency, 128 × 64 × 12, 200-cycle latency, 30 % stalls
      - 287,626 cycles
-     - 94,709 cycles
+     - @LATENCY@ cycles
      - ``make latency``
+   * - RAM macros at full size
+     - none set
+     - 105 macros, 159,731 µm² (577 and 157,250 µm² before the re-banking)
+     - Yosys elaboration of ``rtl/tdbs_syn.f`` (architecture, section 7)
+@UNIT_TIMING@
    * - Mutants killed
      - 30, at most two waived
-     - 28 killed, 2 waived with reasons, 0 open
+     - @MUTANTS@
      - ``make mutants``
-   * - Formal proofs (ring ownership and order, staged-set atomicity, cube
-       reorder buffer)
+   * - Formal proofs
      - every property proved
-     - unbounded by k-induction for ring, staged set and cube slots;
-       bounded at depth 70 (record liveness) and 18 (cube data order)
+     - @FORMAL@
      - ``make formal``
+   * - Line and branch coverage, per unit
+     - 90 %
+     - partial data only (section 3)
+     - ``make coverage``
+   * - CI run time on a clean clone (lint, elab, test, formal, mutants)
+     - 90 minutes
+     - @CI_TIME@
+     - ``bash .ci/run``
 
 3. Open items
 =============
@@ -74,58 +105,134 @@ built and weaknesses found by tests, probes or reasoning.
 
    * - Item
      - Reason
-   * - Timing at 333 MHz not shown
-     - No unit or whole-design synthesis has been timed to sign-off.
-       ``make synth`` and ``make pnr`` have not been run on the full design.
-   * - Coverage not measured
-     - The coverage target (90 % of lines and branches) has not been run.
+@TIMING_ITEMS@
+   * - Layout not run
+     - ``make pnr`` has not completed on any unit. One layout of tdbs_itfm
+       was started and stopped during routing, so no routed WNS, hold,
+       utilization or DRC figure exists, and no gate-level simulation was
+       run.
+   * - Unit budget feed-through paths
+     - The flush and soft-reset consume paths pass straight from an input
+       to a ready output in ingest (``o_axis_tready``, ``o_frame_start``),
+       itfm (``o_beat_ready``), rfft (``o_smp_ready``), dfft
+       (``o_col_ready``) and the dbf merge (``o_cm_w``, ``o_dec_ready``).
+       They fail the unit budget of ``syn/unit.sdc`` by construction
+       (−0.6 to −1.2 ns), although each holds under 0.1 ns of logic.
+       Whether the whole paths meet 3.0 ns is known only from a top-level
+       timing run.
+   * - Doppler delay address fanout
+     - The write and read pointers of each Doppler delay line drive about
+       100 macro address pins without buffers before placement.
+   * - Code coverage measured in part
+     - ``make coverage`` has run only on part of the test set (four
+       top-level runs and the common and table benches). On that data
+       ingest (82.7 % lines, 72.6 % branches), itfm (branches 82.2 %), ego
+       (87.4 %, 78.3 %) and ctl (85.8 %, 72.8 %) are under 90 %. No
+       uncovered line has been judged reachable or not, and the exclusion
+       list is empty.
+   * - Functional coverage measured in part
+     - 45 of 76 bins were empty on the same partial data. Most are reached
+       only by cases that were outside CI when the data was taken. Soft
+       reset per stage and the table and staged-write refusals are reached
+       only by the ctl unit testbench, which is not sampled. Record-write
+       and descriptor-read errors are reached by no test.
+   * - Coverage outside CI
+     - A coverage build of the top level takes about 13 minutes and each
+       top-level case runs two to four times slower, so CI runs
+       ``make test`` and not ``make coverage``.
+   * - AXI error case outside CI
+     - The top-level SLVERR and DECERR case on every frame-data client
+       takes about 40 minutes and runs under ``make test-long``. The model
+       does not predict AXI_ERROR drops, so the records are checked against
+       the specification only.
    * - Top-level cases outside CI
-     - Thirteen top-level cases (full-size late first chirp, mode change from
-       32 × 1 to 256 × 3, record conservation over seven frames, the BUSY
-       case, road scenes and most chirp-error scenes) run only under
-       ``make test-long`` because each takes from 2 to 21 minutes; they
-       passed when last run, but CI does not run them.
-   * - Ring lock-out after a reset with ENABLE set
-     - A chirp that arrives after a reset while ENABLE is 1 and before
-       RING_SETUP starts a frame that is dropped NO_DESCRIPTOR; its queued
-       record then makes RING_SETUP refused, and only a soft reset with
-       ENABLE cleared recovers. The specification requires the host to set
-       the ring up before ENABLE; the block does not enforce it.
-   * - Bounded proofs
-     - The record-liveness proof covers only the first two frames after ring
-       setup with prompt answers from the units, and the cube data-order
-       proof only the first eight lane transfers; simulation covers the
-       rest.
-   * - CI run time
-     - CI runs lint, elaboration, the tests and the proofs in about
-       20 minutes and the mutants in about 16 more on a clean clone, above
-       the aim of 10 minutes.
-   * - Interference mitigation off after reset
-     - The threshold of 6 times the running median false-alarms on the beat
-       signal of several strong targets, whose crest factor is higher than
-       noise; a road scene of the top-level testbench lost four RX chirps.
-   * - Interference bursts in the first 90 samples after a tracker restart
-     - The median tracker falls from its start value for about 90 samples
-       after each frame start or whole-chirp restart and misses bursts there.
-   * - Ego beside a traffic jam with stale CAN
-     - Once the last good result is older than CAN_MAX_AGE, the jump gate no
-       longer holds and a fit on the jam can be reported good about 5 m/s off.
-   * - Ego beside a traffic jam with fresh CAN
-     - Health drops on such frames, which turns DBS off and freezes the grid
-       pose, rather than following CAN.
-   * - Slow traffic jam
-     - Movers at about 1 m/s relative fall inside the inlier tolerance and
-       bias the fit by about 0.25 m/s while health stays good.
-   * - Stale yaw rate in a good result
-     - When the radar fit makes a result good while CAN yaw is stale, the
-       stale yaw rate is passed to the grid pose.
+     - The full-size acquisition case (512 × 256 × 12, 708 chirps, about
+       2.5 million cycles, about 20 minutes) and the whole-block azimuth
+       frame (about 12 minutes) run only under ``make test-long``.
+@FORMAL_ITEMS@
+   * - Reset of datapath registers
+     - Datapath registers that need no reset have not been reviewed unit by
+       unit, so some still carry one (the dbsm register of mutant M21 among
+       them).
+   * - Ego beside a jam with stale CAN
+     - The jump gate grows by about 12 m/s² from the last good result and
+       never lapses. A fit on a jam 8 m/s away is reported good once that
+       allowance exceeds the change, about 0.85 s after the last good
+       result (7 of 20 frames in the unit test).
+   * - Ego beside a dense jam with fresh CAN
+     - When the jam is more than about three quarters of the fit list, fewer
+       than a quarter of the detections lie near the CAN velocity, the
+       overall best hypothesis (the jam) is refitted and health drops on
+       disagreement.
+   * - Ego heading beside a 2 m/s jam
+     - A jam at 2 m/s with 60 % movers gave 0.48° to 0.52° heading RMS in
+       model runs, at the 0.5° target. No unit test covers it.
+   * - Stale CAN yaw
+     - With CAN yaw stale the result's yaw rate is 0 and YAW_HELD is set,
+       so the grid pose does not turn until CAN yaw is fresh again.
+   * - CAN speed error inside the gate
+     - A CAN speed wrong by less than EGO_GATE is followed by the
+       consensus.
+   * - Interference burst over half a chirp
+     - A burst that covers more than half of a chirp on all four RX becomes
+       that chirp's median level and is not flagged.
+   * - Interference detector margins
+     - Road scenes spread RX medians by up to 8 quarter-octaves against the
+       whole-chirp gap of 11, and a 20 dB burst sits about 13 above. Pure
+       noise can trip the factor-6 threshold about 0.13 times a full-size
+       frame at the worst bin alignment, which sets the INTERFERENCE
+       quality bit on a clean frame. Bursts well below 20 dB are not found.
+   * - itfm size
+     - The per-chirp level histograms (2 × 4 × 72 ten-bit counters) are
+       flops, so tdbs_itfm grew to about 77,700 cells.
+   * - Chirp store read start
+     - A chirp's first read starts about 20 cycles after its end, while the
+       median scan runs, and the next chirp end waits for that scan.
+   * - Watchdog reset values
+     - The reset limits are checked against budget estimates of the
+       full-size frame, not a measured run. WDOG_EGO has a margin of 1.6
+       times the 40,000-cycle ego budget.
+   * - Watchdog tests
+     - Each stage's expiry is forced with a small limit. The ±64-cycle
+       boundary of the specification is not tested.
+   * - Lost write response after an acquisition watchdog drop
+     - The acquisition drop cannot stop the frame's cube writes, so a lost B
+       response leaves the record waiting for FATAL.
+   * - Lost-response tests
+     - One case for a withheld read and one for a withheld write, one seed
+       each.
+   * - FATAL_TIMEOUT of zero
+     - A zero limit now also removes the soft-reset drain bound, where it
+       used to end every soft reset in HARD_RESET_REQUIRED.
+   * - NO_RING_COUNT
+     - Counts only chirp starts that arrive while ENABLE is 1.
+   * - Output skid after a flush
+     - A beat offered to a dma output skid in the first cycle after a flush
+       is dropped. Producers are idle then, and no test reaches it.
+   * - dma size
+     - The skid buffers on every client request and output stream grew
+       tdbs_dma from about 22,500 to 39,200 cells.
+   * - Azimuth measurement conditions
+     - The mapper bench skips ingest (DC removal and mitigation off) and
+       uses unity calibration. SNR is defined at the cell centre, so points
+       between Doppler bins sit up to 1.4 dB lower. The read-out rule
+       assumes one point per range row. The whole-block frame asserts bit
+       exactness and good health and prints its error only.
+   * - Grid merge rate
+     - The grid takes one cell every other cycle so that it fits one-port
+       RAMs. This adds about 1,850 cycles to the 128 × 64 × 12 latency and
+       131,072 cycles to pass 2 at full size.
+   * - Register files left
+     - The dbsm row buffer (16 register files, partly used) and the dma
+       FIFOs (12) still use register files.
+   * - Review of this release's architecture changes
+     - The changed grid merge rate, the interference detector on each
+       chirp's own median, the ego consensus around the CAN velocity, the
+       per-stage watchdogs, the ring lock-out and the per-burst response
+       timer have not had an independent plan review.
    * - CFAR fill per row
      - CFAR spends 2·g + 24 cycles filling its window per row, so at
        N_d = 32, N_tx = 1 and g = 3 it uses 496 of its 512 cycles per block.
-   * - Lost response among live traffic
-     - The fatal timer counts cycles without any response while requests are
-       outstanding, so a lost response is found only once the other traffic
-       has stopped.
    * - Receiver margin
      - The range FFT needs 4·N_r cycles per chirp, which equals the
        receiver's average limit; two chirps in a faster burst overflow the
@@ -136,10 +243,7 @@ built and weaknesses found by tests, probes or reasoning.
    * - Pass-2 flush release
      - A pass-2 flush waits for the whole AXI master to be idle, including
        cube writes of the acquiring frame.
-   * - Macro use
-     - The cube staging maps to 128 register-file macros at half width, the
-       dbf result store to 24, and the grid to 128; write masks or one-port
-       banking would halve these.
    * - File length
-     - tdbs_ingest, tdbs_ctl_seq, tdbs_ctl_regs, tdbs_cube_wr and tdbs_ego
-       are above the guide of about 600 lines.
+     - tdbs_ingest, tdbs_ctl_seq, tdbs_ctl_regs, tdbs_cube_wr (939 lines),
+       tdbs_ego (809) and tdbs_ego_fit (676) are above the guide of about
+       600 lines.

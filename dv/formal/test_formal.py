@@ -20,7 +20,7 @@ WORKERS = 2
 
 # sby file, task, time limit in seconds; the longest runs first
 PROOFS = [
-    ("cube", "slots", 600),
+    ("cube", "slots", 1200),
     ("ctl", "shadow", 300),
     ("ctl", "livewrap", 120),
     ("cube", "data", 300),

@@ -41,8 +41,9 @@ and reports each frame as a record in a descriptor ring with an interrupt.
 - ADC stream ingest with frame delimiting by index and time, sequence
   checking, missing, duplicate, backward, short, long, CRC and clipped chirps,
   per-RX DC removal and input-overflow drop.
-- Interference mitigation with a running median per RX, burst flags, an
-  8-sample raised-cosine taper and a whole-chirp rule (off after reset).
+- Interference mitigation against each chirp's own median level per RX,
+  burst flags, an 8-sample raised-cosine taper and a whole-chirp rule by RX
+  median gap (on after reset).
 - Range FFT of 128 to 512 points (radix-2² SDF, one sample a cycle) and the
   corner turn through DRAM with a 16-slot reorder buffer.
 - Two-lane pass 1: Doppler FFT of 32 to 256 points, NCI and log2 power,
@@ -50,16 +51,20 @@ and reports each frame as a record in a descriptor ring with an interrupt.
   correction, 32-bin beam transform with three alias hypotheses and an
   interpolated peak, and the cell map.
 - Ego estimator: CAN speed and yaw rate at the mount point, 64-hypothesis
-  RANSAC with a least-squares refit, fusion, staleness, jump and disagreement
-  gates, CORDIC speed and heading, health word.
+  RANSAC around the CAN velocity when it is fresh, two least-squares refits
+  (the second in a narrower band), fusion, staleness and disagreement gates,
+  a jump gate that grows with the age of the last good result, CORDIC speed
+  and heading, yaw rate held while CAN yaw is stale, health word.
 - Pass 2: shared Doppler unwrap, 1/v_s, double-rotation CORDIC arcsine, ±
   resolution, mover classification at any speed, fractional splat into the
   600-bin polar row, target list.
-- World-aligned scrolling 256 × 256 grid with pose integration, decay and
-  restart after a dropped frame.
-- AXI4 master with 16 reads and 16 writes outstanding, descriptor ring with
-  ownership, record queue, drops with reasons, quality word, interrupt,
-  staged configuration with COMMIT, double-banked tables, soft reset.
+- World-aligned scrolling 256 × 256 grid in one-port RAM with pose
+  integration, decay and restart after a dropped frame.
+- AXI4 master with 16 reads and 16 writes outstanding and a response
+  timer per burst, descriptor ring with ownership, no frame before a ring is
+  set up, record queue, drops with reasons, watchdogs per stage, quality
+  word, interrupt, staged configuration with COMMIT, double-banked tables,
+  soft reset.
 
 ## Build and test
 
@@ -76,7 +81,10 @@ make formal      # SymbiYosys proofs
 make mutants     # mutation campaign (deliberate test bugs on copies)
 make latency     # end-of-frame latency at 128 x 64 x 12
 make test-long   # top-level cases too long for CI
-make synth       # ASAP7 synthesis of the whole design (not run in CI)
+make coverage    # the tests on coverage builds, code and functional coverage
+make synth       # ASAP7 synthesis (DESIGN_NAME=tdbs_<unit> for one unit)
+make sta         # slow-corner timing of the synthesized netlist
+make pnr         # OpenROAD layout of one unit (not of the whole block)
 ```
 
 The test command, which CI runs through `bash .ci/run` after installing what
