@@ -69,20 +69,21 @@ The table gives each figure with the make target that measured it.
      - ``make test`` (rfft unit testbench)
    * - End-of-frame latency, 128 × 64 × 12, 200-cycle latency, 30 % stalls
      - 287,626 cycles
-     - @LATENCY@ cycles
+     - 96,787 cycles
      - ``make latency``
    * - RAM macros at full size
      - none set
      - 105 macros, 159,731 µm² (577 and 157,250 µm² before the re-banking)
      - Yosys elaboration of ``rtl/tdbs_syn.f`` (architecture, section 7)
-@UNIT_TIMING@
    * - Mutants killed
      - 30, at most two waived
-     - @MUTANTS@
+     - 28 killed, 2 waived with reasons (M14, M31), 0 open
      - ``make mutants``
    * - Formal proofs
      - every property proved
-     - @FORMAL@
+     - ring, staged set and cube slots unbounded by k-induction; record
+       liveness bounded at depth 70 and cube data order at depth 18
+       (section 3)
      - ``make formal``
    * - Line and branch coverage, per unit
      - 90 %
@@ -90,8 +91,44 @@ The table gives each figure with the make target that measured it.
      - ``make coverage``
    * - CI run time on a clean clone (lint, elab, test, formal, mutants)
      - 90 minutes
-     - @CI_TIME@
+     - about 39 minutes to the end of the proofs (tests 22 minutes on 8
+       workers) and 26 minutes for the mutants, each measured with other
+       jobs on the machine
      - ``bash .ci/run``
+
+2.1 Synthesis by unit
+---------------------
+
+Each unit was synthesized alone with the stock ASAP7 flow and timed at the
+slow corner before placement, with the unit budget of ``syn/unit.sdc`` (each
+port has 1,800 ps of the 3,000 ps cycle outside the unit). The table gives
+the worst slack of all paths, the number of failing endpoints, the worst
+flop-to-flop slack, and the size. Every failing endpoint is a port-to-port
+path of a flush or soft-reset consume (section 3). The runs for tdbs_rfft
+and tdbs_dbf did not finish in the time available.
+
+=============  ==========  =======  ============  =======  ======  ==========  ======
+Unit           Worst (ps)  Failing  Flop (ps)     Cells    Flops   Area (µm²)  Macros
+=============  ==========  =======  ============  =======  ======  ==========  ======
+tdbs_ingest        −1,253        2         1,171   23,374   2,726       2,971       0
+tdbs_itfm            −642        1         1,723   78,330  10,210      15,440       4
+tdbs_cube            −903       18         1,861   46,725   7,948      29,508      12
+tdbs_dfft            −752        1         1,237  226,772  19,904      88,235      22
+tdbs_cfar            +326        0         1,433   33,435   3,467       8,464       3
+tdbs_ego             +735        0         1,521   71,675   6,293      14,836       6
+tdbs_dbsm          −1,014        4         1,356  126,060  15,597      22,232      20
+tdbs_grid            −774        1         1,470   52,954   4,003      50,405      16
+tdbs_dma             +343        0         1,797   39,165   7,294       6,507      12
+tdbs_ctl             +157        0         1,768   45,024   9,311       6,576       0
+=============  ==========  =======  ============  =======  ======  ==========  ======
+
+The figures come from ``make synth sta DESIGN_NAME=<unit>``. Cells include
+the macros. Before this release's timing changes the designers' own unit
+runs found register paths that missed the budget in tdbs_cfar (−134 ps, the
+rank select from the frame context), tdbs_dbf (−63 ps, the motion exponent)
+and tdbs_dfft (−2,318 ps, a delay-line address), and port-to-port paths in
+tdbs_dma (−1,216 ps, the arbiter). Those runs used other settings, so they
+compare by path only.
 
 3. Open items
 =============
@@ -105,7 +142,19 @@ built and weaknesses found by tests, probes or reasoning.
 
    * - Item
      - Reason
-@TIMING_ITEMS@
+   * - Whole-block synthesis not finished
+     - ``make synth`` on tdbs_top passes the memory check with the flow's
+       4,096-bit limit, but its per-module mapping ran for more than 90
+       minutes and had not finished, so there is no top-level WNS, TNS, cell
+       count or list of the worst paths between units.
+   * - tdbs_rfft and tdbs_dbf not timed in this release
+     - Their unit runs were still mapping when the figures were taken. The
+       designers' earlier runs gave a worst flop-to-flop arrival of 1.67 ns
+       (rfft) and 2.05 ns (dbf, the 21 × 21 beam squares, above the 2.4 ns
+       aim before placement only by the margin it leaves).
+   * - Timing before placement only
+     - No unit has been placed, so wire delay, buffering of the reset and
+       high-fanout nets, and hold are not known.
    * - Layout not run
      - ``make pnr`` has not completed on any unit. One layout of tdbs_itfm
        was started and stopped during routing, so no routed WNS, hold,
@@ -149,11 +198,23 @@ built and weaknesses found by tests, probes or reasoning.
      - The full-size acquisition case (512 × 256 × 12, 708 chirps, about
        2.5 million cycles, about 20 minutes) and the whole-block azimuth
        frame (about 12 minutes) run only under ``make test-long``.
-@FORMAL_ITEMS@
+   * - Bounded proofs
+     - The record-liveness proof covers the first two frames after ring
+       setup, on a ring of four descriptors with units that answer within
+       one cycle. On a ring of one descriptor with every unit at its full
+       delay the first reused descriptor is claimed at step 45; the proof
+       that covers that frame's record needs depth 78, does not finish in
+       120 s and runs as an expected failure. The cube data-order proof
+       covers the first eight lane transfers, because reusing all 16
+       reorder-buffer slots takes at least 512 cycles. Simulation covers the
+       rest, including about 6,100 frames on a one-descriptor ring.
+   * - Cube slot proof time
+     - Its k-induction ran past 600 s on a loaded machine, so its limit is
+       1,200 s.
    * - Reset of datapath registers
-     - Datapath registers that need no reset have not been reviewed unit by
-       unit, so some still carry one (the dbsm register of mutant M21 among
-       them).
+     - Only the dbsm row-count register has lost its reset in this release.
+       The other units' datapath registers have not been reviewed for a
+       reset they do not need.
    * - Ego beside a jam with stale CAN
      - The jump gate grows by about 12 m/s² from the last good result and
        never lapses. A fit on a jam 8 m/s away is reported good once that

@@ -94,7 +94,25 @@ it needs, is:
 make lint elab test && make formal && make mutants MUTANT_JOBS=3
 ```
 
+## Results
+
+The main measured figures are listed below. doc/known_issues.rst gives every
+figure with the make target that measured it, the synthesis of each unit,
+and the open issues.
+
+| Item | Target | Measured | Make target |
+|---|---|---|---|
+| End-of-frame latency, 128 × 64 × 12 | 287,626 cycles | 96,787 cycles | `make latency` |
+| Ego speed and heading, 200 frames, CAN fresh | 0.1 m/s, 0.5° RMS | 0.021 m/s, 0.124° | `make test` |
+| Ego beside a jam of 60 % movers, CAN fresh | 0.1 m/s, 0.5° RMS | 0.039 m/s, 0.278° | `make test` |
+| Mapper azimuth, 256 loops, 20 dB, 10 m/s | 0.25° RMS | 0.062° | `make test` |
+| Arcsine against double precision | 0.01° | 0.000603° | `make test` |
+| Noise-floor rise with one 20 dB burst a chirp | 3 dB | −0.13 dB at most | `make test` |
+| RAM macros at full size | none set | 105 | architecture, section 7 |
+
 ## Status
 
-Measured results, each with the make target that measured it, and the open
-issues are listed in doc/known_issues.rst.
+Every unit runs at the top level. Ten of the twelve units have been
+synthesized alone and timed at the slow corner before placement. The
+whole-block synthesis, the two remaining unit timings, layout and the full
+coverage figures are open, as listed in doc/known_issues.rst.
