@@ -104,14 +104,15 @@ slow corner before placement, with the unit budget of ``syn/unit.sdc`` (each
 port has 1,800 ps of the 3,000 ps cycle outside the unit). The table gives
 the worst slack of all paths, the number of failing endpoints, the worst
 flop-to-flop slack, and the size. Every failing endpoint is a port-to-port
-path of a flush or soft-reset consume (section 3). The runs for tdbs_rfft
-and tdbs_dbf did not finish in the time available.
+path of a flush or soft-reset consume (section 3). The run for tdbs_dbf did
+not finish in the time available.
 
 =============  ==========  =======  ============  =======  ======  ==========  ======
 Unit           Worst (ps)  Failing  Flop (ps)     Cells    Flops   Area (µm²)  Macros
 =============  ==========  =======  ============  =======  ======  ==========  ======
 tdbs_ingest        −1,253        2         1,171   23,374   2,726       2,971       0
 tdbs_itfm            −642        1         1,723   78,330  10,210      15,440       4
+tdbs_rfft            −643        1         1,321  135,866   8,924      18,783       7
 tdbs_cube            −903       18         1,861   46,725   7,948      29,508      12
 tdbs_dfft            −752        1         1,237  226,772  19,904      88,235      22
 tdbs_cfar            +326        0         1,433   33,435   3,467       8,464       3
@@ -147,11 +148,11 @@ built and weaknesses found by tests, probes or reasoning.
        4,096-bit limit, but its per-module mapping ran for more than 90
        minutes and had not finished, so there is no top-level WNS, TNS, cell
        count or list of the worst paths between units.
-   * - tdbs_rfft and tdbs_dbf not timed in this release
-     - Their unit runs were still mapping when the figures were taken. The
-       designers' earlier runs gave a worst flop-to-flop arrival of 1.67 ns
-       (rfft) and 2.05 ns (dbf, the 21 × 21 beam squares, above the 2.4 ns
-       aim before placement only by the margin it leaves).
+   * - tdbs_dbf not timed in this release
+     - Its unit run was still mapping the beam transform when the figures
+       were taken. The designer's earlier run gave a worst flop-to-flop
+       arrival of 2.05 ns at the 21 × 21 beam squares, inside the 2.4 ns
+       aim before placement.
    * - Timing before placement only
      - No unit has been placed, so wire delay, buffering of the reset and
        high-fanout nets, and hold are not known.

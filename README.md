@@ -112,7 +112,7 @@ and the open issues.
 
 ## Status
 
-Every unit runs at the top level. Ten of the twelve units have been
+Every unit runs at the top level. Eleven of the twelve units have been
 synthesized alone and timed at the slow corner before placement. The
-whole-block synthesis, the two remaining unit timings, layout and the full
+whole-block synthesis, the timing of tdbs_dbf, layout and the full
 coverage figures are open, as listed in doc/known_issues.rst.
