@@ -78,7 +78,8 @@ The table gives each figure with the make target that measured it.
    * - Mutants killed
      - 30, at most two waived
      - 28 killed, 2 waived with reasons (M14, M31), 0 open
-     - ``make mutants``
+     - ``make mutants`` (the two rows changed last, M31 and M34, run alone
+       with ``dv/mutants/run.py --id``)
    * - Formal proofs
      - every property proved
      - ring, staged set and cube slots unbounded by k-induction; record
