@@ -132,6 +132,17 @@ and tdbs_dfft (−2,318 ps, a delay-line address), and port-to-port paths in
 tdbs_dma (−1,216 ps, the arbiter). Those runs used other settings, so they
 compare by path only.
 
+The whole block as it stood before this release was synthesized with the
+same flow in a scratch copy whose memory limit was raised to 100,000 bits,
+because its constant tables then failed the flow's memory check, and timed
+with ``make sta`` (``syn/constraint.sdc``). It gave WNS −2,145 ps, TNS
+−2,462,809 ps and 1,574 failing endpoints, with 1,229,583 cells, 122,062
+flops, 315,381 µm² and 577 macros. Its worst paths were the unbuffered
+fanout of a Doppler delay-line pointer into its register-file addresses
+(−2,145 ps) and of the ctl pass state into the 128 grid register files
+(−1,657 ps). Both stores have since moved to a few wide RAMs. The synthesis
+took 3 hours 48 minutes of wall time on a loaded machine.
+
 3. Open items
 =============
 
@@ -145,10 +156,11 @@ built and weaknesses found by tests, probes or reasoning.
    * - Item
      - Reason
    * - Whole-block synthesis not finished
-     - ``make synth`` on tdbs_top passes the memory check with the flow's
-       4,096-bit limit, but its per-module mapping ran for more than 90
-       minutes and had not finished, so there is no top-level WNS, TNS, cell
-       count or list of the worst paths between units.
+     - ``make synth`` on tdbs_top of this release passes the memory check
+       with the flow's 4,096-bit limit, but its per-module mapping was still
+       running when the figures were taken (the same flow took 3 hours 48
+       minutes on the earlier RTL), so there is no top-level WNS, TNS, cell
+       count or list of the worst paths between units for this release.
    * - tdbs_dbf not timed in this release
      - Its unit run was still mapping the beam transform when the figures
        were taken. The designer's earlier run gave a worst flop-to-flop
