@@ -47,7 +47,7 @@ ORFS_QUERY  = $(ORFS_MAKE) -s --no-print-directory
 STA_NETLIST = $(BUILD)/syn/results/asap7/$(DESIGN_NAME)/base/1_2_yosys.v
 STA_DIR     = $(BUILD)/syn/sta/$(DESIGN_NAME)
 
-.PHONY: all lint elab test coverage formal latency test-long mutants venv format format-check synth sta pnr clean
+.PHONY: all lint elab test coverage formal latency test-long mutants venv format format-check synth synth-glue sta pnr clean
 
 all: lint elab test
 
@@ -142,9 +142,37 @@ format-check:
 # =============================================================================
 # ASAP7 flow (not part of CI)
 # =============================================================================
+# The whole block is synthesized unit by unit in parallel, the top with its
+# units as black boxes, and the netlists are then joined under the top
+SYN_UNITS   := tdbs_ingest tdbs_itfm tdbs_rfft tdbs_cube tdbs_dfft tdbs_cfar \
+               tdbs_dbf tdbs_ego tdbs_dbsm tdbs_grid tdbs_dma tdbs_ctl
+SYN_RESULTS  = $(BUILD)/syn/results/asap7
+SYNTH_JOBS  ?= $(shell nproc)
+
+ifeq ($(DESIGN_NAME),tdbs_top)
+synth:
+	mkdir -p $(BUILD)/syn
+	$(MAKE) -j$(SYNTH_JOBS) $(addprefix synth-unit-,$(SYN_UNITS)) synth-glue
+	cat $(SYN_RESULTS)/tdbs_top_glue/base/1_2_yosys.v \
+	    $(foreach u,$(SYN_UNITS),$(SYN_RESULTS)/$(u)/base/1_2_yosys.v) \
+	  | sed -n 's/^module \([^ (]*\).*/\1/p' | sort | uniq -d > $(BUILD)/syn/duplicates.txt
+	test ! -s $(BUILD)/syn/duplicates.txt
+	rm -f $(SYN_RESULTS)/tdbs_top/base/1_2_yosys.v
+	TMPDIR=/tmp $(ORFS_MAKE) synth \
+	  SYNTH_NETLIST_FILES="$(SYN_RESULTS)/tdbs_top_glue/base/1_2_yosys.v \
+	    $(foreach u,$(SYN_UNITS),$(SYN_RESULTS)/$(u)/base/1_2_yosys.v)"
+else
 synth:
 	mkdir -p $(BUILD)/syn
 	TMPDIR=/tmp $(ORFS_MAKE) synth
+endif
+
+synth-unit-%:
+	TMPDIR=/tmp $(ORFS_MAKE) DESIGN_NAME=$* synth NUM_CORES=1 > $(BUILD)/syn/synth_$*.log 2>&1
+
+synth-glue:
+	TMPDIR=/tmp $(ORFS_MAKE) DESIGN_NICKNAME=tdbs_top_glue \
+	  SYNTH_BLACKBOXES="$(SYN_UNITS)" synth > $(BUILD)/syn/synth_glue.log 2>&1
 
 # Slow-corner timing of the synthesized netlist, before placement
 sta:
