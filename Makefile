@@ -46,8 +46,9 @@ ORFS_MAKE   = $(MAKE) -C $(BUILD)/syn -f $(FLOW_HOME)/Makefile \
 ORFS_QUERY  = $(ORFS_MAKE) -s --no-print-directory
 STA_NETLIST = $(BUILD)/syn/results/asap7/$(DESIGN_NAME)/base/1_2_yosys.v
 STA_DIR     = $(BUILD)/syn/sta/$(DESIGN_NAME)
+PNR_REPORTS = $(BUILD)/syn/reports/asap7/$(DESIGN_NAME)/base
 
-.PHONY: all lint elab test coverage formal latency test-long mutants venv format format-check synth synth-glue sta pnr clean
+.PHONY: all lint elab test coverage formal latency test-long mutants venv format format-check synth synth-glue sta pnr pnr-timing pnr-report gls clean
 
 all: lint elab test
 
@@ -191,6 +192,13 @@ pnr:
 	mkdir -p $(BUILD)/syn
 	TMPDIR=/tmp $(ORFS_MAKE) route
 	TMPDIR=/tmp $(ORFS_MAKE) finish
+
+# Slack by corner and path class of a finished layout, rerun outside the flow
+pnr-timing:
+	TMPDIR=/tmp $(ORFS_MAKE) run RUN_SCRIPT=$(ROOT)/syn/final_timing.tcl RUN_LOG_NAME_STEM=6_timing
+
+pnr-report:
+	python3 syn/pnr_report.py $(BUILD)/syn $(DESIGN_NAME) | tee $(PNR_REPORTS)/pnr_report.txt
 
 clean:
 	rm -rf $(BUILD)/sim $(BUILD)/lint $(BUILD)/elab $(BUILD)/syn $(BUILD)/mutants $(BUILD)/formal

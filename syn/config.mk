@@ -67,3 +67,8 @@ export GDS_ALLOW_EMPTY = fake.*
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY    ?= 0.60
 export MACRO_PLACE_HALO  = 2 2
+
+# =============================================================================
+# Reports
+# =============================================================================
+export POST_FINAL_REPORT_TCL = $(SYN_DIR)/final_timing.tcl
