@@ -47,6 +47,7 @@ ORFS_QUERY  = $(ORFS_MAKE) -s --no-print-directory
 STA_NETLIST = $(BUILD)/syn/results/asap7/$(DESIGN_NAME)/base/1_2_yosys.v
 STA_DIR     = $(BUILD)/syn/sta/$(DESIGN_NAME)
 PNR_REPORTS = $(BUILD)/syn/reports/asap7/$(DESIGN_NAME)/base
+GLS_NETLIST ?= $(BUILD)/syn/results/asap7/$(DESIGN_NAME)/base/6_final.v
 
 .PHONY: all lint elab test coverage formal latency test-long mutants venv format format-check synth synth-glue sta pnr pnr-timing pnr-report gls clean
 
@@ -199,6 +200,10 @@ pnr-timing:
 
 pnr-report:
 	python3 syn/pnr_report.py $(BUILD)/syn $(DESIGN_NAME) | tee $(PNR_REPORTS)/pnr_report.txt
+
+# The unit's own test on its routed netlist in Icarus, against its RTL run
+gls: $(VENV)/.done
+	$(PYTHON) syn/gls.py $(DESIGN_NAME) $(GLS_NETLIST)
 
 clean:
 	rm -rf $(BUILD)/sim $(BUILD)/lint $(BUILD)/elab $(BUILD)/syn $(BUILD)/mutants $(BUILD)/formal

@@ -57,10 +57,12 @@ proc report_class {out check class args} {
 }
 
 # =============================================================================
-# Port-to-port and register paths
+# Path classes
 # =============================================================================
-# Port-to-port paths are feed-throughs that the unit budget cannot meet, so they
-# are reported on their own and then set false to leave the register paths.
+# Port-to-port paths are feed-throughs that the unit budget cannot meet, and
+# input and output paths depend on the budget too, so each class is reported
+# apart. Each is then set false to leave the next, ending with the register
+# paths (flops and macros at both ends).
 set out [open $timing_file w]
 close [open $paths_file w]
 
@@ -71,8 +73,17 @@ foreach check {setup hold} {
 foreach check {setup hold} {
   report_class $out $check port -from [all_inputs] -to [all_outputs]
 }
-
 set_false_path -from [all_inputs] -to [all_outputs]
+
+foreach check {setup hold} {
+  report_class $out $check input -from [all_inputs]
+}
+set_false_path -from [all_inputs]
+
+foreach check {setup hold} {
+  report_class $out $check output -to [all_outputs]
+}
+set_false_path -to [all_outputs]
 
 foreach check {setup hold} {
   report_class $out $check register

@@ -13,8 +13,8 @@ import sys
 from pathlib import Path
 
 CHECKS = ("setup", "hold")
-CLASSES = ("all", "port", "register")
-SLACK_LINE = re.compile(r"^(setup|hold) (\w+) (all|port|register) "
+CLASSES = ("all", "port", "input", "output", "register")
+SLACK_LINE = re.compile(r"^(setup|hold) (\w+) (all|port|input|output|register) "
                         r"(?:(none)|(-?\d+\.\d) (-?\d+\.\d) (\d+))$")
 AREA_LINE = re.compile(r"^Design area ([\d.]+) um\^2 ([\d.]+)% utilization\.$")
 VIOLATIONS_LINE = re.compile(r"Number of violations = (\d+)\.?$")
