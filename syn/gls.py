@@ -14,6 +14,7 @@ import os
 import subprocess
 import sys
 import xml.etree.ElementTree as ElementTree
+import zlib
 from concurrent.futures import ThreadPoolExecutor
 from dataclasses import dataclass
 from pathlib import Path
@@ -41,6 +42,11 @@ class Bench:
 # =============================================================================
 # Unit benches
 # =============================================================================
+def runner_seed(name):
+    """Seed that dv.common.runner.run gives a build of this name."""
+    return zlib.crc32(name.encode()) & 0x7FFFFFFF or 1
+
+
 BENCHES = {
     "tdbs_ingest": Bench(toplevel="tb_ingest",
                          test_module="dv.units.ingest.test_ingest",
@@ -48,6 +54,30 @@ BENCHES = {
                          seed=7411,
                          rtl_test="dv/units/ingest/test_ingest.py::test_ingest",
                          rtl_results="build/acq/ingest/results.xml"),
+    "tdbs_cube":   Bench(toplevel="tb_cube",
+                         test_module="dv.units.cube.test_cube",
+                         sources=("dv/units/cube/tb_cube.sv",),
+                         seed=20261,
+                         rtl_test="dv/units/cube/test_cube.py::test_cube",
+                         rtl_results="build/cube/results.xml"),
+    "tdbs_grid":   Bench(toplevel="tb_grid",
+                         test_module="dv.units.grid.test_grid",
+                         sources=("dv/units/grid/tb_grid.sv",),
+                         seed=runner_seed("grid_unit"),
+                         rtl_test="dv/units/grid/test_grid.py::test_grid",
+                         rtl_results="build/sim/grid_unit/results.xml"),
+    "tdbs_dma":    Bench(toplevel="tdbs_dma",
+                         test_module="dv.units.dma.test_dma",
+                         sources=(),
+                         seed=runner_seed("tdbs_dma_unit"),
+                         rtl_test="dv/units/dma/test_dma.py::test_dma",
+                         rtl_results="build/sim/tdbs_dma_unit/results.xml"),
+    "tdbs_ctl":    Bench(toplevel="tdbs_ctl",
+                         test_module="dv.units.ctl.test_ctl",
+                         sources=(),
+                         seed=runner_seed("tdbs_ctl"),
+                         rtl_test="dv/units/ctl/test_ctl.py::test_ctl",
+                         rtl_results="build/sim/tdbs_ctl/results.xml"),
 }
 
 
