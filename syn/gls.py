@@ -4,7 +4,7 @@
 # =============================================================================
 """Run a unit's own cocotb test on its netlist in Icarus and on its RTL.
 
-Usage: gls.py DESIGN NETLIST
+Usage: gls.py DESIGN NETLIST (GLS_TESTCASE=a,b for some cases only)
 The gate run starts from X with the ASAP7 cell models and the project's
 macro models. It fails unless every test case of the RTL run also ran on the
 netlist and both passed.
@@ -111,7 +111,7 @@ def run_rtl(bench):
 
 
 def run_gate(design, bench, netlist, cases):
-    build_dir = GLS_BUILD / design
+    build_dir = GLS_BUILD / design / netlist.stem
 
     cells = sorted(CELL_MODELS.glob("*RVT*.v")) + [CELL_MODELS / "empty.v"]
     package = [line for line in (ROOT / "rtl" / "tdbs.f").read_text().split()
@@ -155,6 +155,13 @@ def main():
     bench = BENCHES[design]
 
     rtl = run_rtl(bench)
+    selected = os.environ.get("GLS_TESTCASE")
+    if selected:
+        names = selected.split(",")
+        missing = [name for name in names if name not in rtl]
+        if missing:
+            fail(f"no such test case: {', '.join(missing)}")
+        rtl = {name: rtl[name] for name in names}
     gate = run_gate(design, bench, netlist, rtl)
 
     width = max(len(name) for name in rtl | gate)
