@@ -206,4 +206,4 @@ gls: $(VENV)/.done
 	$(PYTHON) syn/gls.py $(DESIGN_NAME) $(GLS_NETLIST)
 
 clean:
-	rm -rf $(BUILD)/sim $(BUILD)/lint $(BUILD)/elab $(BUILD)/syn $(BUILD)/mutants $(BUILD)/formal
+	rm -rf $(BUILD)/sim $(BUILD)/lint $(BUILD)/elab $(BUILD)/syn $(BUILD)/mutants $(BUILD)/formal $(BUILD)/gls

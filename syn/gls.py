@@ -11,6 +11,7 @@ netlist and both passed.
 """
 
 import os
+import re
 import subprocess
 import sys
 import xml.etree.ElementTree as ElementTree
@@ -129,9 +130,11 @@ def run_gate(design, bench, netlist, cases):
     def run_case(case):
         results = build_dir / case / "results.xml"
         results.unlink(missing_ok=True)
-        get_runner("icarus").test(hdl_toplevel=bench.toplevel, test_module=bench.test_module,
-                                  testcase=case, build_dir=build_dir, test_dir=build_dir / case,
-                                  seed=bench.seed, results_xml=str(results))
+        get_runner("icarus").test(hdl_toplevel=bench.toplevel, hdl_toplevel_lang="verilog",
+                                  test_module=bench.test_module,
+                                  test_filter=rf"\.{re.escape(case)}$", build_dir=build_dir,
+                                  test_dir=build_dir / case, seed=bench.seed,
+                                  results_xml=str(results))
         return read_results(results)
 
     outcomes = {}
