@@ -5,6 +5,7 @@
 import inspect
 import itertools
 import os
+import sys
 import zlib
 from pathlib import Path
 
@@ -17,6 +18,11 @@ SIM_BUILD = ROOT / "build" / "sim"
 
 # Machine budget: two compile jobs per build
 cocotb_runner.MAX_PARALLEL_BUILD_JOBS = 2
+
+# Verilator's runtime sources are the same in every model, so their objects
+# are compiled once and copied into later builds (OBJCACHE is read by its make
+# rules). A build folder's own files are always compiled.
+os.environ.setdefault("OBJCACHE", f"{sys.executable} {ROOT / 'dv' / 'common' / 'objcache.py'}")
 
 # Random initial state: X assignments and uninitialised flops get random
 # values, so nothing can rely on a power-up value.

@@ -53,6 +53,9 @@ REPORT_FIELDS = ["id", "unit", "class", "operator", "file", "line", "test", "res
 BUILD_ERROR_RE = re.compile(r"%Error(?!.*Assertion failed)|Exiting due to|make(\[\d+\])?: \*\*\*|"
                             r"error: |CalledProcessError")
 
+# cocotb's message for the tests left after COCOTB_MAX_FAILURES is reached
+STOPPED = "Regression stopped after"
+
 print_lock = threading.Lock()
 
 
@@ -128,10 +131,16 @@ def apply_mutant(dest, row, strict):
 # =============================================================================
 # Test runs
 # =============================================================================
-def run_test(dest, test, limit, python):
+def run_test(dest, test, limit, python, first_failure=False):
     """Run one pytest node in a copy; return (status, seconds, detail)."""
     env = dict(os.environ)
     env["PYTHONDONTWRITEBYTECODE"] = "1"
+    # every copy takes its Verilator runtime objects from the product's cache
+    env.setdefault("TDBS_OBJCACHE_DIR", str(ROOT / "build" / "objcache"))
+    # A mutant is killed by its first failing cocotb test, so the rest are
+    # skipped. Baselines run every test to show that each one passes.
+    if first_failure:
+        env["COCOTB_MAX_FAILURES"] = "1"
     env.pop("PYTHONPATH", None)
     if test.startswith("dv/tb/"):
         env["TDBS_LANDED"] = "all"
@@ -169,7 +178,7 @@ def run_test(dest, test, limit, python):
                 fail = case.find("failure")
                 if fail is None:
                     fail = case.find("error")
-                if fail is not None:
+                if fail is not None and STOPPED not in (fail.get("message") or ""):
                     message = (fail.get("message") or fail.text or "").strip().splitlines()
                     sim_failures.append(f"{case.get('name')}: {message[0] if message else 'failed'}")
         except ET.ParseError:
@@ -219,7 +228,7 @@ def run_mutant(row, args, base, base_future):
         return result
     moved = "" if number == int(row["line"]) else f"line moved to {number}; "
     limit = args.timeout if base_seconds is None else max(300.0, args.factor * base_seconds)
-    status, seconds, detail = run_test(dest, row["test"], limit, args.python)
+    status, seconds, detail = run_test(dest, row["test"], limit, args.python, first_failure=True)
     clean(dest, args.keep)
     result.update(result={"failed": "killed", "passed": "survived"}.get(status, status),
                   seconds=f"{seconds:.0f}", detail=moved + detail)
