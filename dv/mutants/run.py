@@ -8,7 +8,8 @@ Every row gets its own copy of rtl/, dv/, sw/ and pytest.ini under
 build/mutants/<id>/, so the test's own ROOT, file lists and build folders
 point into the copy and the product tree is never changed. The unchanged
 copy of each test is run first (baseline), and a test that fails there
-leaves its mutants unclassified.
+leaves its mutants unclassified. A mutant's simulation ends at its first
+failing cocotb test.
 
 Results:
   killed       the test failed in simulation (check, assertion or watchdog)
