@@ -36,9 +36,10 @@ PRIM_TOPS := tdbs_skid \
 
 PIP_PACKAGES := cocotb==2.1.0 cocotbext-axi==0.1.28 numpy scipy pytest pytest-xdist
 
-# Verilator runtime objects are compiled once for every model build (tests,
-# proofs' simulations and mutants) and copied from build/objcache after that
+# Model builds of the tests, the proofs' simulations and the mutants compile
+# Verilator's runtime objects once and copy them from build/objcache after that
 test coverage formal latency test-long mutants: export OBJCACHE ?= $(PYTHON) $(ROOT)/dv/common/objcache.py
+
 # one test a core: every simulation is single-threaded and needs under 0.5 GB
 TEST_JOBS    ?= $(shell nproc)
 
