@@ -306,9 +306,11 @@ module tdbs_dma
 
   assign out_flush = i_out_flush || i_soft_reset;
 
-  // Output beats pass a skid buffer each. A flush empties them a cycle late,
+  // Output beats pass a skid buffer each. Ready leaves the flush a cycle late,
   // from a registered copy, so that no ready depends on an input port; beats
-  // offered meanwhile are taken and dropped as dma_out drops them.
+  // offered meanwhile are taken and dropped as dma_out drops them. The skids
+  // clear in the flush cycle itself, because the pass-2 units drop a stalled
+  // beat in that cycle.
   logic       flush_r;
   logic       stream_rst_n;
   logic       img_valid;
@@ -329,7 +331,7 @@ module tdbs_dma
     else flush_r <= out_flush;
   end
 
-  assign stream_rst_n = i_rst_n && !flush_r;
+  assign stream_rst_n = i_rst_n && !out_flush && !flush_r;
   assign o_img_ready  = flush_r || img_skid_ready;
   assign o_grid_ready = flush_r || grid_skid_ready;
   assign o_list_ready = flush_r || list_skid_ready;
