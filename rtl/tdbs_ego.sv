@@ -37,7 +37,6 @@ module tdbs_ego
   localparam int DET_W = BIN_W + DOP_W + $bits(cell_t);
   localparam int DET_ADDR_W = $clog2(MAX_DET);
   localparam int AGE_W = TIME_W + 1;
-  localparam real PI = 3.14159265358979323846;
 
   // round(2^18 / K_20)
   localparam logic [MUL_B_W-1:0] GAIN_COMP = MUL_B_W'(159188);
@@ -86,8 +85,12 @@ module tdbs_ego
 
   function automatic atan_table_t make_atan_table();
     atan_table_t result;
+    real         pi;
+
+    // A real localparam would stop the unit being a black box under the top
+    pi = 3.14159265358979323846;
     for (int i = 0; i < ITERS; i++) begin
-      result[i] = Z_W'(int'(16777216.0 * $atan(2.0 ** (-real'(i))) / (2.0 * PI)));
+      result[i] = Z_W'(int'(16777216.0 * $atan(2.0 ** (-real'(i))) / (2.0 * pi)));
     end
     return result;
   endfunction
