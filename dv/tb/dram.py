@@ -17,6 +17,8 @@ BEAT = 16
 OKAY = 0
 SLVERR = 2
 DECERR = 3
+# error range response that alternates SLVERR and DECERR between 256-byte blocks
+MIXED = -1
 FILL = 0xCD
 FULL_STROBE = (1 << BEAT) - 1
 
@@ -76,6 +78,9 @@ class Dram:
         self.mem = {}
         self.write_log = []
         self.read_log = []
+        # every burst of the run, kept when a test trims the logs above
+        self.write_history = []
+        self.read_history = []
         self.stats = DramStats()
         self.error_ranges = []          # (lo, hi, resp, kind)
         self.silent_ranges = []         # never answer (lo, hi)
@@ -169,6 +174,9 @@ class Dram:
     def response_for(self, addr, kind):
         for lo, hi, resp, which in self.error_ranges:
             if lo <= addr < hi and which in (kind, "both"):
+                if resp == MIXED:
+                    # parity of the block number, so the next column or row flips it
+                    return DECERR if bin(addr >> 8).count("1") % 2 else SLVERR
                 return resp
         return OKAY
 
@@ -244,6 +252,7 @@ class Dram:
                     self.write(addr + n * BEAT, data, strobe)
             burst.last_w_cycle = self.cycle()
             self.write_log.append(burst)
+            self.write_history.append(burst)
             if self.silent(addr) or self._withheld("write", burst):
                 continue
             self.pending_b.setdefault(burst.awid, deque()).append((burst.last_w_cycle + self.latency, burst))
@@ -287,6 +296,7 @@ class Dram:
             if self.outstanding_reads > self.limit:
                 self.error(f"{self.outstanding_reads} reads outstanding")
             self.read_log.append(burst)
+            self.read_history.append(burst)
             if self.silent(addr) or self._withheld("read", burst):
                 continue
             self.pending_r.setdefault(burst.arid, deque()).append(burst)

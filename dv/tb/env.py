@@ -13,7 +13,7 @@ from cocotb.triggers import Event, FallingEdge, RisingEdge
 from cocotbext.axi import AxiLiteBus, AxiLiteMaster, AxiStreamBus, AxiStreamFrame, AxiStreamSource
 
 from dv.common.tb import CLOCK_NS, start_clock
-from dv.tb.regs import REG
+from dv.tb.regs import CTRL_SOFT_RESET, REG
 from dv.model.top import TopModel, staged_writes
 from dv.scene.stream import unpack_tdata
 
@@ -44,6 +44,7 @@ class TopEnv:
         self.beat_log = []         # (cycle, tuser, tdata)
         self.desc_log = []         # (cycle, index, Descriptor)
         self.reset_log = []        # cycles at which a reset began
+        self.soft_resets = []      # stage in flight at each accepted SOFT_RESET write
         dut.time_base.value = Immediate(TIME_BASE)
         dut.stall_percent.value = Immediate(int(round(100 * stall)))
         dut.stall_seed.value = Immediate(self.rng.getrandbits(32))
@@ -111,9 +112,13 @@ class TopEnv:
 
     # registers
     async def write(self, addr, data, expect=0):
+        issued = self.cycle()
         resp = await self.axil.write(addr, int(data).to_bytes(4, "little"))
         code = int(resp.resp)
         self.reg_log.append((self.cycle(), addr, int(data) & 0xFFFF_FFFF, code))
+        # the stage is taken from the traffic at the write, before a test trims its logs
+        if fcov.ENABLED and addr == REG["CTRL"] and data & CTRL_SOFT_RESET and code == 0:
+            self.soft_resets.append(fcov.soft_reset_stage(self, issued))
         if expect is not None and code != expect:
             self.fail(f"write {addr:#06x} <- {int(data):#x}: resp {code}, expected {expect}")
         return code

@@ -12,17 +12,18 @@ from dv.model import ingest as ing
 from dv.model import itfm
 from dv.model import pass2 as p2
 from dv.model.config import REG, STAGED, TABLES
-from dv.model.top import CTRL_SOFT_RESET
 
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
-ENABLED = bool(os.environ.get("TDBS_COVERAGE"))
-OUT_DIR = os.path.join(ROOT, "build", "coverage", "fcov")
+# TDBS_FCOV=1 records the bins on the plain build as well, under build/fcov
+ENABLED = bool(os.environ.get("TDBS_COVERAGE") or os.environ.get("TDBS_FCOV"))
+OUT_DIR = os.path.join(ROOT, "build", "coverage" if os.environ.get("TDBS_COVERAGE") else "", "fcov")
 
 TIME_BASE = 1_700_000_000_000_000_000
 TIME_STEP = 3
 OKAY = 0
 SLVERR = 2
 DECERR = 3
+ACQ_DRAIN = 5_000
 
 # =============================================================================
 # Bins
@@ -59,6 +60,7 @@ HEALTH_BITS = {
     "YAW_FRESH": p2.H_YAW_FRESH,
     "SRC_CAN": p2.H_SRC_CAN,
     "SRC_RADAR": p2.H_SRC_RADAR,
+    "YAW_HELD": p2.H_YAW_HELD,
     "FIT_VALID": p2.H_FIT_VALID,
     "DISAGREE": p2.H_DISAGREE,
     "JUMP": p2.H_JUMP,
@@ -145,10 +147,10 @@ def sample_sizes(hits, env, model):
 
 
 def sample_drops(hits, env):
-    errors = [(b.aw_cycle, write_stage(b.awid)) for b in env.dram.write_log if b.resp != OKAY]
-    errors += [(b.ar_cycle, read_stage(b.arid)) for b in env.dram.read_log if b.resp != OKAY]
+    errors = [(b.aw_cycle, write_stage(b.awid)) for b in env.dram.write_history if b.resp != OKAY]
+    errors += [(b.ar_cycle, read_stage(b.arid)) for b in env.dram.read_history if b.resp != OKAY]
     errors.sort()
-    for cap in env.host.captures:
+    for cap in env.host.history:
         record = cap.record
         if not record["dropped"]:
             continue
@@ -161,9 +163,19 @@ def sample_drops(hits, env):
             hits[f"drop WATCHDOG in {STAGE_NAMES[record['stage']]}"] += 1
         elif name == "AXI_ERROR":
             start = cycle_of(record["t_start"])
-            stages = [s for c, s in errors if start <= c <= cap.cycle]
+            end = cycle_of(record["t_last"]) if record["t_last"] else cap.cycle
+            stages = [s for c, s in errors if start <= c <= cap.cycle and own_error(s, c, end)]
             if stages:
                 hits[f"drop AXI_ERROR in {stages[0]}"] += 1
+
+
+def own_error(stage, cycle, end):
+    """Whether an error burst can be the dropped frame's own. Its cube writes
+    come before the drop drains them, and its processing starts after its end,
+    so the bursts of the frames before and after it are left out."""
+    if stage == "acquisition":
+        return cycle <= end + ACQ_DRAIN
+    return cycle > end
 
 
 def chirps(beat_log):
@@ -207,14 +219,14 @@ def sample_chirps(hits, env, model):
             hits["chirp CRC"] += crc
             hits["chirp clipped"] += clipped
             previous = position if previous is None or position > previous else previous
-    for cap in env.host.captures:
+    for cap in env.host.history:
         hits["chirp interference"] += cap.record["itfm_bursts"] > 0
         hits["chirp missing"] += cap.record["missing"] > 0
     hits["chirp whole-chirp burst"] += _whole_chirps[0]
 
 
 def sample_health(hits, env):
-    for cap in env.host.captures:
+    for cap in env.host.history:
         if cap.record["dropped"]:
             continue
         for name, bit in HEALTH_BITS.items():
@@ -240,12 +252,9 @@ def sample_alias(hits, model):
             hits["alias index overridden by unwrap"] += int(np.count_nonzero(det & (mapped.k != k_s)))
 
 
-def sample_registers(hits, env):
+def sample_registers(hits, env, model):
     staged = {REG[name] for name in STAGED}
-    ring_size = 0
-    for cycle, addr, data, resp in env.reg_log:
-        if addr == REG["RING_SIZE"] and resp == OKAY:
-            ring_size = data
+    for _, addr, _, resp in env.reg_log:
         if resp == SLVERR:
             if any(base <= addr < base + 4 * words for base, words in TABLES.values()):
                 hits["TABLE_BUSY table write refused"] += 1
@@ -253,22 +262,30 @@ def sample_registers(hits, env):
                 hits["staged write refused"] += 1
             elif addr == REG["RING_DOORBELL"]:
                 hits["doorbell refused"] += 1
-        if addr == REG["CTRL"] and data & CTRL_SOFT_RESET and resp == OKAY:
-            hits[f"soft reset in {soft_reset_stage(env, cycle)}"] += 1
+    for stage in env.soft_resets:
+        hits[f"soft reset in {stage}"] += 1
 
-    # the block owns every descriptor of the ring
-    owned = 0
-    done = sorted(cap.cycle for cap in env.host.captures)
-    events = [(c, d) for c, a, d, r in env.reg_log if a == REG["RING_DOORBELL"] and r == OKAY]
-    events += [(c, -1) for c in done]
-    events.sort()
-    for _, change in events:
-        owned += change
-        if ring_size and owned >= ring_size:
+    if model is None:
+        return
+
+    # every descriptor of the ring claimed at a frame start, no record back yet
+    returned = {cap.record["seq"]: cap.cycle for cap in env.host.captures}
+    claimed = [f for f in model.started()
+               if f.ring_pos is not None and (f.acquiring or f.drop == ing.DROP_DESC_ERROR)]
+    edges = [(f.start_cycle, 1) for f in claimed]
+    edges += [(returned.get(f.seq, float("inf")), -1) for f in claimed]
+    edges.sort(key=lambda e: (e[0], e[1]))
+    held = 0
+    for _, change in edges:
+        held += change
+        if model.ring_size and held >= model.ring_size:
             hits["ring full"] += 1
             break
 
-    for _, _, descriptor in env.desc_log:
+    for frame in claimed:
+        descriptor = frame.descriptor
+        if descriptor is None:
+            continue
         if not descriptor.own:
             hits["descriptor not owned"] += 1
         elif any(a & 0xFF for a in (descriptor.image_addr, descriptor.grid_addr, descriptor.list_addr)):
@@ -278,10 +295,10 @@ def sample_registers(hits, env):
 def soft_reset_stage(env, cycle):
     """The stage whose traffic was in flight when a soft reset was written."""
     stages = set()
-    for b in env.dram.write_log:
+    for b in env.dram.write_history:
         if b.aw_cycle <= cycle and (not b.b_cycle or b.b_cycle >= cycle - 200):
             stages.add(write_stage(b.awid))
-    for b in env.dram.read_log:
+    for b in env.dram.read_history:
         if b.ar_cycle <= cycle and (not b.done_cycle or b.done_cycle >= cycle - 200):
             if b.arid != 17:
                 stages.add(read_stage(b.arid))
@@ -291,24 +308,24 @@ def soft_reset_stage(env, cycle):
         if stage in stages:
             return stage
     # pass 1's cell map written and no pass-2 read yet: ego is running
-    last_map = max((b.b_cycle for b in env.dram.write_log if b.awid == 1 and b.b_cycle), default=None)
-    first_pass2 = [b.ar_cycle for b in env.dram.read_log if b.arid == 16 and b.ar_cycle > (last_map or 0)]
+    last_map = max((b.b_cycle for b in env.dram.write_history if b.awid == 1 and b.b_cycle), default=None)
+    first_pass2 = [b.ar_cycle for b in env.dram.read_history if b.arid == 16 and b.ar_cycle > (last_map or 0)]
     if last_map is not None and not first_pass2 and cycle - last_map < 100_000:
         return "ego"
     return "idle"
 
 
 def sample_axi(hits, env):
-    for b in env.dram.write_log:
+    for b in env.dram.write_history:
         if b.resp in (SLVERR, DECERR) and b.awid in WRITE_CLASSES:
             hits[f"{'SLVERR' if b.resp == SLVERR else 'DECERR'} on {WRITE_CLASSES[b.awid]}"] += 1
-    for b in env.dram.read_log:
+    for b in env.dram.read_history:
         if b.resp in (SLVERR, DECERR):
             hits[f"{'SLVERR' if b.resp == SLVERR else 'DECERR'} on {read_class(b.arid)}"] += 1
 
     # all 16 cube-read IDs in flight at once
     edges = []
-    for b in env.dram.read_log:
+    for b in env.dram.read_history:
         if b.arid < 16:
             edges.append((b.ar_cycle, 1))
             edges.append((b.done_cycle or float("inf"), -1))
@@ -330,7 +347,7 @@ def sample(env):
     sample_chirps(hits, env, model)
     sample_health(hits, env)
     sample_alias(hits, model)
-    sample_registers(hits, env)
+    sample_registers(hits, env, model)
     sample_axi(hits, env)
     unknown = set(hits) - set(BINS)
     if unknown:

@@ -43,6 +43,7 @@ class Host:
     auto_return: bool = True
     image_rows: int = 512
     captures: list = field(default_factory=list)
+    history: list = field(default_factory=list)
     descriptors: dict = field(default_factory=dict)
     tail: int = 0
     given: int = 0
@@ -113,6 +114,7 @@ class Host:
                 cap.list = env.dram.read(descriptor.list_addr, 16 * count)
                 cap.list_raw = env.dram.read(descriptor.list_addr, 16 * (descriptor.list_cap + 1))
             self.captures.append(cap)
+            self.history.append(cap)
             found.append(cap)
             self.tail += 1
             if self.auto_return:
