@@ -16,7 +16,8 @@ from dv.model.config import REG, STAGED, TABLES
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
 # TDBS_FCOV=1 records the bins on the plain build as well, under build/fcov
 ENABLED = bool(os.environ.get("TDBS_COVERAGE") or os.environ.get("TDBS_FCOV"))
-OUT_DIR = os.path.join(ROOT, "build", "coverage" if os.environ.get("TDBS_COVERAGE") else "", "fcov")
+OUT_DIR = os.path.join(ROOT, "build", "coverage", "fcov") if os.environ.get("TDBS_COVERAGE") else \
+    os.path.join(ROOT, "build", "fcov")
 
 TIME_BASE = 1_700_000_000_000_000_000
 TIME_STEP = 3
@@ -296,10 +297,10 @@ def soft_reset_stage(env, cycle):
     """The stage whose traffic was in flight when a soft reset was written."""
     stages = set()
     for b in env.dram.write_history:
-        if b.aw_cycle <= cycle and (not b.b_cycle or b.b_cycle >= cycle - 200):
+        if b.aw_cycle <= cycle and (not b.b_cycle or b.b_cycle >= cycle):
             stages.add(write_stage(b.awid))
     for b in env.dram.read_history:
-        if b.ar_cycle <= cycle and (not b.done_cycle or b.done_cycle >= cycle - 200):
+        if b.ar_cycle <= cycle and (not b.done_cycle or b.done_cycle >= cycle):
             if b.arid != 17:
                 stages.add(read_stage(b.arid))
     if any(cycle - 2000 <= c <= cycle for c, _, _ in env.beat_log[-2000:]):

@@ -1,5 +1,5 @@
 # =============================================================================
-# test_top_bins.py : short cases for ring, reset and AXI error bins
+# test_top_bins.py : short top-level cases for functional coverage bins
 # =============================================================================
 
 import os
@@ -8,6 +8,7 @@ import cocotb
 import pytest
 
 from dv.model import ingest as ing
+from dv.model import pass2 as p2
 from dv.scene.stream import chirp_period
 from dv.tb import harness
 from dv.tb.checks import Report, check_all, drop_name
@@ -158,47 +159,34 @@ def test_descriptor_refused(case):
 
 
 # =============================================================================
-# Cube reorder buffer
+# Ego jump gate
 # =============================================================================
-def peak_cube_reads(env):
-    edges = []
-    for burst in env.dram.read_log:
-        if burst.arid < 16:
-            edges.append((burst.ar_cycle, 1))
-            edges.append((burst.done_cycle or float("inf"), -1))
-    edges.sort(key=lambda e: (e[0], e[1]))
-    level = peak = 0
-    for _, change in edges:
-        level += change
-        peak = max(peak, level)
-    return peak
-
-
 @cocotb.test()
-async def reorder_full(dut):
-    """At 800 cycles of read latency the cube reader holds all 16 IDs, and the
-    frame still matches the model."""
-    env = TopEnv(dut, seed=105, latency=800)
-    cfg = make_config(POINT)
-    samples, scene = make_samples(POINT, cfg)
-    env.watchdog(1_200_000, "reorder buffer full")
+async def ego_jump(dut):
+    """With no CAN data, a radar fit 3.5 m/s away from the last good result,
+    one frame later, fails the jump gate, and both frames match the model."""
+    slow = dict(FIELD, speed=10.0)
+    fast = dict(FIELD, speed=13.5)
+    env = TopEnv(dut, seed=113)
+    cfg = make_config(slow)
+    slow_samples, _ = make_samples(slow, cfg)
+    fast_samples, _ = make_samples(fast, cfg)
+    env.watchdog(1_200_000, "ego jump")
     report = Report(env)
-    await start(env, cfg, scene)
-    await env.send(make_stream(POINT, cfg, samples, 1))
+    await start(env, cfg, None, can=False)
+    await env.send(make_stream(slow, cfg, slow_samples, 1))
+    await env.send(make_stream(fast, cfg, fast_samples, 1))
     model = await settle_records(env)
-    peak = peak_cube_reads(env)
-    env.note(f"at most {peak} cube reads in flight")
-    if peak < 16:
-        report.fail(f"at most {peak} cube reads in flight, so the reorder buffer never filled")
-    if len(model.kept()) != 1:
-        report.fail(f"model outcomes {[(f.seq, drop_name(f.drop)) for f in model.started()]}, expected one kept")
     check_all(env, model, report, BASES)
+    health = [f._expect["pass2"]["ego"].health for f in model.kept() if "pass2" in f._expect]
+    if len(health) != 2 or not health[0] & p2.H_GOOD or not health[1] & p2.H_JUMP or health[1] & p2.H_GOOD:
+        report.fail(f"model health words {[hex(h) for h in health]}, expected GOOD then JUMP without GOOD")
     finish(env, report)
 
 
 @needs(FULL)
-def test_reorder_full():
-    harness.run("dv.tb.test_top_bins", "reorder_full", name="bins_reorder_full")
+def test_ego_jump():
+    harness.run("dv.tb.test_top_bins", "ego_jump", name="bins_ego_jump")
 
 
 # =============================================================================
@@ -328,6 +316,7 @@ async def data_errors(dut):
 
     for n, (client, ranges, direction) in enumerate(clients + [("none", [], "")]):
         env.dram.error_ranges = [(lo, hi, MIXED, direction) for lo, hi in ranges]
+        env.note(f"frame {n}: SLVERR and DECERR on {client}")
         drops_before, _ = await env.read(REG["DROP_COUNT"])
         errors_before = len(error_bursts(env))
         await env.send(make_stream(POINT, cfg, samples, 1))
