@@ -5,6 +5,7 @@
 import os
 
 import cocotb
+import numpy as np
 import pytest
 
 from dv.model import ingest as ing
@@ -13,7 +14,7 @@ from dv.scene.stream import chirp_period
 from dv.tb import harness
 from dv.tb.checks import Report, check_all, drop_name
 from dv.tb.clock import cycles
-from dv.tb.dram import MIXED
+from dv.tb.dram import DECERR, MIXED
 from dv.tb.env import CheckFailure, TopEnv
 from dv.tb.host import (GRID_BASE, GRID_STRIDE, IMAGE_BASE, IMAGE_STRIDE, LIST_BASE, LIST_STRIDE,
                         RING_BASE)
@@ -23,14 +24,15 @@ from dv.tb.units import FULL, known, needs
 
 POINT = {"name": "bins_point", "n_s": 128, "n_l": 32, "n_tx": 1, "seed": 101, "road": False}
 FIELD = {"name": "bins_field", "n_s": 128, "n_l": 32, "n_tx": 1, "seed": 103, "speed": 10.0, "field": True}
+FAST = {"name": "bins_fast", "n_s": 128, "n_l": 32, "n_tx": 2, "seed": 115, "speed": 20.0, "field": True}
 
-RING = 8
-SPAN = 0x0100_0000
-RING_ERROR = 1 << 1
-IRQ_RING_ERROR = 1 << 3
-# FATAL, RING_ERROR, SOFT_RESET, ACQUIRING, PROCESSING, HARD_RESET, LIVE and RING_READY
-STATUS_CLEARED = 0xFEB
+RING            = 8
+SPAN            = 0x0100_0000
+RING_ERROR      = 1 << 1
+IRQ_RING_ERROR  = 1 << 3
 CELLMAP_READ_ID = 16
+# FATAL, RING_ERROR, SOFT_RESET, ACQUIRING, PROCESSING, HARD_RESET, LIVE and RING_READY
+STATUS_CLEARED  = 0xFEB
 
 
 async def start(env, cfg, scene, can=True, service=True, descriptor_fn=None):
@@ -190,10 +192,42 @@ def test_ego_jump():
 
 
 # =============================================================================
+# Odd alias hypothesis
+# =============================================================================
+@cocotb.test()
+async def alias_odd(dut):
+    """Two TX at 20 m/s: stationary points ahead alias past the 16.2 m/s span,
+    pass 1 stores the odd hypothesis (+1) and the unwrap turns most of them
+    to -1. The frame matches the model."""
+    env = TopEnv(dut, seed=115)
+    cfg = make_config(FAST)
+    samples, scene = make_samples(FAST, cfg)
+    env.watchdog(1_000_000, "odd alias")
+    report = Report(env)
+    await start(env, cfg, scene)
+    await env.send(make_stream(FAST, cfg, samples, 1))
+    model = await settle_records(env)
+    check_all(env, model, report, BASES)
+    odd = 0
+    for frame in model.kept():
+        words = frame.expect_pass1().words.astype(np.int64)
+        detected = (words >> 31) & 1 == 1
+        odd += int(np.count_nonzero(detected & ((words >> 28) & 3 == 1)))
+    if not odd:
+        report.fail("no detection of the model takes the odd hypothesis, so the case tested nothing")
+    finish(env, report)
+
+
+@needs(FULL)
+def test_alias_odd():
+    harness.run("dv.tb.test_top_bins", "alias_odd", name="bins_alias_odd")
+
+
+# =============================================================================
 # Soft reset in each processing stage
 # =============================================================================
 async def soft_reset(env, report, when):
-    """Soft reset with ENABLE cleared, then the frame state of section 3.2."""
+    """Soft reset with ENABLE cleared, then check the cleared frame state."""
     records = len(env.host.captures)
     await env.write(REG["CTRL"], CTRL_SOFT_RESET)
     for _ in range(5_000):
@@ -216,10 +250,6 @@ async def soft_reset(env, report, when):
     if len(env.host.captures) != records:
         report.fail(f"{when}: a record was written for a frame abandoned by the soft reset")
     env.reset_log.append(env.cycle())
-
-
-def since(log, mark):
-    return log[mark:]
 
 
 @cocotb.test()
@@ -254,8 +284,8 @@ async def soft_reset_stages(dut):
         await env.can(scene.can(0)["speed"], scene.can(0)["yaw"])
         reads, writes = len(env.dram.read_log), len(env.dram.write_log)
         await env.send(make_stream(FIELD, cfg, samples, 1))
-        found = await wait_until(env, lambda: reached(since(env.dram.read_log, reads),
-                                                      since(env.dram.write_log, writes)), 600_000, step=10)
+        found = await wait_until(env, lambda: reached(env.dram.read_log[reads:], env.dram.write_log[writes:]),
+                                 600_000, step=10)
         if not found:
             report.fail(f"the frame never reached {when}")
             finish(env, report)
@@ -403,7 +433,7 @@ async def ring_errors(dut):
     report = Report(env)
     await env.reset()
     await env.write(REG["IRQ_ENABLE"], IRQ_ALL)
-    for kind, resp in (("write", SLVERR), ("read", 3), ("write", 3), ("read", SLVERR)):
+    for kind, resp in (("write", SLVERR), ("read", DECERR), ("write", DECERR), ("read", SLVERR)):
         await ring_error(env, report, cfg, samples, kind, resp)
 
     env.dram.write_log = []
