@@ -148,8 +148,9 @@ def sample_sizes(hits, env, model):
 
 
 def sample_drops(hits, env):
-    errors = [(b.aw_cycle, write_stage(b.awid)) for b in env.dram.write_history if b.resp != OKAY]
-    errors += [(b.ar_cycle, read_stage(b.arid)) for b in env.dram.read_history if b.resp != OKAY]
+    # record writes and descriptor reads set RING_ERROR and drop nothing by AXI_ERROR
+    errors = [(b.aw_cycle, write_stage(b.awid)) for b in env.dram.write_history if b.resp != OKAY and b.awid < 5]
+    errors += [(b.ar_cycle, read_stage(b.arid)) for b in env.dram.read_history if b.resp != OKAY and b.arid < 17]
     errors.sort()
     for cap in env.host.history:
         record = cap.record

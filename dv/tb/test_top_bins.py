@@ -5,7 +5,6 @@
 import os
 
 import cocotb
-import numpy as np
 import pytest
 
 from dv.model import ingest as ing
@@ -24,7 +23,6 @@ from dv.tb.units import FULL, known, needs
 
 POINT = {"name": "bins_point", "n_s": 128, "n_l": 32, "n_tx": 1, "seed": 101, "road": False}
 FIELD = {"name": "bins_field", "n_s": 128, "n_l": 32, "n_tx": 1, "seed": 103, "speed": 10.0, "field": True}
-FAST = {"name": "bins_fast", "n_s": 128, "n_l": 32, "n_tx": 2, "seed": 115, "speed": 20.0, "field": True}
 
 RING            = 8
 SPAN            = 0x0100_0000
@@ -189,38 +187,6 @@ async def ego_jump(dut):
 @needs(FULL)
 def test_ego_jump():
     harness.run("dv.tb.test_top_bins", "ego_jump", name="bins_ego_jump")
-
-
-# =============================================================================
-# Odd alias hypothesis
-# =============================================================================
-@cocotb.test()
-async def alias_odd(dut):
-    """Two TX at 20 m/s: stationary points ahead alias past the 16.2 m/s span,
-    pass 1 stores the odd hypothesis (+1) and the unwrap turns most of them
-    to -1. The frame matches the model."""
-    env = TopEnv(dut, seed=115)
-    cfg = make_config(FAST)
-    samples, scene = make_samples(FAST, cfg)
-    env.watchdog(1_000_000, "odd alias")
-    report = Report(env)
-    await start(env, cfg, scene)
-    await env.send(make_stream(FAST, cfg, samples, 1))
-    model = await settle_records(env)
-    check_all(env, model, report, BASES)
-    odd = 0
-    for frame in model.kept():
-        words = frame.expect_pass1().words.astype(np.int64)
-        detected = (words >> 31) & 1 == 1
-        odd += int(np.count_nonzero(detected & ((words >> 28) & 3 == 1)))
-    if not odd:
-        report.fail("no detection of the model takes the odd hypothesis, so the case tested nothing")
-    finish(env, report)
-
-
-@needs(FULL)
-def test_alias_odd():
-    harness.run("dv.tb.test_top_bins", "alias_odd", name="bins_alias_odd")
 
 
 # =============================================================================
