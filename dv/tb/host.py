@@ -48,6 +48,7 @@ class Host:
     tail: int = 0
     given: int = 0
     irq_count: int = 0
+    irq_causes: int = 0
 
     def slot_descriptor(self, index, own=True):
         return Descriptor(own, IMAGE_BASE + index * IMAGE_STRIDE, GRID_BASE + index * GRID_STRIDE,
@@ -133,6 +134,7 @@ class Host:
             if int(env.dut.irq.value):
                 self.irq_count += 1
                 status, _ = await env.read(REG["IRQ_STATUS"])
+                self.irq_causes |= status
                 await env.write(REG["IRQ_STATUS"], status)
             found = self.poll()
             if found and self.auto_return:

@@ -9,6 +9,7 @@ import pytest
 
 from dv.model import ingest as ing
 from dv.model import pass2 as p2
+from dv.model.top import IRQ_DESC_ERROR
 from dv.scene.stream import chirp_period
 from dv.tb import harness
 from dv.tb.checks import Report, check_all, drop_name
@@ -147,6 +148,8 @@ async def descriptor_refused(dut):
     outcomes = [(f.seq, f.desc_index, f.drop) for f in model.started()]
     if outcomes != [(0, 0, ing.DROP_DESC_ERROR), (1, 1, ing.DROP_NONE)]:
         report.fail(f"model outcomes {outcomes}, expected DESC_ERROR in descriptor 0, then a kept frame")
+    if not env.host.irq_causes & IRQ_DESC_ERROR:
+        report.fail(f"IRQ_STATUS causes seen {env.host.irq_causes:#x}, expected DESC_ERROR among them")
     check_all(env, model, report, BASES)
     finish(env, report)
 
