@@ -20,7 +20,7 @@ from dv.tb.host import (GRID_BASE, GRID_STRIDE, IMAGE_BASE, IMAGE_STRIDE, LIST_B
                         RING_BASE)
 from dv.tb.regs import CTRL_ENABLE, CTRL_SOFT_RESET, IRQ_ALL, REG, SLVERR
 from dv.tb.scenario import BASES, CMAP_BASE, make_config, make_samples, make_stream
-from dv.tb.units import FULL, known, needs
+from dv.tb.units import FULL, needs
 
 POINT = {"name": "bins_point", "n_s": 128, "n_l": 32, "n_tx": 1, "seed": 101, "road": False}
 FIELD = {"name": "bins_field", "n_s": 128, "n_l": 32, "n_tx": 1, "seed": 103, "speed": 10.0, "field": True}
@@ -348,8 +348,7 @@ async def data_errors(dut):
 
 
 @needs(FULL)
-@pytest.mark.parametrize("group", [
-    pytest.param(g, marks=known("cellmap_read_error")) if g == "cellmap_read" else g for g in CLIENTS])
+@pytest.mark.parametrize("group", list(CLIENTS))
 def test_data_errors(group):
     harness.run("dv.tb.test_top_bins", "data_errors", extra_env={"TDBS_CASE": group},
                 name=f"bins_data_errors_{group}")

@@ -15,10 +15,7 @@ LANDED = set(UNITS)
 
 # Known mismatches, each written up with inputs, expected and seen values. A test
 # listed here runs and is reported as an expected failure until the issue is fixed.
-KNOWN = {
-    "cellmap_read_error": "an error response on a pass-2 cell-map read fails the a_in_hold assertion of the "
-                          "dma grid skid during the drop's flush, and the simulation stops",
-}
+KNOWN = {}
 
 REGISTERS = ("ctl",)
 ACQUISITION = ("ingest", "itfm", "rfft", "cube", "dma", "ctl")
