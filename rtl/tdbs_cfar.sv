@@ -726,14 +726,16 @@ module tdbs_cfar
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_stat_valid <= 1'b0;
-      o_stat       <= '0;
     end else begin
       o_stat_valid <= frame_done;
-      if (frame_done) begin
-        o_stat.tag       <= frame_tag_r;
-        o_stat.det_count <= det_count_r;
-        o_stat.det_over  <= det_over_r;
-      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (frame_done) begin
+      o_stat.tag       <= frame_tag_r;
+      o_stat.det_count <= det_count_r;
+      o_stat.det_over  <= det_over_r;
     end
   end
 
