@@ -160,18 +160,20 @@ module tdbs_dfft
       state_r      <= ST_IDLE;
       setup_cnt_r  <= '0;
       settle_cnt_r <= '0;
-      tag_r        <= '0;
     end else begin
       state_r <= state_nxt;
-      if (state_r == ST_IDLE && i_col_valid) begin
-        tag_r <= i_col.tag;
-      end
       setup_cnt_r <= (state_r == ST_SETUP) ? setup_cnt_r + 1'b1 : '0;
       if (state_r != ST_DONE) begin
         settle_cnt_r <= '0;
       end else if (settle_cnt_r != 3'(SETTLE_CYCLES)) begin
         settle_cnt_r <= settle_cnt_r + 1'b1;
       end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (state_r == ST_IDLE && i_col_valid) begin
+      tag_r <= i_col.tag;
     end
   end
 
