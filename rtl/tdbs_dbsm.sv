@@ -414,7 +414,6 @@ module tdbs_dbsm
       img_last_done_r  <= 1'b0;
       list_cells_r     <= '0;
       dbs_cells_r      <= '0;
-      tag_r            <= '0;
     end else begin
       state_r         <= state_nxt;
       div_issued_r    <= div_issued_nxt;
@@ -423,7 +422,6 @@ module tdbs_dbsm
       all_admitted_r  <= all_admitted_nxt;
       term_pending_r  <= !flush && mapped_valid && mapped.frame_last;
       if (start) begin
-        tag_r            <= i_p2_start_tag;
         mapped_last_r    <= 1'b0;
         pt_last_done_r   <= 1'b0;
         list_last_done_r <= 1'b0;
@@ -468,6 +466,7 @@ module tdbs_dbsm
 
   always_ff @(posedge i_clk) begin
     if (start) begin
+      tag_r            <= i_p2_start_tag;
       seq_r            <= start_ctx.seq[15:0];
       speed_r          <= i_ego.speed;
       const_r.tag      <= i_p2_start_tag;

@@ -418,7 +418,6 @@ module tdbs_dbsm_rowbuf
       drain_row_r   <= '0;
       drain_pipe_r  <= '0;
       drain_clear_r <= 1'b0;
-      tag_r         <= '0;
     end else begin
       in_use_r      <= in_use_nxt;
       full_r        <= full_nxt;
@@ -430,16 +429,14 @@ module tdbs_dbsm_rowbuf
       drain_row_r   <= drain_row_nxt;
       drain_pipe_r  <= drain_pipe_nxt;
       drain_clear_r <= drain_issue;
-      if (i_start) begin
-        tag_r <= i_tag;
-      end
     end
   end
 
-  // Row count of the frame, read only on a drain after a start
+  // Row count and tag of the frame, read only on a drain after a start
   always_ff @(posedge i_clk) begin
     if (i_start) begin
       log2_nr_r <= i_log2_nr;
+      tag_r     <= i_tag;
     end
   end
 
