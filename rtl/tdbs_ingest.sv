@@ -841,17 +841,17 @@ module tdbs_ingest
     if (!i_rst_n || i_soft_reset) begin
       sent_r      <= '0;
       out_valid_r <= 1'b0;
-      acc_r       <= '0;
     end else begin
       sent_r <= sent_nxt;
-      acc_r  <= acc_nxt;
       if (load) begin
         out_valid_r <= emit;
       end
     end
   end
 
+  // The DC accumulators restart from zero on the first beat of every frame
   always_ff @(posedge i_clk) begin
+    acc_r <= acc_nxt;
     if (emit) begin
       out_r <= item;
     end
