@@ -246,15 +246,20 @@ module tdbs_dma_out
     end else begin
       if (list_push_valid && list_push_ready) held_r <= 1'b0;
       if (list_take && list_keep) begin
-        held_r          <= 1'b1;
-        held_final_r    <= i_list.last;
-        held_data_r     <= i_list.data;
-        held_addr_r     <= list_base + AXI_ADDR_W'({list_written_r, 4'd0});
-        held_boundary_r <= (list_written_r[3:0] == 4'hF);
-        list_written_r  <= list_written_r + 1'b1;
+        held_r         <= 1'b1;
+        held_final_r   <= i_list.last;
+        list_written_r <= list_written_r + 1'b1;
       end
       if (list_take && i_list.entry && !list_keep && (list_over_r != '1))
         list_over_r <= list_over_r + 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (list_take && list_keep) begin
+      held_data_r     <= i_list.data;
+      held_addr_r     <= list_base + AXI_ADDR_W'({list_written_r, 4'd0});
+      held_boundary_r <= (list_written_r[3:0] == 4'hF);
     end
   end
 
@@ -295,15 +300,16 @@ module tdbs_dma_out
       list_end_r <= 1'b0;
       err_r      <= 1'b0;
     end else begin
-      if (first_beat) begin
-        open_r <= 1'b1;
-        tag_r  <= first_tag;
-      end
+      if (first_beat) open_r <= 1'b1;
       if (img_ended_nxt) img_end_r <= 1'b1;
       if (grid_take && i_grid.last) grid_end_r <= 1'b1;
       if (list_ended_nxt) list_end_r <= 1'b1;
       if ((|i_b_valid) && i_b_resp[1]) err_r <= 1'b1;
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (first_beat) tag_r <= first_tag;
   end
 
   for (genvar c = 0; c < 3; c++) begin : g_pending
