@@ -737,7 +737,6 @@ module tdbs_ctl_seq
       p1_start_r     <= 1'b0;
       ego_start_r    <= 1'b0;
       p2_start_r     <= 1'b0;
-      ego_time_r     <= '0;
     end else begin
       ctx_r          <= ctx_nxt;
       acq_open_r     <= acq_open_nxt;
@@ -773,7 +772,6 @@ module tdbs_ctl_seq
       p1_start_r     <= fsm_p1_start;
       ego_start_r    <= fsm_ego_start;
       p2_start_r     <= fsm_p2_start;
-      ego_time_r     <= ego_time_nxt;
 
       if (i_soft_clear) begin
         order_rd_r    <= '0;
@@ -787,8 +785,10 @@ module tdbs_ctl_seq
     end
   end
 
-  // Context payloads need no reset: nothing reads them while valid is low
+  // Context payloads and the frame time need no reset: nothing reads them
+  // before their valid bit or start pulse
   always_ff @(posedge i_clk) begin
+    ego_time_r <= ego_time_nxt;
     for (int i = 0; i < NUM_CTX; i++) begin
       desc_index_r[i] <= desc_index_nxt[i];
       acq_wd_r[i]     <= acq_wd_nxt[i];
