@@ -21,13 +21,38 @@ module tdbs_dbf_beam
 
   localparam int PROD_W = SUM_W + 16;
   localparam int SQ_W = 2 * BEAM_W - 1;
+  localparam int MAG_W = BEAM_W - 1;
+
+  // ===========================================================================
+  // Arithmetic helpers
+  // ===========================================================================
+  // The constant is taken as the signed digits 2^15 - 2^12 - 2^8 - 2^5 - 2^3
+  // + 2^1, six terms where its binary form has ten.
+  function automatic logic signed [PROD_W-1:0] times_s3(input logic signed [SUM_W-1:0] value);
+    logic signed [PROD_W-1:0] wide;
+    wide = PROD_W'(value);
+    return (wide <<< 15) - (wide <<< 12) - (wide <<< 8) - (wide <<< 5) - (wide <<< 3) + (wide <<< 1);
+  endfunction
+
+  // x^2 = y^2 + s (2y + 1) with y the one's complement magnitude and s the
+  // sign. Each cross product of y is added once, which halves the partial
+  // products of a signed multiply.
+  function automatic logic [SQ_W-1:0] square(input logic signed [BEAM_W-1:0] value);
+    logic [MAG_W-1:0] mag;
+    logic [ SQ_W-1:0] sum;
+    mag = value[MAG_W-1:0] ^ {MAG_W{value[BEAM_W-1]}};
+    sum = value[BEAM_W-1] ? SQ_W'({mag, 1'b1}) : '0;
+    for (int i = 0; i < MAG_W; i++) begin
+      sum = sum + ((SQ_W'({mag >> (i + 1), 2'b01}) << (2 * i)) & {SQ_W{mag[i]}});
+    end
+    return sum;
+  endfunction
 
   typedef struct packed {
     logic       valid;
     logic [1:0] hyp;
     logic [1:0] group;
     comb_e      comb;
-    logic       parity;
     logic       last_cell;
     cell_info_t cell_info;
   } seq_ctl_t;
@@ -128,7 +153,6 @@ module tdbs_dbf_beam
   // ===========================================================================
   logic             seq_active_r;
   logic       [3:0] seq_count_r;
-  logic             seq_parity_r;
   cell_info_t       seq_cell_r;
   logic       [3:0] seq_last_count;
   seq_ctl_t         issue;
@@ -139,11 +163,9 @@ module tdbs_dbf_beam
     if (!i_rst_n || i_clear) begin
       seq_active_r <= 1'b0;
       seq_count_r  <= '0;
-      seq_parity_r <= 1'b0;
     end else if (cell_done) begin
       seq_active_r <= 1'b1;
       seq_count_r  <= '0;
-      seq_parity_r <= !seq_parity_r;
     end else if (seq_active_r) begin
       seq_count_r <= seq_count_r + 4'd1;
       if (seq_count_r == seq_last_count - 4'd4) begin
@@ -162,7 +184,6 @@ module tdbs_dbf_beam
     issue.valid     = seq_active_r;
     issue.hyp       = seq_count_r[3:2];
     issue.group     = seq_count_r[1:0];
-    issue.parity    = seq_parity_r;
     issue.last_cell = seq_count_r == seq_last_count - 4'd4;
     issue.cell_info = seq_cell_r;
     case ({
@@ -180,7 +201,6 @@ module tdbs_dbf_beam
   // ===========================================================================
   localparam int ST_I = 0;
   localparam int ST_J = 1;
-  localparam int ST_N = 5;
   localparam int ST_P = 7;
   localparam int CTL_STAGES = 8;
 
@@ -200,19 +220,16 @@ module tdbs_dbf_beam
   end
 
   always_ff @(posedge i_clk) begin
-    {ctl_r[ST_I].hyp, ctl_r[ST_I].group, ctl_r[ST_I].comb, ctl_r[ST_I].parity,
-     ctl_r[ST_I].last_cell, ctl_r[ST_I].cell_info} <=
-        {
-      issue.hyp, issue.group, issue.comb, issue.parity, issue.last_cell, issue.cell_info
+    {ctl_r[ST_I].hyp, ctl_r[ST_I].group, ctl_r[ST_I].comb, ctl_r[ST_I].last_cell,
+     ctl_r[ST_I].cell_info} <= {
+      issue.hyp, issue.group, issue.comb, issue.last_cell, issue.cell_info
     };
     for (int stage = 1; stage < CTL_STAGES; stage++) begin
-      {ctl_r[stage].hyp, ctl_r[stage].group, ctl_r[stage].comb, ctl_r[stage].parity,
-       ctl_r[stage].last_cell, ctl_r[stage].cell_info} <=
-          {
+      {ctl_r[stage].hyp, ctl_r[stage].group, ctl_r[stage].comb, ctl_r[stage].last_cell,
+       ctl_r[stage].cell_info} <= {
         ctl_r[stage-1].hyp,
         ctl_r[stage-1].group,
         ctl_r[stage-1].comb,
-        ctl_r[stage-1].parity,
         ctl_r[stage-1].last_cell,
         ctl_r[stage-1].cell_info
       };
@@ -225,43 +242,54 @@ module tdbs_dbf_beam
   logic       out_valid_r;
   cell_info_t out_cell_r;
   logic       done_valid_r;
-  logic       done_parity_r;
   cell_info_t done_cell_r;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
-    logic signed [     ACC_W-1:0] s0_re_i      [  GROUP_BINS];
-    logic signed [     ACC_W-1:0] s0_im_i      [  GROUP_BINS];
-    logic signed [     SUM_W-1:0] a_re_i       [  GROUP_BINS];
-    logic signed [     SUM_W-1:0] a_im_i       [  GROUP_BINS];
-    logic signed [     SUM_W-1:0] d_re_i       [  GROUP_BINS];
-    logic signed [     SUM_W-1:0] d_im_i       [  GROUP_BINS];
-    logic signed [    BEAM_W-1:0] base_re_j    [  GROUP_BINS];
-    logic signed [    BEAM_W-1:0] base_im_j    [  GROUP_BINS];
-    logic signed [    PROD_W-1:0] s3_re_prod_j [  GROUP_BINS];
-    logic signed [    PROD_W-1:0] s3_im_prod_j [  GROUP_BINS];
-    logic signed [    BEAM_W-1:0] beam_re_k    [  GROUP_BINS];
-    logic signed [    BEAM_W-1:0] beam_im_k    [  GROUP_BINS];
-    logic        [      SQ_W-1:0] sq_re_l      [  GROUP_BINS];
-    logic        [      SQ_W-1:0] sq_im_l      [  GROUP_BINS];
-    logic        [     POW_W-1:0] power_m      [  GROUP_BINS];
-    logic        [     POW_W-1:0] power_n      [  GROUP_BINS];
-    logic        [    LEAD_W-1:0] lead_n       [  GROUP_BINS];
-    logic        [     POW_W-1:0] max1_val_n   [GROUP_BINS/2];
-    logic        [           2:0] max1_idx_n   [GROUP_BINS/2];
-    logic        [     POW_W-1:0] max2_val_o   [GROUP_BINS/4];
-    logic        [           2:0] max2_idx_o   [GROUP_BINS/4];
+    logic signed [     ACC_W-1:0] s0_re_i           [  GROUP_BINS];
+    logic signed [     ACC_W-1:0] s0_im_i           [  GROUP_BINS];
+    logic signed [     SUM_W-1:0] a_re_i            [  GROUP_BINS];
+    logic signed [     SUM_W-1:0] a_im_i            [  GROUP_BINS];
+    logic signed [     SUM_W-1:0] d_re_i            [  GROUP_BINS];
+    logic signed [     SUM_W-1:0] d_im_i            [  GROUP_BINS];
+    logic signed [    BEAM_W-1:0] base_re_j         [  GROUP_BINS];
+    logic signed [    BEAM_W-1:0] base_im_j         [  GROUP_BINS];
+    logic signed [    PROD_W-1:0] s3_re_prod_j      [  GROUP_BINS];
+    logic signed [    PROD_W-1:0] s3_im_prod_j      [  GROUP_BINS];
+    logic signed [    BEAM_W-1:0] beam_re_k         [  GROUP_BINS];
+    logic signed [    BEAM_W-1:0] beam_im_k         [  GROUP_BINS];
+    logic        [      SQ_W-1:0] sq_re_l           [  GROUP_BINS];
+    logic        [      SQ_W-1:0] sq_im_l           [  GROUP_BINS];
+    logic        [     POW_W-1:0] power_m           [  GROUP_BINS];
+    logic        [     POW_W-1:0] power_n           [  GROUP_BINS];
+    logic        [    LEAD_W-1:0] lead_n            [  GROUP_BINS];
+    logic        [     POW_W-1:0] max1_val_n        [GROUP_BINS/2];
+    logic        [           2:0] max1_idx_n        [GROUP_BINS/2];
+    logic        [     POW_W-1:0] max2_val_o        [GROUP_BINS/4];
+    logic        [           2:0] max2_idx_o        [GROUP_BINS/4];
     logic        [     POW_W-1:0] max3_val_p;
     logic        [           2:0] max3_idx_p;
     logic        [     POW_W-1:0] best_val_r;
     logic        [BEAM_BIN_W-1:0] best_bin_r;
     logic        [     POW_W-1:0] best_val_nxt;
     logic        [BEAM_BIN_W-1:0] best_bin_nxt;
-    logic        [     POW_W-1:0] peak_val_r   [        HYPS];
-    logic        [BEAM_BIN_W-1:0] peak_bin_r   [        HYPS];
-    logic        [     LOG_W-1:0] log_r        [           2] [HYPS][NUM_BEAMS];
-    logic        [           7:0] frac_o       [  GROUP_BINS];
-    logic        [           7:0] mant_o       [  GROUP_BINS];
-    hyp_peak_t                    peaks_r      [        HYPS];
+    logic        [           7:0] frac_o            [  GROUP_BINS];
+    logic        [           7:0] mant_o            [  GROUP_BINS];
+    logic        [     LOG_W-1:0] log_o             [  GROUP_BINS];
+    logic        [     LOG_W-1:0] log_p             [  GROUP_BINS];
+    logic        [     LOG_W-1:0] first_log_r;
+    logic        [     LOG_W-1:0] prev_log_r;
+    logic        [     LOG_W-1:0] below_r;
+    logic        [     LOG_W-1:0] center_r;
+    logic        [     LOG_W-1:0] above_r;
+    logic        [     LOG_W-1:0] below_nxt;
+    logic        [     LOG_W-1:0] center_nxt;
+    logic        [     LOG_W-1:0] above_nxt;
+    logic                         below_pending_r;
+    logic                         above_pending_r;
+    logic                         below_pending_nxt;
+    logic                         above_pending_nxt;
+    hyp_peak_t                    peak_r            [        HYPS];
+    hyp_peak_t                    peaks_r           [        HYPS];
 
     // stage I: select eight bins and form the TX-group sum and difference
     always_ff @(posedge i_clk) begin
@@ -296,8 +324,8 @@ module tdbs_dbf_beam
         s0_im = BEAM_W'(s0_im_i[i]);
         a_re  = BEAM_W'(a_re_i[i]);
         a_im  = BEAM_W'(a_im_i[i]);
-        s3_re_prod_j[i] <= PROD_W'(d_re_i[i]) * PROD_W'(S3_CONST);
-        s3_im_prod_j[i] <= PROD_W'(d_im_i[i]) * PROD_W'(S3_CONST);
+        s3_re_prod_j[i] <= times_s3(d_re_i[i]);
+        s3_im_prod_j[i] <= times_s3(d_im_i[i]);
         case (ctl_r[ST_I].comb)
           COMB_SUM: begin
             base_re_j[i] <= s0_re + a_re;
@@ -347,12 +375,8 @@ module tdbs_dbf_beam
     // stage L: squares
     always_ff @(posedge i_clk) begin
       for (int i = 0; i < GROUP_BINS; i++) begin
-        logic signed [SQ_W-1:0] wide_re;
-        logic signed [SQ_W-1:0] wide_im;
-        wide_re = SQ_W'(beam_re_k[i]);
-        wide_im = SQ_W'(beam_im_k[i]);
-        sq_re_l[i] <= SQ_W'(wide_re * wide_re);
-        sq_im_l[i] <= SQ_W'(wide_im * wide_im);
+        sq_re_l[i] <= square(beam_re_k[i]);
+        sq_im_l[i] <= square(beam_im_k[i]);
       end
     end
 
@@ -410,16 +434,14 @@ module tdbs_dbf_beam
     end
 
     always_ff @(posedge i_clk) begin
-      if (ctl_r[ST_N].valid) begin
-        for (int i = 0; i < GROUP_BINS; i++) begin
-          log_r[ctl_r[ST_N].parity][ctl_r[ST_N].hyp][int'(ctl_r[ST_N].group)*GROUP_BINS+i] <=
-              (power_n[i] == '0) ? '0 : {2'b00, lead_n[i], frac_o[i]};
-        end
+      for (int i = 0; i < GROUP_BINS; i++) begin
+        log_o[i] <= (power_n[i] == '0) ? '0 : {2'b00, lead_n[i], frac_o[i]};
       end
     end
 
     // stage P: group maximum, earlier bin on a tie
     always_ff @(posedge i_clk) begin
+      log_p <= log_o;
       if (max2_val_o[0] >= max2_val_o[1]) begin
         max3_val_p <= max2_val_o[0];
         max3_idx_p <= max2_idx_o[0];
@@ -439,27 +461,79 @@ module tdbs_dbf_beam
       end
     end
 
-    always_ff @(posedge i_clk) begin
-      if (ctl_r[ST_P].valid) begin
-        best_val_r <= best_val_nxt;
-        best_bin_r <= best_bin_nxt;
-        if (ctl_r[ST_P].group == 2'd3) begin
-          peak_val_r[ctl_r[ST_P].hyp] <= best_val_nxt;
-          peak_bin_r[ctl_r[ST_P].hyp] <= best_bin_nxt;
+    // Log powers either side of the running peak. A neighbour in the next
+    // group is filled in one group later, and bin 31 (below a peak at bin 0)
+    // only when the last group arrives.
+    always_comb begin
+      logic [2:0] index;
+      logic       first_group;
+      logic       last_group;
+      index             = max3_idx_p;
+      first_group       = ctl_r[ST_P].group == 2'd0;
+      last_group        = ctl_r[ST_P].group == 2'd3;
+      below_nxt         = below_r;
+      center_nxt        = center_r;
+      above_nxt         = above_r;
+      below_pending_nxt = below_pending_r && !last_group;
+      above_pending_nxt = 1'b0;
+      if (above_pending_r) begin
+        above_nxt = log_p[0];
+      end
+      if (below_pending_r && last_group) begin
+        below_nxt = log_p[GROUP_BINS-1];
+      end
+      if (first_group || max3_val_p > best_val_r) begin
+        center_nxt        = log_p[index];
+        below_pending_nxt = first_group && index == 3'd0;
+        above_pending_nxt = !last_group && index == 3'(GROUP_BINS - 1);
+        if (index != 3'd0) begin
+          below_nxt = log_p[index-3'd1];
+        end else begin
+          below_nxt = prev_log_r;
+        end
+        if (index != 3'(GROUP_BINS - 1)) begin
+          above_nxt = log_p[index+3'd1];
+        end else begin
+          above_nxt = first_log_r;
         end
       end
     end
 
-    // stage R: log powers around each peak
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n || i_clear) begin
+        below_pending_r <= 1'b0;
+        above_pending_r <= 1'b0;
+      end else if (ctl_r[ST_P].valid) begin
+        below_pending_r <= below_pending_nxt;
+        above_pending_r <= above_pending_nxt;
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (ctl_r[ST_P].valid) begin
+        best_val_r <= best_val_nxt;
+        best_bin_r <= best_bin_nxt;
+        below_r    <= below_nxt;
+        center_r   <= center_nxt;
+        above_r    <= above_nxt;
+        prev_log_r <= log_p[GROUP_BINS-1];
+        if (ctl_r[ST_P].group == 2'd0) begin
+          first_log_r <= log_p[0];
+        end
+        if (ctl_r[ST_P].group == 2'd3) begin
+          peak_r[ctl_r[ST_P].hyp].power  <= best_val_nxt;
+          peak_r[ctl_r[ST_P].hyp].bin    <= best_bin_nxt;
+          peak_r[ctl_r[ST_P].hyp].below  <= below_nxt;
+          peak_r[ctl_r[ST_P].hyp].center <= center_nxt;
+          peak_r[ctl_r[ST_P].hyp].above  <= above_nxt;
+        end
+      end
+    end
+
+    // stage R: peaks of the cell
     always_ff @(posedge i_clk) begin
       if (done_valid_r) begin
-        for (int hyp = 0; hyp < HYPS; hyp++) begin
-          peaks_r[hyp].power  <= peak_val_r[hyp];
-          peaks_r[hyp].bin    <= peak_bin_r[hyp];
-          peaks_r[hyp].below  <= log_r[done_parity_r][hyp][peak_bin_r[hyp]-5'd1];
-          peaks_r[hyp].center <= log_r[done_parity_r][hyp][peak_bin_r[hyp]];
-          peaks_r[hyp].above  <= log_r[done_parity_r][hyp][peak_bin_r[hyp]+5'd1];
-        end
+        peaks_r <= peak_r;
       end
     end
 
@@ -480,8 +554,7 @@ module tdbs_dbf_beam
   end
 
   always_ff @(posedge i_clk) begin
-    done_parity_r <= ctl_r[ST_P].parity;
-    done_cell_r   <= ctl_r[ST_P].cell_info;
+    done_cell_r <= ctl_r[ST_P].cell_info;
     if (done_valid_r) begin
       out_cell_r <= done_cell_r;
     end
@@ -501,6 +574,10 @@ module tdbs_dbf_beam
   // Assertions
   // ===========================================================================
 `ifndef SYNTHESIS
+  if ((1 << 15) - (1 << 12) - (1 << 8) - (1 << 5) - (1 << 3) + (1 << 1) != S3_CONST) begin : g_s3_digits
+    $error("times_s3 digits differ from S3_CONST");
+  end
+
   a_cell_start_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
                    cell_done |-> !seq_active_r || issue.last_cell);

@@ -36,7 +36,7 @@ module tdbs_dbf_front
   localparam logic signed [PROD_W:0] SAT_LO = -32768;
   localparam logic signed [PROD_W:0] ROUND_HALF = 16384;
 
-  // W32^m for m = 1 to 7, Q1.15
+  // Cosine of W32^m for m = 1 to 7, Q1.15
   localparam logic signed [15:0] ROT_C[1:ROTS-1] = '{
       16'sd32138,
       16'sd30274,
@@ -45,15 +45,6 @@ module tdbs_dbf_front
       16'sd18205,
       16'sd12540,
       16'sd6393
-  };
-  localparam logic signed [15:0] ROT_S[1:ROTS-1] = '{
-      -16'sd6393,
-      -16'sd12540,
-      -16'sd18205,
-      -16'sd23170,
-      -16'sd27246,
-      -16'sd30274,
-      -16'sd32138
   };
 
   // ===========================================================================
@@ -228,7 +219,8 @@ module tdbs_dbf_front
     logic signed [SAMPLE_W-1:0] y_im_d;
     logic signed [SAMPLE_W-1:0] z_re_e;
     logic signed [SAMPLE_W-1:0] z_im_e;
-    logic signed [  PROD_W-1:0] rot_prod_f   [1:ROTS-1] [4];
+    logic signed [  PROD_W-1:0] re_prod_f    [1:ROTS-1];
+    logic signed [  PROD_W-1:0] im_prod_f    [1:ROTS-1];
     logic signed [SAMPLE_W-1:0] z_re_f;
     logic signed [SAMPLE_W-1:0] z_im_f;
     logic signed [   ROT_W-1:0] u_re_g       [    ROTS];
@@ -287,22 +279,21 @@ module tdbs_dbf_front
     // rotation products
     always_ff @(posedge i_clk) begin
       for (int m = 1; m < ROTS; m++) begin
-        rot_prod_f[m][0] <= z_re_e * ROT_C[m];
-        rot_prod_f[m][1] <= z_im_e * ROT_S[m];
-        rot_prod_f[m][2] <= z_re_e * ROT_S[m];
-        rot_prod_f[m][3] <= z_im_e * ROT_C[m];
+        re_prod_f[m] <= z_re_e * ROT_C[m];
+        im_prod_f[m] <= z_im_e * ROT_C[m];
       end
       z_re_f <= z_re_e;
       z_im_f <= z_im_e;
     end
 
-    // rotated copies, index 0 is the sample itself
+    // Rotated copies, index 0 is the sample itself. The sine of W32^m is
+    // minus the cosine of W32^(8-m), so the cosine products serve both.
     always_ff @(posedge i_clk) begin
       u_re_g[0] <= ROT_W'(z_re_f);
       u_im_g[0] <= ROT_W'(z_im_f);
       for (int m = 1; m < ROTS; m++) begin
-        u_re_g[m] <= round15((PROD_W + 1)'(rot_prod_f[m][0]) - (PROD_W + 1)'(rot_prod_f[m][1]));
-        u_im_g[m] <= round15((PROD_W + 1)'(rot_prod_f[m][2]) + (PROD_W + 1)'(rot_prod_f[m][3]));
+        u_re_g[m] <= round15((PROD_W + 1)'(re_prod_f[m]) + (PROD_W + 1)'(im_prod_f[ROTS-m]));
+        u_im_g[m] <= round15((PROD_W + 1)'(im_prod_f[m]) - (PROD_W + 1)'(re_prod_f[ROTS-m]));
       end
     end
 
