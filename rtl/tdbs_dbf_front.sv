@@ -48,8 +48,31 @@ module tdbs_dbf_front
   };
 
   // ===========================================================================
-  // Rounding helpers
+  // Arithmetic helpers
   // ===========================================================================
+  // Product with a positive constant, added up from its canonical signed
+  // digits to avoid one adder row for every set bit
+  function automatic logic signed [PROD_W-1:0] times_const(input logic signed [SAMPLE_W-1:0] value,
+                                                           input int coef);
+    logic signed [PROD_W-1:0] wide;
+    logic signed [PROD_W-1:0] sum;
+    int                       rest;
+    wide = PROD_W'(value);
+    sum  = '0;
+    rest = coef;
+    for (int bit_index = 0; bit_index <= SAMPLE_W; bit_index++) begin
+      if (rest[1:0] == 2'b01) begin
+        sum  = sum + (wide <<< bit_index);
+        rest = rest - 1;
+      end else if (rest[1:0] == 2'b11) begin
+        sum  = sum - (wide <<< bit_index);
+        rest = rest + 1;
+      end
+      rest = rest >>> 1;
+    end
+    return sum;
+  endfunction
+
   function automatic logic signed [SAMPLE_W-1:0] sat16_round(input logic signed [PROD_W:0] value,
                                                              input int shift);
     logic signed [PROD_W:0] half;
@@ -279,8 +302,8 @@ module tdbs_dbf_front
     // rotation products
     always_ff @(posedge i_clk) begin
       for (int m = 1; m < ROTS; m++) begin
-        re_prod_f[m] <= z_re_e * ROT_C[m];
-        im_prod_f[m] <= z_im_e * ROT_C[m];
+        re_prod_f[m] <= times_const(z_re_e, int'(ROT_C[m]));
+        im_prod_f[m] <= times_const(z_im_e, int'(ROT_C[m]));
       end
       z_re_f <= z_re_e;
       z_im_f <= z_im_e;
