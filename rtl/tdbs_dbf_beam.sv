@@ -589,6 +589,13 @@ module tdbs_dbf_beam
   a_ntx_legal :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    i_valid |-> i_info.cell_info.n_tx != 2'd0);
+
+  // the groups of one hypothesis are issued back to back
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_check
+    a_next_group_follows :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+                     g_lane[lane].above_pending_r |-> ctl_r[ST_P].valid && ctl_r[ST_P].group != 2'd0);
+  end
 `endif
 
 endmodule
