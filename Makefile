@@ -148,19 +148,22 @@ SYN_UNITS   := tdbs_ingest tdbs_itfm tdbs_rfft tdbs_cube tdbs_dfft tdbs_cfar \
                tdbs_dbf tdbs_ego tdbs_dbsm tdbs_grid tdbs_dma tdbs_ctl
 SYN_RESULTS  = $(BUILD)/syn/results/asap7
 SYNTH_JOBS  ?= $(shell nproc)
+# The black-box cells carry their parameters, which OpenSTA does not read
+SYN_GLUE     = $(BUILD)/syn/tdbs_top_glue.v
 
 ifeq ($(DESIGN_NAME),tdbs_top)
 synth:
 	mkdir -p $(BUILD)/syn
 	$(MAKE) -j$(SYNTH_JOBS) $(addprefix synth-unit-,$(SYN_UNITS)) synth-glue
-	cat $(SYN_RESULTS)/tdbs_top_glue/base/1_2_yosys.v \
-	    $(foreach u,$(SYN_UNITS),$(SYN_RESULTS)/$(u)/base/1_2_yosys.v) \
+	perl -0pe 's/ #\(\n(?:    \.[^\n]*\n)*  \) (u_\w+) \(/ $$1 (/g' \
+	  $(SYN_RESULTS)/tdbs_top_glue/base/1_2_yosys.v > $(SYN_GLUE)
+	test "$$(grep -c '#(' $(SYN_GLUE))" = 0
+	cat $(SYN_GLUE) $(foreach u,$(SYN_UNITS),$(SYN_RESULTS)/$(u)/base/1_2_yosys.v) \
 	  | sed -n 's/^module \([^ (]*\).*/\1/p' | sort | uniq -d > $(BUILD)/syn/duplicates.txt
 	test ! -s $(BUILD)/syn/duplicates.txt
 	rm -f $(SYN_RESULTS)/tdbs_top/base/1_2_yosys.v
 	TMPDIR=/tmp $(ORFS_MAKE) synth \
-	  SYNTH_NETLIST_FILES="$(SYN_RESULTS)/tdbs_top_glue/base/1_2_yosys.v \
-	    $(foreach u,$(SYN_UNITS),$(SYN_RESULTS)/$(u)/base/1_2_yosys.v)"
+	  SYNTH_NETLIST_FILES="$(SYN_GLUE) $(foreach u,$(SYN_UNITS),$(SYN_RESULTS)/$(u)/base/1_2_yosys.v)"
 else
 synth:
 	mkdir -p $(BUILD)/syn
@@ -171,7 +174,7 @@ synth-unit-%:
 	TMPDIR=/tmp $(ORFS_MAKE) DESIGN_NAME=$* synth NUM_CORES=1 > $(BUILD)/syn/synth_$*.log 2>&1
 
 synth-glue:
-	TMPDIR=/tmp $(ORFS_MAKE) DESIGN_NICKNAME=tdbs_top_glue \
+	TMPDIR=/tmp $(ORFS_MAKE) DESIGN_NICKNAME=tdbs_top_glue SYNTH_HIERARCHICAL=0 \
 	  SYNTH_BLACKBOXES="$(SYN_UNITS)" synth > $(BUILD)/syn/synth_glue.log 2>&1
 
 # Slow-corner timing of the synthesized netlist, before placement
