@@ -111,10 +111,6 @@ def read_exclusions():
     return table
 
 
-def excluded(table, rel, line):
-    return any(first <= line <= last for first, last, _ in table.get(rel, ()))
-
-
 # =============================================================================
 # Code coverage
 # =============================================================================
@@ -134,7 +130,6 @@ def code_coverage():
     if run.returncode != 0 or not merged.exists():
         raise ReportError(f"verilator_coverage merge failed: {run.stderr.strip()[:400]}")
 
-    exclusions = read_exclusions()
     lines = defaultdict(dict)           # unit -> {(file, line): count}
     arms = defaultdict(dict)            # unit -> {(file, line, column, comment): count}
     toggles = defaultdict(dict)         # unit -> {(file, signal, edge): count}
@@ -150,16 +145,55 @@ def code_coverage():
             continue
         if kind not in ("line", "branch"):
             raise ReportError(f"{rel}:{keys['l']}: coverage point of unknown type {kind}")
-        if excluded(exclusions, rel, int(keys["l"])):
-            continue
         for number in span_lines(keys):
-            if not excluded(exclusions, rel, number):
-                key = (rel, number)
-                lines[unit][key] = max(lines[unit].get(key, 0), count)
+            key = (rel, number, int(keys["l"]))
+            lines[unit][key] = max(lines[unit].get(key, 0), count)
         if kind == "branch" or keys.get("o") in ARM_COMMENTS:
             key = (rel, int(keys["l"]), keys.get("n", ""), keys.get("o", ""))
             arms[unit][key] = arms[unit].get(key, 0) + count
-    return lines, arms, toggles
+    return fold_lines(lines), arms, toggles
+
+
+def fold_lines(points):
+    """{unit: {(file, line, owner): count}} with the line of the owning point kept for exclusions."""
+    folded = defaultdict(dict)
+    for unit, table in points.items():
+        for (rel, number, owner), count in table.items():
+            key = (rel, number)
+            previous = folded[unit].get(key, (0, set()))
+            folded[unit][key] = (max(previous[0], count), previous[1] | {owner})
+    return folded
+
+
+def apply_exclusions(lines, arms, exclusions):
+    """Counted lines and arms after the exclusion list, and the listed ranges that matched nothing.
+
+    A line is dropped when it or the line of a point that spans it is listed,
+    and an arm when its own line is listed.
+    """
+    used = set()
+
+    def listed(rel, number):
+        for first, last, _ in exclusions.get(rel, ()):
+            if first <= number <= last:
+                used.add((rel, first, last))
+                return True
+        return False
+
+    kept_lines = defaultdict(dict)
+    kept_arms = defaultdict(dict)
+    for unit, table in lines.items():
+        for (rel, number), (count, owners) in table.items():
+            if listed(rel, number) or all(listed(rel, owner) for owner in owners):
+                continue
+            kept_lines[unit][(rel, number)] = count
+    for unit, table in arms.items():
+        for key, count in table.items():
+            if not listed(key[0], key[1]):
+                kept_arms[unit][key] = count
+    stale = [f"{rel}:{first}-{last}" for rel, ranges in exclusions.items()
+             for first, last, _ in ranges if (rel, first, last) not in used]
+    return kept_lines, kept_arms, stale
 
 
 def percent(table):
@@ -167,23 +201,29 @@ def percent(table):
     return hit, len(table), 100.0 * hit / len(table) if table else 0.0
 
 
-def print_code(lines, arms, toggles):
-    missing = [u for u in UNITS if u not in lines]
+def raw_counts(lines):
+    return {unit: {key: count for key, (count, _) in table.items()} for unit, table in lines.items()}
+
+
+def print_code(raw_lines, raw_arms, lines, arms, toggles):
+    missing = [u for u in UNITS if not raw_lines.get(u) or not raw_arms.get(u)]
     print("Code coverage (RTL only, unit and top-level testbenches merged)")
-    print(f"{'unit':8s} {'lines':>17s} {'branches':>17s} {'toggles':>19s}")
+    print("Raw counts every point, net leaves out the listed exclusions")
+    print(f"{'unit':8s} {'lines raw':>18s} {'lines net':>18s} {'branches raw':>18s} {'branches net':>18s}"
+          f" {'toggles':>20s}")
     below = []
-    for unit in UNITS + tuple(u for u in OPTIONAL if u in lines or u in toggles):
+    for unit in UNITS + tuple(u for u in OPTIONAL if u in raw_lines or u in toggles):
         if unit in missing:
-            print(f"{unit:8s} {'no coverage data':>17s}")
+            print(f"{unit:8s} {'no coverage data':>18s}")
             continue
-        lh, lt, lp = percent(lines[unit])
-        bh, bt, bp = percent(arms[unit])
-        th, tt, tp = percent(toggles[unit])
+        cells = [percent(table.get(unit, {})) for table in (raw_lines, lines, raw_arms, arms, toggles)]
+        text = " ".join(f"{hit:6d}/{total:<6d}{share:5.1f}%" for hit, total, share in cells[:4])
+        hit, total, share = cells[4]
         mark = ""
-        if unit in UNITS and (lp < GOAL or bp < GOAL):
+        if unit in UNITS and (cells[1][2] < GOAL or cells[3][2] < GOAL):
             mark = "  below 90 %"
             below.append(unit)
-        print(f"{unit:8s} {lh:6d}/{lt:<6d}{lp:5.1f}% {bh:6d}/{bt:<6d}{bp:5.1f}% {th:7d}/{tt:<7d}{tp:5.1f}%{mark}")
+        print(f"{unit:8s} {text} {hit:7d}/{total:<7d}{share:5.1f}%{mark}")
 
     with open(COVERAGE / "uncovered.txt", "w") as out:
         for unit in UNITS + OPTIONAL:
@@ -193,7 +233,7 @@ def print_code(lines, arms, toggles):
             for (rel, number, column, comment), count in sorted(arms[unit].items()):
                 if not count:
                     out.write(f"branch {rel}:{number} {comment} (point {column})\n")
-    print(f"uncovered lines and branches: {COVERAGE / 'uncovered.txt'}")
+    print(f"uncovered lines and branches after exclusions: {COVERAGE / 'uncovered.txt'}")
     return missing, below
 
 
@@ -236,8 +276,9 @@ def print_functional(hits, silent):
 
 def main():
     try:
-        lines, arms, toggles = code_coverage()
-        missing, below = print_code(lines, arms, toggles)
+        raw_lines, raw_arms, toggles = code_coverage()
+        lines, arms, stale = apply_exclusions(raw_lines, raw_arms, read_exclusions())
+        missing, below = print_code(raw_counts(raw_lines), raw_arms, lines, arms, toggles)
         print()
         hits, silent = functional_coverage()
         print_functional(hits, silent)
@@ -247,6 +288,9 @@ def main():
     status = 0
     if missing:
         print(f"coverage: no data for units {', '.join(missing)}", file=sys.stderr)
+        status = 1
+    if stale:
+        print(f"coverage: exclusions that match no coverage point: {', '.join(stale)}", file=sys.stderr)
         status = 1
     if silent:
         print(f"coverage: top-level runs without a functional coverage file: {', '.join(silent)}",
