@@ -8,6 +8,7 @@ module tb_tables (
     output logic [14:0] o_asin,
     input  logic [ 7:0] i_mant,
     output logic [ 7:0] o_frac,
+    output logic [ 8:0] o_exp,
     input  logic [ 8:0] i_index,
     output logic [15:0] o_quarter,
     output logic [31:0] o_rfft_twiddle,
@@ -28,6 +29,11 @@ module tb_tables (
   tdbs_log_lut u_log (
       .i_mant(i_mant),
       .o_frac(o_frac)
+  );
+
+  tdbs_exp_lut u_exp (
+      .i_frac(i_mant),
+      .o_mant(o_exp)
   );
 
   tdbs_dbf_quarter_rom u_quarter (

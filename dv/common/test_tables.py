@@ -9,11 +9,12 @@ from cocotb.triggers import Timer
 
 from dv.common.runner import ROOT, run
 from dv.model.fixed import LOG_LUT, round_half_away, twiddle
-from dv.model.pass2 import ASIN_T, COS_T
+from dv.model.pass2 import ASIN_T, COS_T, EXP_T
 
 TABLES = [
     "rtl/common/tdbs_cos_lut.sv",
     "rtl/common/tdbs_log_lut.sv",
+    "rtl/common/tdbs_exp_lut.sv",
     "rtl/tdbs_dbsm_asin_lut.sv",
     "rtl/tdbs_dbf_quarter_rom.sv",
     "rtl/tdbs_rfft_twiddle_rom.sv",
@@ -55,6 +56,12 @@ async def sine_tables(dut):
 async def log_table(dut):
     """log2 fraction of every mantissa."""
     await sweep(dut, dut.i_mant, {"o_frac": lambda m: int(LOG_LUT[m])}, range(256))
+
+
+@cocotb.test()
+async def exp_table(dut):
+    """exp2 mantissa of every fraction."""
+    await sweep(dut, dut.i_mant, {"o_exp": lambda f: int(EXP_T[f])}, range(256))
 
 
 @cocotb.test()

@@ -444,6 +444,81 @@ async def test_soft_reset(dut):
     bench.expect_end(0, missing=NL * NTX - 2, drop_missing=1)
 
 
+@cocotb.test()
+async def test_gap_floor(dut):
+    """A CHIRP_GAP of 4 acts as 16: starts 10 cycles apart share a frame, 20 apart do not."""
+    bench = IngestBench(dut)
+    await bench.start(gap=4)
+    beats = chirp(0, n=1) + idle(9)
+    beats += chirp(1, n=1) + idle(19)
+    beats += chirp(2, n=1)
+    await bench.send(beats)
+    await bench.drain(100)
+
+    last = NL * NTX
+    expected = [D(0, 0, 1), CE(0, 0, zero=1), D(0, 1, 1), CE(0, 1, zero=1), MS(0, 2, last - 2),
+                FE(0, drop=1)]
+    expected += [MS(1, 0, 2), D(1, 2, 1), CE(1, 2, zero=1), MS(1, 3, last - 3), FE(1, drop=1)]
+    bench.expect(expected)
+    bench.expect_end(0, missing=last - 2, short_long=2, drop_missing=1)
+    bench.expect_end(1, missing=last - 1, short_long=1, drop_missing=1)
+
+
+@cocotb.test()
+async def test_short_last_position(dut):
+    """A short chirp at the last position ends by gap or by (0, 0) with nothing missing after it."""
+    bench = IngestBench(dut)
+    await bench.start()
+    last = NL * NTX - 1
+
+    # frame begun at its last position, ended by the gap
+    await bench.send(chirp(last, n=50))
+    await bench.drain(GAP + 100)
+
+    # the same, ended by (0, 0), which begins the next frame
+    await bench.send(chirp(last, n=50) + idle(10) + chirp(0))
+    await bench.drain(GAP + 100)
+
+    expected = [MS(0, 0, last), D(0, last, 50), CE(0, last, zero=1), FE(0, drop=1)]
+    expected += [MS(1, 0, last), D(1, last, 50), CE(1, last, zero=1), FE(1, drop=1)]
+    expected += [D(2, 0), CE(2, 0), MS(2, 1, last), FE(2, drop=1)]
+    bench.expect(expected)
+    bench.expect_end(0, missing=last, short_long=1, drop_missing=1)
+    bench.expect_end(1, missing=last, short_long=1, drop_missing=1)
+    bench.expect_end(2, missing=last, drop_missing=1)
+
+
+@cocotb.test()
+async def test_out_of_range_before_frame(dut):
+    """An out-of-range index with no frame counts for the next frame only while enabled."""
+    bench = IngestBench(dut)
+    await bench.start()
+    await bench.send(chirp(0, loop_tx=(NL + 8, 0)) + idle(GAP + 50))
+    dut.i_enable.value = 0
+    await bench.send(chirp(0, loop_tx=(NL + 8, 1)) + idle(GAP + 50))
+    dut.i_enable.value = 1
+    await bench.send(frame([0, 1]))
+    await bench.drain(GAP + 100)
+
+    bench.expect(chirps_of([0, 1], 0) + [MS(0, 2, NL * NTX - 2), FE(0, drop=1)])
+    bench.expect_end(0, missing=NL * NTX - 2, duplicate=1, drop_missing=1)
+    assert bench.starts == [(0, True)], bench.starts
+
+
+@cocotb.test()
+async def test_duplicate_count_saturates(dut):
+    """1,030 backward chirp starts leave the duplicate count at 1,023; the gap then ends the frame."""
+    bench = IngestBench(dut)
+    await bench.start()
+    backward = [(1, *pos(2), 0, 0)] * 1030
+    await bench.send(frame([5]) + backward)
+    await bench.drain(GAP + 100)
+
+    last = NL * NTX
+    bench.expect([MS(0, 0, 5), D(0, 5), CE(0, 5), MS(0, 6, last - 6), FE(0, drop=1)])
+    bench.expect_end(0, missing=last - 1, duplicate=1023, drop_missing=1)
+
+
 # =============================================================================
 # Runner
 # =============================================================================
