@@ -205,12 +205,12 @@ def raw_counts(lines):
     return {unit: {key: count for key, (count, _) in table.items()} for unit, table in lines.items()}
 
 
-def print_code(raw_lines, raw_arms, lines, arms, toggles):
+def print_code(raw_lines, raw_arms, lines, arms, toggles, exclusions):
     missing = [u for u in UNITS if not raw_lines.get(u) or not raw_arms.get(u)]
     print("Code coverage (RTL only, unit and top-level testbenches merged)")
     print("Raw counts every point, net leaves out the listed exclusions")
     print(f"{'unit':8s} {'lines raw':>18s} {'lines net':>18s} {'branches raw':>18s} {'branches net':>18s}"
-          f" {'toggles':>20s}")
+          f" {'toggles':>20s} {'excluded':>8s}")
     below = []
     for unit in UNITS + tuple(u for u in OPTIONAL if u in raw_lines or u in toggles):
         if unit in missing:
@@ -223,7 +223,8 @@ def print_code(raw_lines, raw_arms, lines, arms, toggles):
         if unit in UNITS and (cells[1][2] < GOAL or cells[3][2] < GOAL):
             mark = "  below 90 %"
             below.append(unit)
-        print(f"{unit:8s} {text} {hit:7d}/{total:<7d}{share:5.1f}%{mark}")
+        listed = sum(len(ranges) for rel, ranges in exclusions.items() if unit_of(ROOT / rel) == unit)
+        print(f"{unit:8s} {text} {hit:7d}/{total:<7d}{share:5.1f}% {listed:8d}{mark}")
 
     with open(COVERAGE / "uncovered.txt", "w") as out:
         for unit in UNITS + OPTIONAL:
@@ -277,8 +278,9 @@ def print_functional(hits, silent):
 def main():
     try:
         raw_lines, raw_arms, toggles = code_coverage()
-        lines, arms, stale = apply_exclusions(raw_lines, raw_arms, read_exclusions())
-        missing, below = print_code(raw_counts(raw_lines), raw_arms, lines, arms, toggles)
+        exclusions = read_exclusions()
+        lines, arms, stale = apply_exclusions(raw_lines, raw_arms, exclusions)
+        missing, below = print_code(raw_counts(raw_lines), raw_arms, lines, arms, toggles, exclusions)
         print()
         hits, silent = functional_coverage()
         print_functional(hits, silent)
