@@ -15,8 +15,11 @@ sys.path.insert(0, str(ROOT))
 
 from dv.tb import fcov  # noqa: E402
 
-# the coverage folder of make coverage, or the one named on the command line
-COVERAGE = Path(sys.argv[1]).resolve() if len(sys.argv) > 1 else ROOT / "build" / "coverage"
+# the coverage folder of make coverage, or the one named on the command line;
+# --functional FOLDER prints only the bins of the JSON files in FOLDER
+FUNCTIONAL_ONLY = len(sys.argv) > 2 and sys.argv[1] == "--functional"
+ARGUMENT = sys.argv[2] if FUNCTIONAL_ONLY else (sys.argv[1] if len(sys.argv) > 1 else None)
+COVERAGE = Path(ARGUMENT).resolve() if ARGUMENT else ROOT / "build" / "coverage"
 EXCLUSIONS = ROOT / "dv" / "coverage" / "exclusions.txt"
 UNITS = ("ingest", "itfm", "rfft", "cube", "dfft", "cfar", "dbf", "ego", "dbsm", "grid", "dma", "ctl",
          "common")
@@ -241,10 +244,10 @@ def print_code(raw_lines, raw_arms, lines, arms, toggles, exclusions):
 # =============================================================================
 # Functional coverage
 # =============================================================================
-def functional_coverage():
-    files = sorted((COVERAGE / "fcov").glob("*.json"))
+def functional_coverage(folder=COVERAGE / "fcov"):
+    files = sorted(folder.glob("*.json"))
     if not files:
-        raise ReportError(f"no functional coverage files in {COVERAGE / 'fcov'}")
+        raise ReportError(f"no functional coverage files in {folder}")
     hits = {name: 0 for name in fcov.BINS}
     tests = set()
     for path in files:
@@ -258,6 +261,8 @@ def functional_coverage():
     # every top-level run that built an environment must have left its file
     runs = COVERAGE / "dv" / "top" / "runs"
     silent = [d.name for d in sorted(runs.glob("*")) if d.is_dir() and d.name not in tests] if runs.exists() else []
+    if folder != COVERAGE / "fcov":
+        silent = []
     return hits, silent
 
 
@@ -276,6 +281,14 @@ def print_functional(hits, silent):
 
 
 def main():
+    if FUNCTIONAL_ONLY:
+        try:
+            empty = print_functional(*functional_coverage(COVERAGE))
+        except ReportError as error:
+            print(f"coverage: {error}", file=sys.stderr)
+            return 1
+        return 1 if empty else 0
+
     try:
         raw_lines, raw_arms, toggles = code_coverage()
         exclusions = read_exclusions()
