@@ -43,10 +43,12 @@ class Host:
     auto_return: bool = True
     image_rows: int = 512
     captures: list = field(default_factory=list)
+    history: list = field(default_factory=list)
     descriptors: dict = field(default_factory=dict)
     tail: int = 0
     given: int = 0
     irq_count: int = 0
+    irq_causes: int = 0
 
     def slot_descriptor(self, index, own=True):
         return Descriptor(own, IMAGE_BASE + index * IMAGE_STRIDE, GRID_BASE + index * GRID_STRIDE,
@@ -113,6 +115,7 @@ class Host:
                 cap.list = env.dram.read(descriptor.list_addr, 16 * count)
                 cap.list_raw = env.dram.read(descriptor.list_addr, 16 * (descriptor.list_cap + 1))
             self.captures.append(cap)
+            self.history.append(cap)
             found.append(cap)
             self.tail += 1
             if self.auto_return:
@@ -131,6 +134,7 @@ class Host:
             if int(env.dut.irq.value):
                 self.irq_count += 1
                 status, _ = await env.read(REG["IRQ_STATUS"])
+                self.irq_causes |= status
                 await env.write(REG["IRQ_STATUS"], status)
             found = self.poll()
             if found and self.auto_return:
