@@ -1171,15 +1171,16 @@ module tdbs_ctl_fv
   cover property (@(posedge i_clk) checking && watch_done_r);
 `endif
 
-`ifdef FV_WRAP
-  // Every unit takes its full WAIT cycles, so the cover step is the latest
-  // first wrap after the shortest start sequence
+`ifdef FV_SLOW
+  // Every unit takes its full WAIT cycles and the host writes only doorbells
   x_slow_units :
   assume property (@(posedge i_clk) !(i_end_req || i_cube_req || i_claim_req || i_rd_req ||
                                       i_p1_req || i_ego_req || i_p2_req || i_grid_req ||
                                       i_out_req || i_idle_req || i_rec_ready_req ||
                                       i_rec_done_req || i_host_go));
+`endif
 
+`ifdef FV_WRAP
   // Records of frames that ran through every stage
   logic [RING_CNT_W-1:0] kept_count_r;
 
@@ -1189,9 +1190,10 @@ module tdbs_ctl_fv
   end
 
   // First claim of a descriptor the ring has used and returned before, after
-  // frames that were processed and not dropped. The task expects this to
-  // fail and reads the step of the first wrap from the trace, because abc
-  // finds it much faster than a cover run.
+  // frames that were processed and not dropped. With every unit at its full
+  // delay the step found is the latest first wrap after the shortest start
+  // sequence. The task expects this to fail and reads the step of the first
+  // wrap from the trace, because abc finds it much faster than a cover run.
   a_ring_wrap_search :
   assert property (@(posedge i_clk) !checking || !(claim_now && (exp_seq_r == SEQ_W'(LIVE_RING)) &&
                                                    (kept_count_r >= RING_CNT_W'(LIVE_RING))));

@@ -29,7 +29,7 @@ module tdbs_cube_fv
   localparam int COLS = 16;
   localparam int LOOPS = 32;
   localparam int CNT_W = $clog2(BURST_BEATS + 1);
-  localparam int GROUP_W = 6;
+  localparam int GROUP_W = 8;
 
   // ===========================================================================
   // Reset bookkeeping
@@ -351,18 +351,26 @@ module tdbs_cube_fv
     end
   end
 
-  // Frame completion
+  // Frame completion, at the last sample of the last column
   logic last_seen_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || p1_start) last_seen_r <= 1'b0;
-    else if (col_take && col.last) last_seen_r <= 1'b1;
+    else if (col_take && col.last && (col.col == COL_W'(COLS - 1))) last_seen_r <= 1'b1;
   end
 
   // ===========================================================================
   // Properties for SymbiYosys
   // ===========================================================================
 `ifdef FORMAL
+  // The data proof takes the slot helpers as assumptions, because the slot
+  // proof closes them by induction on the same reader
+`ifdef FV_HELP_ASSUMED
+`define FV_HELPER assume
+`else
+`define FV_HELPER assert
+`endif
+
   // A slot is allocated only when its last burst is complete and consumed
   a_alloc_free :
   assert property (@(posedge i_clk) !checking || !rob_alloc || !live_r[alloc_slot]);
@@ -434,35 +442,35 @@ module tdbs_cube_fv
   end
 
   h_rob :
-  assert property (@(posedge i_clk) !checking || (
+  `FV_HELPER property (@(posedge i_clk) !checking || (
       (u_rd.u_rob.busy_r == live_r) && (u_rd.u_rob.released_r == done_r) &&
       (u_rd.u_rob.count_r == arrived_r)));
   h_memory :
-  assert property (@(posedge i_clk) !checking || (
+  `FV_HELPER property (@(posedge i_clk) !checking || (
       ((out_r & ~live_r) == '0) &&
       (!ar_valid || (live_r[ar_slot] && !out_r[ar_slot] && (arrived_r[ar_slot] == '0)))));
   for (genvar s = 0; s < SLOTS; s++) begin : g_help
     h_slot :
-    assert property (@(posedge i_clk) !checking || (
+    `FV_HELPER property (@(posedge i_clk) !checking || (
         (arrived_r[s] <= CNT_W'(BURST_BEATS)) &&
         (!out_r[s] || ((sent_r[s] == arrived_r[s]) && (arrived_r[s] != CNT_W'(BURST_BEATS)))) &&
         (!live_r[s] || (arrived_r[s] == CNT_W'(BURST_BEATS)) || out_r[s] ||
          (ar_valid && (ar_slot == SLOT_W'(s))))));
   end
   h_groups :
-  assert property (@(posedge i_clk) !checking || flush_r || ((!u_rd.loaded_r || group_owned(
+  `FV_HELPER property (@(posedge i_clk) !checking || flush_r || ((!u_rd.loaded_r || group_owned(
       u_rd.group_r, 3'(ntx_r), live_r, done_r
   )) && (!req_active || group_owned(
       u_rd.acc_r, 3'(u_rd.rq_tx_r), live_r, done_r
   )) && queued_owned && refs_ok));
   h_order_fifo :
-  assert property (@(posedge i_clk) !checking || (
+  `FV_HELPER property (@(posedge i_clk) !checking || (
       (u_rd.u_order_fifo.count_r <= 5'd16) &&
       (u_rd.u_order_fifo.valid_r == (u_rd.u_order_fifo.count_r != '0)) &&
       (!u_rd.u_order_fifo.ready_r || (u_rd.u_order_fifo.count_r != 5'd16)) &&
       (u_rd.u_order_fifo.wr_ptr_r == 4'(u_rd.u_order_fifo.rd_ptr_r + 4'(u_rd.u_order_fifo.count_r)))));
   h_frame :
-  assert property (@(posedge i_clk) !checking || (
+  `FV_HELPER property (@(posedge i_clk) !checking || (
       (ntx_r != '0) && (!active_r || ((u_rd.ntx_r == ntx_r) && (u_rd.tx_last_r == TX_W'(ntx_r - 1'b1)) &&
                                       (u_rd.rq_tx_r <= u_rd.tx_last_r) &&
                                       (u_rd.sq_tx_r <= u_rd.tx_last_r) &&
@@ -479,7 +487,7 @@ module tdbs_cube_fv
                     (live_r == '0) && (out_r == '0) &&
                     (u_rd.u_order_fifo.count_r == '0) && !u_rd.s1_valid_r && !flush_r))));
   h_second_read :
-  assert property (@(posedge i_clk) !checking || !u_rd.s1_valid_r || u_rd.s1_zero_r ||
+  `FV_HELPER property (@(posedge i_clk) !checking || !u_rd.s1_valid_r || u_rd.s1_zero_r ||
                    (live_r[u_rd.s1_slot_r] && (arrived_r[u_rd.s1_slot_r] > CNT_W'(u_rd.s1_beat_r))));
 `endif
 
@@ -584,32 +592,291 @@ module tdbs_cube_fv
   end
 
   h_flushed :
-  assert property (@(posedge i_clk) !checking || (
+  `FV_HELPER property (@(posedge i_clk) !checking || (
       ((flushed_r & ~done_r) == '0) && (flush_r || !active_r || ((live_r & flushed_r) == '0))));
   h_order :
-  assert property (@(posedge i_clk) !checking || !active_r || flush_r || order_ok);
+  `FV_HELPER property (@(posedge i_clk) !checking || !active_r || flush_r || order_ok);
   h_second_beat :
-  assert property (@(posedge i_clk) !checking || !active_r || flush_r || !u_rd.s1_valid_r || (
+  `FV_HELPER property (@(posedge i_clk) !checking || !active_r || flush_r || !u_rd.s1_valid_r || (
       (u_rd.s1_beat_r == {prev_odd, 1'b1, prev_rsub}) &&
       !(u_rd.loaded_r && !u_rd.sq_loop_r[0] && (u_rd.sq_rsub_r == '0) && (u_rd.sq_tx_r == '0)) &&
       (u_rd.s1_zero_r || (u_rd.group_r.written[prev_tx] && (u_rd.s1_slot_r == u_rd.group_r.slot[prev_tx])))));
   h_second_group :
-  assert property (@(posedge i_clk) !checking || !u_rd.s1_valid_r || u_rd.s1_zero_r ||
+  `FV_HELPER property (@(posedge i_clk) !checking || !u_rd.s1_valid_r || u_rd.s1_zero_r ||
                    (group_r[u_rd.s1_slot_r] == GROUP_W'(pop_group_r - 1'b1)));
 `endif
 
-`ifdef FV_DATA
-  // Every lane sample is the beat the specification places there
-  a_col_order :
+`ifdef FV_LANES
+  // The lane proof takes the position helpers as assumptions in the data
+  // proof, which closes them on a data-free reorder buffer
+`ifdef FV_LANES_ASSUMED
+`define FV_LANE_HELPER assume
+`else
+`define FV_LANE_HELPER assert
+`endif
+
+  // ===========================================================================
+  // Lane positions along the read path
+  // ===========================================================================
+  localparam int POS_W = 16;
+  localparam int PAIR_W = 2 * AXI_DATA_W + COL_W + LOOP_W + TX_W + 4;
+  localparam int LANE_W = AXI_DATA_W;
+
+  typedef struct packed {
+    logic [COL_W-1:0]  col;
+    logic [LOOP_W-1:0] loop;
+    logic [1:0]        rsub;
+    logic [TX_W-1:0]   tx;
+    logic              first;
+    logic              last;
+  } meta_t;
+
+  // Lane transfer index in output order
+  function automatic logic [POS_W-1:0] position(input logic [COL_W-1:0] col,
+                                                input logic [LOOP_W-1:0] loop,
+                                                input logic [1:0] rsub, input logic [TX_W-1:0] tx);
+    return ((POS_W'(col) * POS_W'(LOOPS) + POS_W'(loop)) * 4 + POS_W'(rsub)) * POS_W'(ntx_r) +
+        POS_W'(tx);
+  endfunction
+
+  // Burst address bits 39:8 of one group (column, loop pair) and TX
+  function automatic logic [AXI_ADDR_W-9:0] burst_of(input logic [GROUP_W-1:0] group,
+                                                     input logic [TX_W-1:0] tx);
+    logic [AXI_ADDR_W-1:0] addr;
+    addr = cube_addr(8 * group[7:4], 2 * group[3:0], tx, ntx_r);
+    return addr[AXI_ADDR_W-1:8];
+  endfunction
+
+  function automatic logic written_at(input meta_t meta);
+    return map_r[(int'(meta.loop)/2)*3+int'(meta.tx)];
+  endfunction
+
+  function automatic logic meta_at(input meta_t meta, input logic [POS_W-1:0] pos);
+    return (meta.col < COL_W'(COLS)) && (meta.loop < LOOP_W'(LOOPS)) &&
+        (meta.tx <= u_rd.tx_last_r) && (position(meta.col, meta.loop, meta.rsub, meta.tx) == pos) &&
+        (meta.first == ((meta.loop == '0) && (meta.rsub == '0) && (meta.tx == '0))) &&
+        (meta.last == ((meta.loop == LOOP_W'(LOOPS - 1)) && (meta.rsub == 2'd3) &&
+                       (meta.tx == u_rd.tx_last_r)));
+  endfunction
+
+  meta_t               s1_meta;
+  meta_t               s2_meta;
+  meta_t [3:0]         queue_meta;
+  logic  [3:0][LANE_W-1:0] queue_lane0;
+  logic  [3:0][LANE_W-1:0] queue_lane1;
+  logic  [POS_W-1:0]   exp_pos;
+  logic  [POS_W-1:0]   sq_pos;
+  logic  [POS_W-1:0]   frame_end;
+  logic  [POS_W-1:0]   queued;
+  logic  [      5:0]   lane_parts;
+
+  always_comb begin
+    logic [PAIR_W-1:0] entry;
+    for (int k = 0; k < 4; k++) begin
+      entry          = u_rd.u_pair_fifo.mem_r[2'(u_rd.u_pair_fifo.rd_ptr_r+2'(k))];
+      queue_meta[k]  = entry[PAIR_W-1-:$bits(meta_t)];
+      queue_lane0[k] = entry[2*LANE_W-1:LANE_W];
+      queue_lane1[k] = entry[LANE_W-1:0];
+    end
+  end
+
+  assign s1_meta   = u_rd.s1_meta_r;
+  assign s2_meta   = u_rd.s2_meta_r;
+  assign exp_pos   = position(exp_col_r, exp_loop_r, exp_rsub_r, exp_tx_r);
+  assign sq_pos    = position(u_rd.sq_col_r, u_rd.sq_loop_r, u_rd.sq_rsub_r, u_rd.sq_tx_r);
+  assign frame_end = position(COL_W'(COLS), '0, '0, '0);
+  assign queued    = POS_W'(u_rd.u_pair_fifo.count_r) + POS_W'(u_rd.s2_valid_r) +
+      POS_W'(u_rd.s1_valid_r);
+
+  always_comb begin
+    logic [        14:0] group;
+    logic [GROUP_W-1:0] number;
+    lane_parts = '1;
+
+    // Output position and the pair queue behind it
+    lane_parts[0] = exp_live_r && (exp_rx_r == u_rd.rx_r) && (exp_loop_r < LOOP_W'(LOOPS)) &&
+        (exp_tx_r <= u_rd.tx_last_r) && (exp_col_r <= COL_W'(COLS)) &&
+        ((exp_col_r != COL_W'(COLS)) || ((exp_pos == frame_end) && (exp_rx_r == '0))) &&
+        (last_seen_r == (exp_pos == frame_end)) && (exp_pos + queued <= frame_end) &&
+        (4'(u_rd.pf_credit_r) + 4'(queued) == 4'd4);
+    for (int k = 0; k < 4; k++) begin
+      if ((3'(k) < u_rd.u_pair_fifo.count_r) && !meta_at(queue_meta[k], exp_pos + POS_W'(k)))
+        lane_parts[1] = 1'b0;
+    end
+
+    // Read pipeline: lane 0 beat read at issue, lane 1 beat a cycle later
+    if (u_rd.s2_valid_r && (!meta_at(s2_meta, exp_pos + POS_W'(u_rd.u_pair_fifo.count_r)) ||
+                            (u_rd.s2_zero_r == written_at(s2_meta))))
+      lane_parts[2] = 1'b0;
+    if (u_rd.s1_valid_r && (!meta_at(s1_meta, exp_pos + queued - 1'b1) ||
+                            (u_rd.s1_zero_r == written_at(s1_meta)) ||
+                            (!u_rd.s1_zero_r &&
+                             (!live_r[u_rd.s1_slot_r] ||
+                              (group_r[u_rd.s1_slot_r] != {s1_meta.col[3:0], s1_meta.loop[4:1]}) ||
+                              (txof_r[u_rd.s1_slot_r] != s1_meta.tx) ||
+                              (u_rd.s1_beat_r != {s1_meta.loop[0], 1'b1, s1_meta.rsub})))))
+      lane_parts[2] = 1'b0;
+
+    // Sequencer position and the group it reads
+    if (u_rd.seq_active_r) begin
+      if ((u_rd.sq_col_r >= COL_W'(COLS)) || (sq_pos != exp_pos + queued) ||
+          (pop_group_r != GROUP_W'({u_rd.sq_col_r[3:0], u_rd.sq_loop_r[4:1]} + u_rd.loaded_r)))
+        lane_parts[3] = 1'b0;
+    end else if ((u_rd.sq_col_r != COL_W'(COLS)) || (u_rd.sq_loop_r != '0) ||
+                 (u_rd.sq_rsub_r != '0) || (u_rd.sq_tx_r != '0) || (exp_pos + queued != frame_end)) begin
+      lane_parts[3] = 1'b0;
+    end
+    for (int t = 0; t < MAX_TX; t++) begin
+      if (u_rd.loaded_r && (TX_W'(t) <= u_rd.tx_last_r) &&
+          (u_rd.group_r.written[t] != map_r[int'(u_rd.sq_loop_r[4:1])*3+t]))
+        lane_parts[3] = 1'b0;
+    end
+
+    // Requests: group number, tile and written flags
+    if (u_rd.req_active_r &&
+        ((u_rd.rq_col_r >= COL_W'(COLS)) || (u_rd.rq_pair_r >= 7'(PAIRS)) ||
+         (alloc_group_r != GROUP_W'({u_rd.rq_col_r[3:0], u_rd.rq_pair_r[3:0]})) ||
+         (u_rd.tile_r != 12'((u_rd.rq_col_r * 2 + u_rd.rq_pair_r[3]) * ntx_r))))
+      lane_parts[4] = 1'b0;
+    if ((!u_rd.req_active_r && (alloc_group_r != '0)) || (u_rd.base_r != '0)) lane_parts[4] = 1'b0;
+    for (int t = 0; t < MAX_TX; t++) begin
+      if (u_rd.req_active_r && (TX_W'(t) < u_rd.rq_tx_r) &&
+          (u_rd.acc_r.written[t] != map_r[int'(u_rd.rq_pair_r[3:0])*3+t]))
+        lane_parts[4] = 1'b0;
+    end
+    for (int i = 0; i < 16; i++) begin
+      group  = u_rd.u_order_fifo.mem_r[i];
+      number = GROUP_W'(pop_group_r + GROUP_W'(4'(4'(i) - u_rd.u_order_fifo.rd_ptr_r)));
+      for (int t = 0; t < MAX_TX; t++) begin
+        if ((4'(4'(i) - u_rd.u_order_fifo.rd_ptr_r) < 5'(u_rd.u_order_fifo.count_r)) &&
+            (3'(t) < 3'(ntx_r)) && (group[12+t] != map_r[int'(number[3:0])*3+t]))
+          lane_parts[4] = 1'b0;
+      end
+    end
+
+    // Burst addresses on the bus and in the memory
+    if (ar_valid && (ar.addr != {burst_of(group_r[ar_slot], txof_r[ar_slot]), 8'h00}))
+      lane_parts[5] = 1'b0;
+    for (int s = 0; s < SLOTS; s++) begin
+      if (live_r[s] && ((txof_r[s] > u_rd.tx_last_r) ||
+                        (!(ar_valid && (ar_slot == SLOT_W'(s))) &&
+                         (burst_r[s] != burst_of(group_r[s], txof_r[s])))))
+        lane_parts[5] = 1'b0;
+    end
+  end
+
+  h_lane_idle :
+  `FV_LANE_HELPER property (@(posedge i_clk) !checking || ((FLUSH || !flush_r) && (active_r || (
+      (u_rd.u_pair_fifo.count_r == '0) && !u_rd.s2_valid_r && !u_rd.s1_valid_r &&
+      (u_rd.rx_r == '0) && (u_rd.pf_credit_r == 3'd4)))));
+  h_pair_fifo :
+  `FV_LANE_HELPER property (@(posedge i_clk) !checking || (
+      (u_rd.u_pair_fifo.count_r <= 3'd4) &&
+      (u_rd.u_pair_fifo.valid_r == (u_rd.u_pair_fifo.count_r != '0)) &&
+      (!u_rd.u_pair_fifo.ready_r || (u_rd.u_pair_fifo.count_r != 3'd4)) &&
+      (u_rd.u_pair_fifo.wr_ptr_r == 2'(u_rd.u_pair_fifo.rd_ptr_r + 2'(u_rd.u_pair_fifo.count_r))) &&
+      !(u_rd.s1_valid_r && u_rd.s2_valid_r)));
+  h_lane_path :
+  `FV_LANE_HELPER property (@(posedge i_clk) !checking || !active_r || (&lane_parts[3:0]));
+  h_lane_groups :
+  `FV_LANE_HELPER property (@(posedge i_clk) !checking || !active_r || (&lane_parts[5:4]));
+`endif
+
+`ifdef FV_WORDS
+  // ===========================================================================
+  // Words of one watched beat along the read path
+  // ===========================================================================
+  // The watched beat (group, TX, beat) is any constant, so a proof for it
+  // holds for every beat. Tracking one beat keeps the register file contents
+  // out of the invariant. The registers have no reset and only hold their
+  // value, because read_slang does not honour the anyconst attribute.
+  logic [   GROUP_W-1:0] watch_group;
+  logic [      TX_W-1:0] watch_tx;
+  logic [BEAT_LEN_W-1:0] watch_beat;
+
+  always_ff @(posedge i_clk) begin
+    watch_group <= watch_group;
+    watch_tx    <= watch_tx;
+    watch_beat  <= watch_beat;
+  end
+
+  function automatic logic watched(input meta_t meta, input logic half);
+    return written_at(meta) && ({meta.col[3:0], meta.loop[4:1]} == watch_group) &&
+        (meta.tx == watch_tx) && ({meta.loop[0], half, meta.rsub} == watch_beat);
+  endfunction
+
+  // Whole beat word of one lane of a transfer
+  function automatic logic [LANE_W-1:0] lane_word(input meta_t meta, input logic half);
+    return beat_word(cube_addr(8 * meta.col + 4 * half + meta.rsub, meta.loop, meta.tx, ntx_r));
+  endfunction
+
+  function automatic logic lanes_ok(input meta_t meta, input logic [LANE_W-1:0] lane0,
+                                    input logic [LANE_W-1:0] lane1);
+    if (!written_at(meta)) return (lane0 == '0) && (lane1 == '0);
+    return (!watched(meta, 1'b0) || (lane0 == lane_word(meta, 1'b0))) &&
+        (!watched(meta, 1'b1) || (lane1 == lane_word(meta, 1'b1)));
+  endfunction
+
+  // Watched beat of each slot, from the bank and slices that hold it
+  logic [SLOTS-1:0][LANE_W-1:0] slot_word;
+
+  for (genvar s = 0; s < SLOTS; s++) begin : g_slot_word
+    assign slot_word[s] = {
+      u_rd.u_rob.u_store.g_macros.g_bank[s/8].g_slice[1].u_tile.g_128x64.u_macro.mem_r[{3'(s), watch_beat}],
+      u_rd.u_rob.u_store.g_macros.g_bank[s/8].g_slice[0].u_tile.g_128x64.u_macro.mem_r[{3'(s), watch_beat}]
+    };
+  end
+
+  logic [2:0] word_parts;
+
+  always_comb begin
+    word_parts = '1;
+    for (int s = 0; s < SLOTS; s++) begin
+      if (live_r[s] && (group_r[s] == watch_group) && (txof_r[s] == watch_tx) &&
+          (arrived_r[s] > CNT_W'(watch_beat)) &&
+          (slot_word[s] != beat_word({burst_r[s], watch_beat, 4'h0})))
+        word_parts[0] = 1'b0;
+    end
+    if (u_rd.s1_valid_r && !u_rd.s1_zero_r && watched(s1_meta, 1'b0) &&
+        (u_rd.rob_rd_data != lane_word(s1_meta, 1'b0)))
+      word_parts[1] = 1'b0;
+    if (u_rd.s2_valid_r && !u_rd.s2_zero_r &&
+        ((watched(s2_meta, 1'b0) && (u_rd.s2_lane0_r != lane_word(s2_meta, 1'b0))) ||
+         (watched(s2_meta, 1'b1) && (u_rd.rob_rd_data != lane_word(s2_meta, 1'b1)))))
+      word_parts[1] = 1'b0;
+    for (int k = 0; k < 4; k++) begin
+      if ((3'(k) < u_rd.u_pair_fifo.count_r) &&
+          !lanes_ok(queue_meta[k], queue_lane0[k], queue_lane1[k]))
+        word_parts[2] = 1'b0;
+    end
+  end
+
+  h_words :
+  assert property (@(posedge i_clk) !checking || !active_r || (&word_parts));
+`endif
+
+`ifdef FV_LANES
+`ifndef FV_LANES_ASSUMED
+  // Every lane transfer sits where the specification places it
+  a_col_place :
   assert property (@(posedge i_clk) !checking || !col_take || !exp_live_r || (
       (col.col == exp_col_r) && (col.loop == exp_loop_r) && (col.rsub == exp_rsub_r) &&
-      (col.ch == {exp_tx_r, exp_rx_r}) && (col.lane[0] == exp_lane0) && (col.lane[1] == exp_lane1)));
-  c_lane_sample :
-  cover property (@(posedge i_clk) checking && col_take && exp_live_r && (exp_tx_r == TX_W'(1)) &&
-                  (exp_rx_r == RX_W'(NUM_RX - 1)));
+      (col.ch == {exp_tx_r, exp_rx_r})));
   a_idle_after_last :
   assert property (@(posedge i_clk) !checking || !active_r || !rd_idle || flush_r || last_seen_r);
 `endif
+`endif
+
+`ifdef FV_WORDS
+  // Every sample of the watched beat is the one the specification places
+  // there, and unwritten pairs read as zero
+  a_col_data :
+  assert property (@(posedge i_clk) !checking || !col_take || !exp_live_r || (
+      (!watched(queue_meta[0], 1'b0) || (col.lane[0] == exp_lane0)) &&
+      (!watched(queue_meta[0], 1'b1) || (col.lane[1] == exp_lane1)) &&
+      (written_at(queue_meta[0]) || ((col.lane[0] == '0) && (col.lane[1] == '0)))));
+`endif
+
 `endif
 
   logic unused_fv;
