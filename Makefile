@@ -109,9 +109,9 @@ latency: $(VENV)/.done
 	TDBS_LATENCY=1 $(PYTHON) -m pytest -q dv/tb/test_top_latency.py
 	cat $(BUILD)/dv/top/latency.txt
 
-# Top-level cases too long for CI (full size)
+# Top-level cases and proofs too long for CI (full size, first ring wrap)
 test-long: $(VENV)/.done
-	TDBS_LONG=1 $(PYTHON) -m pytest -q -n $(TEST_JOBS) --dist loadgroup --no-loadscope-reorder --durations=0 -m long dv/tb
+	TDBS_LONG=1 $(PYTHON) -m pytest -q -n $(TEST_JOBS) --dist loadgroup --no-loadscope-reorder --durations=0 -m long dv/tb dv/formal
 
 venv: $(VENV)/.done
 

@@ -29,7 +29,7 @@ module tdbs_cube_fv
   localparam int COLS = 16;
   localparam int LOOPS = 32;
   localparam int CNT_W = $clog2(BURST_BEATS + 1);
-  localparam int GROUP_W = 8;
+  localparam int GROUP_W = 6;
 
   // ===========================================================================
   // Reset bookkeeping
@@ -631,20 +631,25 @@ module tdbs_cube_fv
     logic              last;
   } meta_t;
 
-  // Lane transfer index in output order
+  // Products with N_tx are written as shifts and adds, because a general
+  // multiplier makes the induction steps far slower
+  function automatic logic [POS_W-1:0] times_ntx(input logic [POS_W-1:0] value);
+    return (ntx_r[1] ? (value << 1) : '0) + (ntx_r[0] ? value : '0);
+  endfunction
+
+  // Lane transfer index in output order, for a loop below 32
   function automatic logic [POS_W-1:0] position(input logic [COL_W-1:0] col,
                                                 input logic [LOOP_W-1:0] loop,
                                                 input logic [1:0] rsub, input logic [TX_W-1:0] tx);
-    return ((POS_W'(col) * POS_W'(LOOPS) + POS_W'(loop)) * 4 + POS_W'(rsub)) * POS_W'(ntx_r) +
-        POS_W'(tx);
+    return times_ntx(POS_W'({col, loop[4:0], rsub})) + POS_W'(tx);
   endfunction
 
   // Burst address bits 39:8 of one group (column, loop pair) and TX
-  function automatic logic [AXI_ADDR_W-9:0] burst_of(input logic [GROUP_W-1:0] group,
+  function automatic logic [AXI_ADDR_W-9:0] burst_of(input logic [7:0] group,
                                                      input logic [TX_W-1:0] tx);
-    logic [AXI_ADDR_W-1:0] addr;
-    addr = cube_addr(8 * group[7:4], 2 * group[3:0], tx, ntx_r);
-    return addr[AXI_ADDR_W-1:8];
+    logic [POS_W-1:0] tile;
+    tile = times_ntx(POS_W'({group[7:4], group[3]})) + POS_W'(tx);
+    return (AXI_ADDR_W - 8)'({tile[11:0], group[2:0]});
   endfunction
 
   function automatic logic written_at(input meta_t meta);
@@ -658,6 +663,18 @@ module tdbs_cube_fv
         (meta.last == ((meta.loop == LOOP_W'(LOOPS - 1)) && (meta.rsub == 2'd3) &&
                        (meta.tx == u_rd.tx_last_r)));
   endfunction
+
+  // Column of each slot, which with the low group bits names its group
+  logic [SLOTS-1:0][3:0] colof_r;
+  logic [SLOTS-1:0][7:0] slot_group;
+
+  always_ff @(posedge i_clk) begin
+    if (rob_alloc) colof_r[alloc_slot] <= u_rd.rq_col_r[3:0];
+  end
+
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) slot_group[s] = {colof_r[s], group_r[s][3:0]};
+  end
 
   meta_t               s1_meta;
   meta_t               s2_meta;
@@ -690,7 +707,7 @@ module tdbs_cube_fv
 
   always_comb begin
     logic [        14:0] group;
-    logic [GROUP_W-1:0] number;
+    logic [        7:0] number;
     lane_parts = '1;
 
     // Output position and the pair queue behind it
@@ -712,7 +729,7 @@ module tdbs_cube_fv
                             (u_rd.s1_zero_r == written_at(s1_meta)) ||
                             (!u_rd.s1_zero_r &&
                              (!live_r[u_rd.s1_slot_r] ||
-                              (group_r[u_rd.s1_slot_r] != {s1_meta.col[3:0], s1_meta.loop[4:1]}) ||
+                              (slot_group[u_rd.s1_slot_r] != {s1_meta.col[3:0], s1_meta.loop[4:1]}) ||
                               (txof_r[u_rd.s1_slot_r] != s1_meta.tx) ||
                               (u_rd.s1_beat_r != {s1_meta.loop[0], 1'b1, s1_meta.rsub})))))
       lane_parts[2] = 1'b0;
@@ -720,7 +737,7 @@ module tdbs_cube_fv
     // Sequencer position and the group it reads
     if (u_rd.seq_active_r) begin
       if ((u_rd.sq_col_r >= COL_W'(COLS)) || (sq_pos != exp_pos + queued) ||
-          (pop_group_r != GROUP_W'({u_rd.sq_col_r[3:0], u_rd.sq_loop_r[4:1]} + u_rd.loaded_r)))
+          (pop_group_r != GROUP_W'({u_rd.sq_col_r[1:0], u_rd.sq_loop_r[4:1]} + u_rd.loaded_r)))
         lane_parts[3] = 1'b0;
     end else if ((u_rd.sq_col_r != COL_W'(COLS)) || (u_rd.sq_loop_r != '0) ||
                  (u_rd.sq_rsub_r != '0) || (u_rd.sq_tx_r != '0) || (exp_pos + queued != frame_end)) begin
@@ -735,10 +752,14 @@ module tdbs_cube_fv
     // Requests: group number, tile and written flags
     if (u_rd.req_active_r &&
         ((u_rd.rq_col_r >= COL_W'(COLS)) || (u_rd.rq_pair_r >= 7'(PAIRS)) ||
-         (alloc_group_r != GROUP_W'({u_rd.rq_col_r[3:0], u_rd.rq_pair_r[3:0]})) ||
-         (u_rd.tile_r != 12'((u_rd.rq_col_r * 2 + u_rd.rq_pair_r[3]) * ntx_r))))
+         (alloc_group_r != GROUP_W'({u_rd.rq_col_r[1:0], u_rd.rq_pair_r[3:0]})) ||
+         (u_rd.tile_r != 12'(times_ntx(POS_W'({u_rd.rq_col_r[3:0], u_rd.rq_pair_r[3]}))))))
       lane_parts[4] = 1'b0;
     if ((!u_rd.req_active_r && (alloc_group_r != '0)) || (u_rd.base_r != '0)) lane_parts[4] = 1'b0;
+    if (u_rd.req_active_r && (9'({u_rd.rq_col_r[4:0], u_rd.rq_pair_r[3:0]}) !=
+                              9'({u_rd.sq_col_r[4:0], u_rd.sq_loop_r[4:1]}) + 9'(u_rd.loaded_r) +
+                              9'(u_rd.u_order_fifo.count_r)))
+      lane_parts[4] = 1'b0;
     for (int t = 0; t < MAX_TX; t++) begin
       if (u_rd.req_active_r && (TX_W'(t) < u_rd.rq_tx_r) &&
           (u_rd.acc_r.written[t] != map_r[int'(u_rd.rq_pair_r[3:0])*3+t]))
@@ -746,21 +767,33 @@ module tdbs_cube_fv
     end
     for (int i = 0; i < 16; i++) begin
       group  = u_rd.u_order_fifo.mem_r[i];
-      number = GROUP_W'(pop_group_r + GROUP_W'(4'(4'(i) - u_rd.u_order_fifo.rd_ptr_r)));
+      number = 8'({u_rd.sq_col_r[3:0], u_rd.sq_loop_r[4:1]} + u_rd.loaded_r +
+                  4'(4'(i) - u_rd.u_order_fifo.rd_ptr_r));
       for (int t = 0; t < MAX_TX; t++) begin
         if ((4'(4'(i) - u_rd.u_order_fifo.rd_ptr_r) < 5'(u_rd.u_order_fifo.count_r)) &&
-            (3'(t) < 3'(ntx_r)) && (group[12+t] != map_r[int'(number[3:0])*3+t]))
+            (3'(t) < 3'(ntx_r)) && ((group[12+t] != map_r[int'(number[3:0])*3+t]) ||
+                                    (group[12+t] && (colof_r[group[4*t+:4]] != number[7:4]))))
           lane_parts[4] = 1'b0;
       end
     end
 
+    // Columns of the slots the loaded and the accumulating groups hold
+    for (int t = 0; t < MAX_TX; t++) begin
+      if (u_rd.loaded_r && (TX_W'(t) <= u_rd.tx_last_r) && u_rd.group_r.written[t] &&
+          (colof_r[u_rd.group_r.slot[t]] != u_rd.sq_col_r[3:0]))
+        lane_parts[4] = 1'b0;
+      if (u_rd.req_active_r && (TX_W'(t) < u_rd.rq_tx_r) && u_rd.acc_r.written[t] &&
+          (colof_r[u_rd.acc_r.slot[t]] != u_rd.rq_col_r[3:0]))
+        lane_parts[4] = 1'b0;
+    end
+
     // Burst addresses on the bus and in the memory
-    if (ar_valid && (ar.addr != {burst_of(group_r[ar_slot], txof_r[ar_slot]), 8'h00}))
+    if (ar_valid && (ar.addr != {burst_of(slot_group[ar_slot], txof_r[ar_slot]), 8'h00}))
       lane_parts[5] = 1'b0;
     for (int s = 0; s < SLOTS; s++) begin
-      if (live_r[s] && ((txof_r[s] > u_rd.tx_last_r) ||
+      if (live_r[s] && ((txof_r[s] > u_rd.tx_last_r) || (colof_r[s][1:0] != group_r[s][5:4]) ||
                         (!(ar_valid && (ar_slot == SLOT_W'(s))) &&
-                         (burst_r[s] != burst_of(group_r[s], txof_r[s])))))
+                         (burst_r[s] != burst_of(slot_group[s], txof_r[s])))))
         lane_parts[5] = 1'b0;
     end
   end
@@ -774,6 +807,7 @@ module tdbs_cube_fv
       (u_rd.u_pair_fifo.count_r <= 3'd4) &&
       (u_rd.u_pair_fifo.valid_r == (u_rd.u_pair_fifo.count_r != '0)) &&
       (!u_rd.u_pair_fifo.ready_r || (u_rd.u_pair_fifo.count_r != 3'd4)) &&
+      (!active_r || u_rd.u_pair_fifo.ready_r || (u_rd.u_pair_fifo.count_r == 3'd4)) &&
       (u_rd.u_pair_fifo.wr_ptr_r == 2'(u_rd.u_pair_fifo.rd_ptr_r + 2'(u_rd.u_pair_fifo.count_r))) &&
       !(u_rd.s1_valid_r && u_rd.s2_valid_r)));
   h_lane_path :
@@ -790,7 +824,7 @@ module tdbs_cube_fv
   // holds for every beat. Tracking one beat keeps the register file contents
   // out of the invariant. The registers have no reset and only hold their
   // value, because read_slang does not honour the anyconst attribute.
-  logic [   GROUP_W-1:0] watch_group;
+  logic [           7:0] watch_group;
   logic [      TX_W-1:0] watch_tx;
   logic [BEAT_LEN_W-1:0] watch_beat;
 
@@ -807,7 +841,8 @@ module tdbs_cube_fv
 
   // Whole beat word of one lane of a transfer
   function automatic logic [LANE_W-1:0] lane_word(input meta_t meta, input logic half);
-    return beat_word(cube_addr(8 * meta.col + 4 * half + meta.rsub, meta.loop, meta.tx, ntx_r));
+    return beat_word({burst_of({meta.col[3:0], meta.loop[4:1]}, meta.tx), meta.loop[0], half,
+                      meta.rsub, 4'h0});
   endfunction
 
   function automatic logic lanes_ok(input meta_t meta, input logic [LANE_W-1:0] lane0,
@@ -832,7 +867,7 @@ module tdbs_cube_fv
   always_comb begin
     word_parts = '1;
     for (int s = 0; s < SLOTS; s++) begin
-      if (live_r[s] && (group_r[s] == watch_group) && (txof_r[s] == watch_tx) &&
+      if (live_r[s] && (slot_group[s] == watch_group) && (txof_r[s] == watch_tx) &&
           (arrived_r[s] > CNT_W'(watch_beat)) &&
           (slot_word[s] != beat_word({burst_r[s], watch_beat, 4'h0})))
         word_parts[0] = 1'b0;

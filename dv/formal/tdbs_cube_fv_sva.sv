@@ -8,7 +8,7 @@ module tdbs_cube_fv_sva
     localparam int SLOTS   = MAX_OUTSTANDING,
     localparam int SLOT_W  = $clog2(SLOTS),
     localparam int CNT_W   = $clog2(BURST_BEATS + 1),
-    localparam int GROUP_W = 8
+    localparam int GROUP_W = 6
 ) (
     input logic                                       i_clk,
     input logic                                       checking,

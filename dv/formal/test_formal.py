@@ -21,23 +21,31 @@ WORKERS = 2
 # sby file, task, time limit in seconds; the longest runs first
 PROOFS = [
     ("cube", "slots", 1200),
+    ("ctl", "livewrap", 2400),
     ("ctl", "shadow", 300),
-    ("ctl", "livewrap", 120),
-    ("cube", "data", 300),
+    ("cube", "data", 600),
+    ("cube", "lanes", 600),
     ("ctl", "live", 300),
     ("ctl", "wrap", 240),
     ("ctl", "ring", 240),
 ]
 
+# A proof that assumes the helpers another proof closes holds only with it
+NEEDS = {
+    ("cube", "lanes"): [("cube", "slots")],
+    ("cube", "data"): [("cube", "slots"), ("cube", "lanes")],
+}
+
 # The wrap search is an assertion that must fail, at the first wrap
 EXPECT_FAIL = {("ctl", "wrap")}
 
-# Proofs that do not yet decide within their limit
-SLOW = {
-    ("ctl", "livewrap"): "the record-liveness bound over one wrap of a one-descriptor ring "
-                         "(depth 78) does not finish; in a 300 s run abc bmc3 reached step 65 "
-                         "and took minutes a step from step 62",
+# Proofs too long for make formal, run by make test-long (TDBS_LONG=1)
+LONG = {
+    ("ctl", "livewrap"): "the record-liveness bound over the first wrap of a one-descriptor "
+                         "ring (depth 78) needs about 20 minutes of one core, because abc "
+                         "bmc3 takes minutes a step from step 62",
 }
+RUN_LONG = bool(os.environ.get("TDBS_LONG"))
 
 CTL_SOURCES = [
     RTL / "pkg" / "tdbs_pkg.sv",
@@ -146,8 +154,14 @@ def jobs(request):
         tool(name)
     BUILD.mkdir(parents=True, exist_ok=True)
     selected = {item.name for item in request.session.items}
-    proofs = [p for p in PROOFS if f"test_proof[{p[0]}_{p[1]}]" in selected or
-              (p[:2] == ("ctl", "wrap") and "test_wrap_within_bound" in selected)]
+    wanted = {p[:2] for p in PROOFS if f"test_proof[{p[0]}_{p[1]}]" in selected}
+    if "test_wrap_within_bound" in selected:
+        wanted.add(("ctl", "wrap"))
+    if not RUN_LONG:
+        wanted -= set(LONG)
+    for key in list(wanted):
+        wanted.update(NEEDS.get(key, []))
+    proofs = [p for p in PROOFS if p[:2] in wanted]
     sims = [s for s in SIMULATIONS
             if any(f"test_simulation[{s[0]}_seed{seed}]" in selected for seed in s[4])]
     with ThreadPoolExecutor(max_workers=WORKERS) as pool:
@@ -160,20 +174,27 @@ def jobs(request):
 # =============================================================================
 # SymbiYosys
 # =============================================================================
+def long_proof(key):
+    reason = f"long case, run by make test-long: {LONG[key]}"
+    return [pytest.mark.long, pytest.mark.skipif(not RUN_LONG, reason=reason)]
+
+
 @pytest.mark.parametrize(
     "sby, task",
-    [pytest.param(*p[:2], marks=pytest.mark.xfail(reason=f"known issue: {SLOW[p[:2]]}", strict=False))
-     if p[:2] in SLOW else p[:2] for p in PROOFS],
+    [pytest.param(*p[:2], marks=long_proof(p[:2])) if p[:2] in LONG else p[:2] for p in PROOFS],
     ids=[f"{s}_{t}" for s, t, _ in PROOFS])
 def test_proof(jobs, sby, task):
     status, summary = jobs[0][(sby, task)]
     expected = "FAIL" if (sby, task) in EXPECT_FAIL else "PASS"
     assert status == expected, f"{sby} {task}: {status}\n{summary}"
+    for needed in NEEDS.get((sby, task), []):
+        needed_status, _ = jobs[0][needed]
+        assert needed_status == "PASS", f"{sby} {task} assumes {needed[0]} {needed[1]}: {needed_status}"
 
 
 def sby_task_options(sby, task):
-    """Depth and -G parameters of one task of an sby file."""
-    depth, params = None, {}
+    """Depth, -G parameters and -D defines of one task of an sby file."""
+    depth, params, defines = None, {}, set()
     for line in (HERE / f"{sby}.sby").read_text().splitlines():
         if not line.startswith(f"{task}:"):
             continue
@@ -181,7 +202,8 @@ def sby_task_options(sby, task):
         if body.startswith("depth"):
             depth = int(body.split()[1])
         params.update(re.findall(r"-G (\w+)=(\w+)", body))
-    return depth, params
+        defines.update(re.findall(r"-D(\w+)", body))
+    return depth, params, defines
 
 
 def test_wrap_within_bound(jobs):
@@ -193,10 +215,11 @@ def test_wrap_within_bound(jobs):
     log = (BUILD / "ctl_wrap.log").read_text()
     reached = re.search(r"was asserted in frame (\d+)", log)
     assert reached, f"no step for the first ring wrap\n{summary}"
-    depth, params = sby_task_options("ctl", "livewrap")
-    _, search_params = sby_task_options("ctl", "wrap")
+    depth, params, defines = sby_task_options("ctl", "livewrap")
+    _, search_params, search_defines = sby_task_options("ctl", "wrap")
     for name in ("WAIT", "LIVE_RING", "RING_MAX", "START_GAP"):
         assert params.get(name) == search_params.get(name), f"{name} differs between the tasks"
+    assert "FV_SLOW" in defines and "FV_SLOW" in search_defines, "unit delays differ between the tasks"
     need = int(reached.group(1)) + int(params["LIVE_BOUND"]) + 1
     assert depth >= need, f"livewrap depth {depth} is short of {need}"
 
