@@ -912,6 +912,18 @@ module tdbs_cube_fv
       (written_at(queue_meta[0]) || ((col.lane[0] == '0) && (col.lane[1] == '0)))));
 `endif
 
+`ifdef FV_DATA
+  // Every lane sample is the beat the specification places there
+  a_col_order :
+  assert property (@(posedge i_clk) !checking || !col_take || !exp_live_r || (
+      (col.col == exp_col_r) && (col.loop == exp_loop_r) && (col.rsub == exp_rsub_r) &&
+      (col.ch == {exp_tx_r, exp_rx_r}) && (col.lane[0] == exp_lane0) && (col.lane[1] == exp_lane1)));
+  c_lane_sample :
+  cover property (@(posedge i_clk) checking && col_take && exp_live_r && (exp_tx_r == TX_W'(1)) &&
+                  (exp_rx_r == RX_W'(NUM_RX - 1)));
+  a_idle_after_last :
+  assert property (@(posedge i_clk) !checking || !active_r || !rd_idle || flush_r || last_seen_r);
+`endif
 `endif
 
   logic unused_fv;
