@@ -363,8 +363,8 @@ module tdbs_cube_fv
   // Properties for SymbiYosys
   // ===========================================================================
 `ifdef FORMAL
-  // The data proof takes the slot helpers as assumptions, because the slot
-  // proof closes them by induction on the same reader
+  // The lane and word proofs take the slot helpers as assumptions, because
+  // the slot proof closes them by induction on the same reader
 `ifdef FV_HELP_ASSUMED
 `define FV_HELPER assume
 `else
@@ -607,8 +607,8 @@ module tdbs_cube_fv
 `endif
 
 `ifdef FV_LANES
-  // The lane proof takes the position helpers as assumptions in the data
-  // proof, which closes them on a data-free reorder buffer
+  // The word proof takes the lane helpers as assumptions, because the lane
+  // proof closes them on a data-free reorder buffer
 `ifdef FV_LANES_ASSUMED
 `define FV_LANE_HELPER assume
 `else
