@@ -45,10 +45,10 @@ LONG = {
     ("ctl", "livewrap"): "the record-liveness bound over the first wrap of a one-descriptor "
                          "ring (depth 78) needs about 20 minutes of one core, because abc "
                          "bmc3 takes minutes a step from step 62",
-    ("cube", "lanes"): "the induction step of the lane positions ran for more than 25 "
-                       "minutes with the machine's load near 36",
-    ("cube", "words"): "the induction step of the watched beat ran for more than 25 "
-                       "minutes with the machine's load near 36",
+    ("cube", "lanes"): "the induction step of the lane positions did not decide in 56 "
+                       "minutes (37 minutes of yices) with the machine's load near 36",
+    ("cube", "words"): "the induction step of the watched beat did not decide in 32 "
+                       "minutes (26 minutes of yices) with the machine's load near 36",
 }
 RUN_LONG = bool(os.environ.get("TDBS_LONG"))
 
