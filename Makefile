@@ -54,7 +54,7 @@ STA_DIR     = $(BUILD)/syn/sta/$(DESIGN_NAME)
 PNR_REPORTS = $(BUILD)/syn/reports/asap7/$(DESIGN_NAME)/base
 GLS_NETLIST ?= $(BUILD)/syn/results/asap7/$(DESIGN_NAME)/base/6_final.v
 
-.PHONY: all lint elab test coverage formal latency test-long mutants venv format format-check synth synth-glue sta pnr pnr-timing pnr-report gls clean
+.PHONY: all lint elab test coverage fcov formal latency test-long mutants venv format format-check synth synth-glue sta pnr pnr-timing pnr-report gls clean
 
 all: lint elab test
 
@@ -106,6 +106,12 @@ coverage: $(VENV)/.done
 	TDBS_COVERAGE=1 $(PYTHON) -m pytest $(CI_TESTS) || status=$$?; \
 	$(PYTHON) dv/coverage/report.py || status=$$?; \
 	exit $$status
+
+# Functional bins alone, recorded on plain builds of the top-level cases
+fcov: $(VENV)/.done
+	rm -rf $(BUILD)/fcov
+	TDBS_FCOV=1 $(PYTHON) -m pytest -q -n $(TEST_JOBS) --dist loadgroup --no-loadscope-reorder dv/tb
+	$(PYTHON) dv/coverage/report.py --functional $(BUILD)/fcov
 
 # SymbiYosys proofs of descriptor ownership, staged-set atomicity and cube reordering
 formal: $(VENV)/.done
