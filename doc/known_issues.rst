@@ -83,13 +83,25 @@ The table gives each figure with the make target that measured it.
    * - Formal proofs
      - every property proved
      - ring, staged set and cube slots unbounded by k-induction; record
-       liveness bounded at depth 70 and cube data order at depth 18
+       liveness bounded at depth 70 (``make formal``) and at depth 78 over
+       the first wrap of a one-descriptor ring (``make test-long``); cube
+       data order bounded at depth 18, its unbounded form undecided
        (section 3)
-     - ``make formal``
+     - ``make formal``, ``make test-long``
    * - Line and branch coverage, per unit
      - 90 %
-     - partial data only (section 3)
-     - ``make coverage``
+     - every unit at least 97.1 % of lines and 95.4 % of branches after
+       five exclusions, on part of the test set (section 2.2)
+     - ``make coverage`` (part of its test set, section 3)
+   * - Functional coverage bins
+     - every bin hit or a listed reason
+     - 77 of 77 bins hit
+     - ``make fcov``
+   * - Whole-block timing at the slow corner before placement, 333 MHz
+     - 3.0 ns, with 2.4 ns of logic before placement
+     - worst slack +944 ps (a 2,056 ps path), TNS 0, no failing
+       endpoint (section 2.1)
+     - ``make synth sta``
    * - CI run time on a clean clone (lint, elab, test, formal, mutants)
      - 90 minutes
      - about 39 minutes to the end of the proofs (tests 22 minutes on 8
@@ -97,16 +109,70 @@ The table gives each figure with the make target that measured it.
        jobs on the machine
      - ``bash .ci/run``
 
-2.1 Synthesis by unit
----------------------
+2.1 Synthesis and timing
+------------------------
 
-Each unit was synthesized alone with the stock ASAP7 flow and timed at the
-slow corner before placement, with the unit budget of ``syn/unit.sdc`` (each
-port has 1,800 ps of the 3,000 ps cycle outside the unit). The table gives
-the worst slack of all paths, the number of failing endpoints, the worst
-flop-to-flop slack, and the size. Every failing endpoint is a port-to-port
-path of a flush or soft-reset consume (section 3). The run for tdbs_dbf did
-not finish in the time available.
+``make synth`` synthesizes the twelve units in parallel, each with the stock
+ASAP7 flow as its own design, and the top with its units as black boxes. The
+netlists are then joined under tdbs_top, and ``make sta`` times the whole
+block at the slow corner before placement with ``syn/constraint.sdc``
+(600 ps of each port's cycle outside the block, data pins only). The table
+compares the whole block before and after this release.
+
+==========================  ==========================  ==========================
+Figure                      Before                      This release
+==========================  ==========================  ==========================
+WNS (ps)                    −2,145                      0 (worst slack +944)
+TNS (ps)                    −2,462,809                  0
+Failing endpoints           1,574                       0
+Flop-to-flop slack (ps)     not recorded                +944
+Cells                       1,229,583                   1,290,394
+Flops                       122,062                     133,968
+Area (µm²)                  315,381                     321,391
+Macros                      577                         105
+==========================  ==========================  ==========================
+
+The earlier RTL was synthesized flat in a scratch copy whose memory limit was
+raised to 100,000 bits, because its constant tables then failed the flow's
+memory check, and took 3 hours 48 minutes. Its worst paths were the
+unbuffered fanout of a Doppler delay-line pointer into its register-file
+addresses (−2,145 ps) and of the ctl pass state into the 128 grid register
+files (−1,657 ps). Both stores have since moved to a few wide RAMs.
+
+The figures of this release come from unit netlists of the RTL before three
+late changes: the datapath registers that lost their reset, the smaller
+beam stage of tdbs_dbf (section 2.3) and the DMA output skids that clear in
+the flush cycle. The first removes reset logic and the second removes logic
+from tdbs_dbf, where the unit run of the new RTL gave a flop-to-flop slack of
++1,278 ps. The worst whole-block path runs from the ingest gap counter to the
+ctl sequencer's start decision (+944 ps). The next are the squares of the
+tdbs_dbf beam stage (+971 ps).
+
+The macros of this release, by type, are listed below.
+
+======================  =====
+Macro                   Count
+======================  =====
+fakeram7_256x256           30
+fakeregfile_128x64         23
+fakeram7_2048x39           12
+fakeram_256x128            12
+fakeregfile_32x46          12
+fakeram7_256x32             4
+fakeram_256x64              4
+fakeregfile_64x64           4
+fakeram7_128x64             3
+fakeram7_64x256             1
+======================  =====
+
+Each unit was also timed alone with the unit budget of ``syn/unit.sdc``
+(1,800 ps of the 3,000 ps cycle outside the unit on each port), by
+``make synth sta DESIGN_NAME=<unit>``. The table gives the unit's worst slack
+under that budget, its failing endpoints, its worst flop-to-flop slack and
+its size. Cells include the macros. Every failing endpoint is a port-to-port
+path of a flush or soft-reset consume, which cannot meet two 1,800 ps port
+budgets in one 3,000 ps cycle. In the whole block every one of these paths
+meets.
 
 =============  ==========  =======  ============  =======  ======  ==========  ======
 Unit           Worst (ps)  Failing  Flop (ps)     Cells    Flops   Area (µm²)  Macros
@@ -117,6 +183,7 @@ tdbs_rfft            −643        1         1,321  135,866   8,924      18,783 
 tdbs_cube            −903       18         1,861   46,725   7,948      29,508      12
 tdbs_dfft            −752        1         1,237  226,772  19,904      88,235      22
 tdbs_cfar            +326        0         1,433   33,435   3,467       8,464       3
+tdbs_dbf             −853       17           971  411,007  38,291      57,435       3
 tdbs_ego             +735        0         1,521   71,675   6,293      14,836       6
 tdbs_dbsm          −1,014        4         1,356  126,060  15,597      22,232      20
 tdbs_grid            −774        1         1,470   52,954   4,003      50,405      16
@@ -124,24 +191,68 @@ tdbs_dma             +343        0         1,797   39,165   7,294       6,507   
 tdbs_ctl             +157        0         1,768   45,024   9,311       6,576       0
 =============  ==========  =======  ============  =======  ======  ==========  ======
 
-The figures come from ``make synth sta DESIGN_NAME=<unit>``. Cells include
-the macros. Before this release's timing changes the designers' own unit
-runs found register paths that missed the budget in tdbs_cfar (−134 ps, the
-rank select from the frame context), tdbs_dbf (−63 ps, the motion exponent)
-and tdbs_dfft (−2,318 ps, a delay-line address), and port-to-port paths in
-tdbs_dma (−1,216 ps, the arbiter). Those runs used other settings, so they
-compare by path only.
+Before this release's timing changes the designers' own unit runs found
+register paths that missed the budget in tdbs_cfar (−134 ps, the rank select
+from the frame context), tdbs_dbf (−63 ps, the motion exponent) and tdbs_dfft
+(−2,318 ps, a delay-line address), and port-to-port paths in tdbs_dma
+(−1,216 ps, the arbiter). Those runs used other settings, so they compare by
+path only.
 
-The whole block as it stood before this release was synthesized with the
-same flow in a scratch copy whose memory limit was raised to 100,000 bits,
-because its constant tables then failed the flow's memory check, and timed
-with ``make sta`` (``syn/constraint.sdc``). It gave WNS −2,145 ps, TNS
-−2,462,809 ps and 1,574 failing endpoints, with 1,229,583 cells, 122,062
-flops, 315,381 µm² and 577 macros. Its worst paths were the unbuffered
-fanout of a Doppler delay-line pointer into its register-file addresses
-(−2,145 ps) and of the ctl pass state into the 128 grid register files
-(−1,657 ps). Both stores have since moved to a few wide RAMs. The synthesis
-took 3 hours 48 minutes of wall time on a loaded machine.
+2.2 Code coverage
+-----------------
+
+The table gives line and branch coverage per unit from the RTL, raw and after
+the exclusions of ``dv/coverage/exclusions.txt`` (each with its reason). The
+data comes from the unit testbenches listed in section 3 and seven top-level
+cases, merged by ``dv/coverage/report.py``.
+
+========  ===========  ===========  ==============  ==============  ==========
+Unit      Lines (%)    Lines net    Branches (%)    Branches net    Excluded
+========  ===========  ===========  ==============  ==============  ==========
+ingest    99.8         100.0        97.9            100.0           2
+itfm      99.6         99.6         98.1            98.1            0
+rfft      99.0         99.0         97.8            97.8            0
+cube      98.8         98.8         98.3            98.3            0
+dfft      98.7         98.7         97.4            97.4            0
+cfar      99.4         99.4         98.2            98.2            0
+dbf       98.8         98.9         98.1            98.3            1
+ego       98.2         98.2         95.4            95.4            0
+dbsm      100.0        100.0        99.9            99.9            0
+grid      98.9         98.9         99.4            99.4            0
+dma       98.2         98.2         95.8            95.8            0
+ctl       100.0        100.0        98.6            98.6            0
+common    97.1         97.1         98.1            98.2            2
+========  ===========  ===========  ==============  ==============  ==========
+
+2.3 Size by unit
+----------------
+
+The beam stage of tdbs_dbf was out of proportion to its rate. It kept a store
+of every log power (6,144 flops with nine 64-to-1 read multiplexers a lane)
+where only the peak bin and its two neighbours are read, computed its squares
+as 41-bit signed multiplies, and the front rotated by 28 constant multipliers
+where 14 suffice. The log powers around the running peak are now captured as
+the bins stream past, the squares are built from the one's-complement
+magnitude, and the constant products from signed digits. The outputs are bit
+exact with the reference model, and the throughput is unchanged. The table
+gives the unit synthesis (``make synth sta DESIGN_NAME=tdbs_dbf``) before and
+after.
+
+=====================  ===========================  ===========================
+Figure                 Before                       After
+=====================  ===========================  ===========================
+tdbs_dbf cells         411,007                      331,899
+tdbs_dbf flops         38,291                       33,135
+tdbs_dbf area (µm²)    57,435                       46,747
+beam stage cells       299,253                      243,863
+beam stage flops       28,318                       23,892
+front cells            74,691                       51,159
+Flop-to-flop (ps)      +971                         +1,278
+=====================  ===========================  ===========================
+
+The Doppler FFT (226,772 cells) and the range FFT (135,866) keep a general
+twiddle multiplier in every stage, and dbsm (126,060) is in proportion to one
+cell a cycle (section 3).
 
 3. Open items
 =============
@@ -155,17 +266,12 @@ built and weaknesses found by tests, probes or reasoning.
 
    * - Item
      - Reason
-   * - Whole-block synthesis not finished
-     - ``make synth`` on tdbs_top of this release passes the memory check
-       with the flow's 4,096-bit limit, but its per-module mapping was still
-       running when the figures were taken (the same flow took 3 hours 48
-       minutes on the earlier RTL), so there is no top-level WNS, TNS, cell
-       count or list of the worst paths between units for this release.
-   * - tdbs_dbf not timed in this release
-     - Its unit run was still mapping the beam transform when the figures
-       were taken. The designer's earlier run gave a worst flop-to-flop
-       arrival of 2.05 ns at the 21 × 21 beam squares, inside the 2.4 ns
-       aim before placement.
+   * - Whole-block timing of the last RTL
+     - The whole-block figures of section 2.1 were taken from unit netlists
+       of the RTL before the reset, beam-stage and DMA flush changes. A
+       whole ``make synth`` of the last RTL was started but had not
+       finished when the figures were written, because the beam stage alone
+       maps for about an hour.
    * - Timing before placement only
      - No unit has been placed, so wire delay, buffering of the reset and
        high-fanout nets, and hold are not known.
@@ -180,55 +286,83 @@ built and weaknesses found by tests, probes or reasoning.
        itfm (``o_beat_ready``), rfft (``o_smp_ready``), dfft
        (``o_col_ready``) and the dbf merge (``o_cm_w``, ``o_dec_ready``).
        They fail the unit budget of ``syn/unit.sdc`` by construction
-       (−0.6 to −1.2 ns), although each holds under 0.1 ns of logic.
-       Whether the whole paths meet 3.0 ns is known only from a top-level
-       timing run.
+       (−0.6 to −1.3 ns). Every one meets in the whole block before
+       placement. A unit laid out alone keeps them as failing port paths.
    * - Doppler delay address fanout
-     - The write and read pointers of each Doppler delay line drive about
-       100 macro address pins without buffers before placement.
+     - The write and read pointers of each Doppler delay line drive the
+       address pins of its macros. They meet in the whole block before
+       placement, and the Doppler FFT has not been laid out, so their wire
+       delay is not known.
    * - Code coverage measured in part
-     - ``make coverage`` has run only on part of the test set (four
-       top-level runs and the common and table benches). On that data
-       ingest (82.7 % lines, 72.6 % branches), itfm (branches 82.2 %), ego
-       (87.4 %, 78.3 %) and ctl (85.8 %, 72.8 %) are under 90 %. No
-       uncovered line has been judged reachable or not, and the exclusion
-       list is empty.
-   * - Functional coverage measured in part
-     - 45 of 76 bins were empty on the same partial data. Most are reached
-       only by cases that were outside CI when the data was taken. Soft
-       reset per stage and the table and staged-write refusals are reached
-       only by the ctl unit testbench, which is not sampled. Record-write
-       and descriptor-read errors are reached by no test.
+     - The figures of section 2.2 come from the common, table, dram, ctl,
+       ingest, itfm, grid, dbsm and cube benches and seven top-level cases
+       (registers, ring lock-out, lost responses and the four watchdog
+       stages). The ego, dbf, dma, rfft and pass-1 benches and the other 26
+       top-level cases have not run on coverage builds, and the DMA figure
+       predates its flush change. A full ``make coverage`` on a loaded
+       machine was estimated at about 3 hours on 3 workers and was not run.
+   * - Uncovered lines above the goal
+     - In units already above 90 % the remaining uncovered lines have not
+       been sorted into tests or exclusions. Among them the grid pose shift
+       clamp shows no hits although its step runs every frame (cause not
+       found), the itfm taper's clipping-weight saturation and one arm of
+       its magnitude compare are never taken, and the ctl sequencer's size
+       branches above 128 samples and 32 loops are never taken on the data
+       used.
+   * - Coverage report and goal
+     - ``make coverage`` fails on a missing coverage file, a unit without
+       data or an exclusion that matches nothing, but not on a unit below
+       90 %. Exclusions work by whole line. Toggle coverage has no goal.
+   * - Functional bin definitions
+     - Reorder buffer full means 16 cube reads in flight, which every frame
+       reaches at 200-cycle latency. Alias +1 and the unwrap override are
+       hit by the two- and three-TX road frames, not by a directed case.
+       The stage of an AXI_ERROR drop is inferred from the error's time.
    * - Coverage outside CI
      - A coverage build of the top level takes about 13 minutes and each
        top-level case runs two to four times slower, so CI runs
        ``make test`` and not ``make coverage``.
    * - AXI error case outside CI
      - The top-level SLVERR and DECERR case on every frame-data client
-       takes about 40 minutes and runs under ``make test-long``. The model
-       does not predict AXI_ERROR drops, so the records are checked against
-       the specification only.
+       takes about 40 minutes and runs under ``make test-long``. Shorter CI
+       cases give both responses on every client, record writes and
+       descriptor reads included. The model does not predict AXI_ERROR
+       drops, so those records are checked against the specification only.
    * - Top-level cases outside CI
      - The full-size acquisition case (512 × 256 × 12, 708 chirps, about
        2.5 million cycles, about 20 minutes) and the whole-block azimuth
        frame (about 12 minutes) run only under ``make test-long``.
    * - Bounded proofs
-     - The record-liveness proof covers the first two frames after ring
-       setup, on a ring of four descriptors with units that answer within
-       one cycle. On a ring of one descriptor with every unit at its full
-       delay the first reused descriptor is claimed at step 45; the proof
-       that covers that frame's record needs depth 78, does not finish in
-       120 s and runs as an expected failure. The cube data-order proof
-       covers the first eight lane transfers, because reusing all 16
-       reorder-buffer slots takes at least 512 cycles. Simulation covers the
-       rest, including about 6,100 frames on a one-descriptor ring.
-   * - Cube slot proof time
-     - Its k-induction ran past 600 s on a loaded machine, so its limit is
-       1,200 s.
-   * - Reset of datapath registers
-     - Only the dbsm row-count register has lost its reset in this release.
-       The other units' datapath registers have not been reviewed for a
-       reset they do not need.
+     - The record-liveness proof of ``make formal`` covers the first two
+       frames after ring setup, on a ring of four descriptors with units
+       that answer within one cycle (depth 70). A second proof, run by
+       ``make test-long``, covers the first wrap of a one-descriptor ring
+       with every unit at its full one-cycle delay and a host that writes
+       only doorbells. The first reused descriptor is claimed at step 45 and
+       the proof runs to depth 78, past that frame's 32-cycle record bound.
+       It passed in 1,325 s at a load near 36. abc pdr did not decide the
+       unbounded form in 25 minutes. A wrap of the four-descriptor ring and
+       wraps with prompt units are covered by simulation only.
+   * - Cube data order bounded
+     - The data-order proof of ``make formal`` covers the first eight lane
+       transfers (depth 18), because a wrap of the 16-slot reorder buffer
+       takes at least 512 lane transfers. Its unbounded form is split into
+       two induction proofs run by ``make test-long`` (the lane positions on
+       a data-free reorder buffer, and the words of one watched beat with
+       the lane and slot helpers assumed). Neither decided in 30 to 56
+       minutes, and they count as expected failures only when they run past
+       their limit. Simulation covers the rest, including about 6,100
+       frames on a one-descriptor ring.
+   * - Proof time limits
+     - The proof limits are wall-clock. The cube slot k-induction ran past
+       600 s on a loaded machine, so its limit is 1,200 s, and the ctl
+       shadow proof ran past its 300 s limit once at a load near 35 (246 s
+       in another run). A busy CI host can fail a proof that passes alone.
+   * - Datapath registers that keep a reset
+     - Every unit has been reviewed. The ego result (``ego_r``) and the
+       frame-context payload keep their reset because dbsm, grid and the
+       units that read a context by tag read them without a valid bit.
+       Valid qualification at those readers would be needed first.
    * - Ego beside a jam with stale CAN
      - The jump gate grows by about 12 m/s² from the last good result and
        never lapses. A fit on a jam 8 m/s away is reported good once that
@@ -257,6 +391,21 @@ built and weaknesses found by tests, probes or reasoning.
        noise can trip the factor-6 threshold about 0.13 times a full-size
        frame at the worst bin alignment, which sets the INTERFERENCE
        quality bit on a clean frame. Bursts well below 20 dB are not found.
+   * - FFT twiddle multipliers
+     - The Doppler and range FFTs keep a general twiddle multiplier in every
+       stage because the radix-2² pairing shifts with the transform size.
+       Placing the lone radix-2 stage first would about halve them (about
+       45,000 cells in dfft, 24,000 in rfft), but it changes the rounding and
+       needs a specification and model change.
+   * - Small arrays in flops
+     - The RAM wrapper keeps arrays up to 4,096 bits in flops at about five
+       cells a bit, so the Doppler window banks (2 × 4,096 bits) and the
+       pass-2 point FIFO (2,860 bits) cost about 59,000 cells together.
+   * - Signed multiplies in synthesis
+     - The stock flow maps signed multiplies without Booth recoding, so each
+       costs about twice the cells of its unsigned core. The beam stage
+       still computes the identical √3/2 products of the +1 and −1 alias
+       hypotheses twice.
    * - itfm size
      - The per-chirp level histograms (2 × 4 × 72 ten-bit counters) are
        flops, so tdbs_itfm grew to about 77,700 cells.
@@ -282,8 +431,9 @@ built and weaknesses found by tests, probes or reasoning.
    * - NO_RING_COUNT
      - Counts only chirp starts that arrive while ENABLE is 1.
    * - Output skid after a flush
-     - A beat offered to a dma output skid in the first cycle after a flush
-       is dropped. Producers are idle then, and no test reaches it.
+     - A beat offered to a dma output skid in the flush cycle or the cycle
+       after it is dropped. Producers are flushed in the same cycle, and no
+       test reaches the second cycle.
    * - dma size
      - The skid buffers on every client request and output stream grew
        tdbs_dma from about 22,500 to 39,200 cells.
@@ -318,6 +468,11 @@ built and weaknesses found by tests, probes or reasoning.
    * - Pass-2 flush release
      - A pass-2 flush waits for the whole AXI master to be idle, including
        cube writes of the acquiring frame.
+   * - Mutant rows found by moved lines
+     - Twelve rows of the mutant table (M01, M03, M05, M08, M14, M18, M22,
+       M23, M25, M27, M29, M30) are found by the rule that follows a moved
+       line, not at their drawn line, so a strict run would report them
+       gone. Each still mutates its intended statement.
    * - File length
      - tdbs_ingest, tdbs_ctl_seq, tdbs_ctl_regs, tdbs_cube_wr (939 lines),
        tdbs_ego (809) and tdbs_ego_fit (676) are above the guide of about

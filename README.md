@@ -80,11 +80,15 @@ make test        # model tests, unit and top-level testbenches
 make formal      # SymbiYosys proofs
 make mutants     # mutation campaign (deliberate test bugs on copies)
 make latency     # end-of-frame latency at 128 x 64 x 12
-make test-long   # top-level cases too long for CI
+make test-long   # top-level cases and proofs too long for CI
 make coverage    # the tests on coverage builds, code and functional coverage
-make synth       # ASAP7 synthesis (DESIGN_NAME=tdbs_<unit> for one unit)
+make fcov        # functional bins alone, on plain builds of the top level
+make synth       # ASAP7 synthesis, units in parallel joined under the top
+                 # (DESIGN_NAME=tdbs_<unit> for one unit)
 make sta         # slow-corner timing of the synthesized netlist
-make pnr         # OpenROAD layout of one unit (not of the whole block)
+make pnr         # OpenROAD layout of one unit (DESIGN_NAME=tdbs_<unit>)
+make pnr-report  # routed timing, size and DRC of that layout
+make gls         # the unit's own test on its routed netlist in Icarus
 ```
 
 The test command, which CI runs through `bash .ci/run` after installing what
@@ -93,6 +97,10 @@ it needs, is:
 ```
 make lint elab test && make formal && make mutants MUTANT_JOBS=3
 ```
+
+On a machine with fewer than three cores the mutants run with one job a
+core. Model builds copy Verilator's runtime objects from `build/objcache`
+once they have been compiled.
 
 ## Results
 
@@ -109,6 +117,9 @@ and the open issues.
 | Arcsine against double precision | 0.01° | 0.000603° | `make test` |
 | Noise-floor rise with one 20 dB burst a chirp | 3 dB | −0.13 dB at most | `make test` |
 | RAM macros at full size | none set | 105 | architecture, section 7 |
+| Whole-block slow-corner timing before placement | 3.0 ns | +944 ps worst slack, no failing endpoint | `make synth sta` |
+| Line and branch coverage per unit | 90 % | at least 97.1 % and 95.4 % (part of the test set) | `make coverage` |
+| Functional coverage bins | every bin | 77 of 77 | `make fcov` |
 
 ## Status
 
