@@ -112,7 +112,9 @@ dma out_done                  Every B of the frame's image, grid and list writes
 ctl flush (level)             Drop the stage's frame: consume and discard inputs, issue no new
                               requests, finish owed W beats with strobes off, receive all
                               outstanding responses. Held until the stage's units are idle.
-                              A raised valid or AW is held until taken, even during a flush.
+                              A raised valid or AW is held until taken, even during a flush,
+                              except on the image, grid and list streams: their dma skids
+                              clear in the pass-2 flush cycle, so a beat may drop there.
 ctl soft_reset (level)        As flush for every unit, then clear all frame state. The cube
                               writer discards its input and queued pairs, raises no new AW,
                               sends the remaining W beats of granted bursts with strobes off,
