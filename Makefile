@@ -35,6 +35,11 @@ PRIM_TOPS := tdbs_skid \
              tdbs_div_iter@FRAC=8
 
 PIP_PACKAGES := cocotb==2.1.0 cocotbext-axi==0.1.28 numpy scipy pytest pytest-xdist
+
+# Model builds of the tests, the proofs' simulations and the mutants compile
+# Verilator's runtime objects once and copy them from build/objcache after that
+test coverage formal latency test-long mutants: export OBJCACHE ?= $(PYTHON) $(ROOT)/dv/common/objcache.py
+
 # one test a core: every simulation is single-threaded and needs under 0.5 GB
 TEST_JOBS    ?= $(shell nproc)
 
@@ -49,7 +54,7 @@ STA_DIR     = $(BUILD)/syn/sta/$(DESIGN_NAME)
 PNR_REPORTS = $(BUILD)/syn/reports/asap7/$(DESIGN_NAME)/base
 GLS_NETLIST ?= $(BUILD)/syn/results/asap7/$(DESIGN_NAME)/base/6_final.v
 
-.PHONY: all lint elab test coverage formal latency test-long mutants venv format format-check synth synth-glue sta pnr pnr-timing pnr-report gls clean
+.PHONY: all lint elab test coverage fcov formal latency test-long mutants venv format format-check synth synth-glue sta pnr pnr-timing pnr-report gls clean
 
 all: lint elab test
 
@@ -102,6 +107,12 @@ coverage: $(VENV)/.done
 	$(PYTHON) dv/coverage/report.py || status=$$?; \
 	exit $$status
 
+# Functional bins alone, recorded on plain builds of the top-level cases
+fcov: $(VENV)/.done
+	rm -rf $(BUILD)/fcov
+	TDBS_FCOV=1 $(PYTHON) -m pytest -q -n $(TEST_JOBS) --dist loadgroup --no-loadscope-reorder dv/tb
+	$(PYTHON) dv/coverage/report.py --functional $(BUILD)/fcov
+
 # SymbiYosys proofs of descriptor ownership, staged-set atomicity and cube reordering
 formal: $(VENV)/.done
 	$(PYTHON) -m pytest -q dv/formal
@@ -111,9 +122,9 @@ latency: $(VENV)/.done
 	TDBS_LATENCY=1 $(PYTHON) -m pytest -q dv/tb/test_top_latency.py
 	cat $(BUILD)/dv/top/latency.txt
 
-# Top-level cases too long for CI (full size)
+# Top-level cases and proofs too long for CI (full size, first ring wrap)
 test-long: $(VENV)/.done
-	TDBS_LONG=1 $(PYTHON) -m pytest -q -n $(TEST_JOBS) --dist loadgroup --no-loadscope-reorder --durations=0 -m long dv/tb
+	TDBS_LONG=1 $(PYTHON) -m pytest -q -n $(TEST_JOBS) --dist loadgroup --no-loadscope-reorder --durations=0 -m long dv/tb dv/formal
 
 venv: $(VENV)/.done
 
@@ -150,19 +161,22 @@ SYN_UNITS   := tdbs_ingest tdbs_itfm tdbs_rfft tdbs_cube tdbs_dfft tdbs_cfar \
                tdbs_dbf tdbs_ego tdbs_dbsm tdbs_grid tdbs_dma tdbs_ctl
 SYN_RESULTS  = $(BUILD)/syn/results/asap7
 SYNTH_JOBS  ?= $(shell nproc)
+# The black-box cells carry their parameters, which OpenSTA does not read
+SYN_GLUE     = $(BUILD)/syn/tdbs_top_glue.v
 
 ifeq ($(DESIGN_NAME),tdbs_top)
 synth:
 	mkdir -p $(BUILD)/syn
 	$(MAKE) -j$(SYNTH_JOBS) $(addprefix synth-unit-,$(SYN_UNITS)) synth-glue
-	cat $(SYN_RESULTS)/tdbs_top_glue/base/1_2_yosys.v \
-	    $(foreach u,$(SYN_UNITS),$(SYN_RESULTS)/$(u)/base/1_2_yosys.v) \
+	perl -0pe 's/ #\(\n(?:    \.[^\n]*\n)*  \) (u_\w+) \(/ $$1 (/g' \
+	  $(SYN_RESULTS)/tdbs_top_glue/base/1_2_yosys.v > $(SYN_GLUE)
+	test "$$(grep -c '#(' $(SYN_GLUE))" = 0
+	cat $(SYN_GLUE) $(foreach u,$(SYN_UNITS),$(SYN_RESULTS)/$(u)/base/1_2_yosys.v) \
 	  | sed -n 's/^module \([^ (]*\).*/\1/p' | sort | uniq -d > $(BUILD)/syn/duplicates.txt
 	test ! -s $(BUILD)/syn/duplicates.txt
 	rm -f $(SYN_RESULTS)/tdbs_top/base/1_2_yosys.v
 	TMPDIR=/tmp $(ORFS_MAKE) synth \
-	  SYNTH_NETLIST_FILES="$(SYN_RESULTS)/tdbs_top_glue/base/1_2_yosys.v \
-	    $(foreach u,$(SYN_UNITS),$(SYN_RESULTS)/$(u)/base/1_2_yosys.v)"
+	  SYNTH_NETLIST_FILES="$(SYN_GLUE) $(foreach u,$(SYN_UNITS),$(SYN_RESULTS)/$(u)/base/1_2_yosys.v)"
 else
 synth:
 	mkdir -p $(BUILD)/syn
@@ -173,7 +187,7 @@ synth-unit-%:
 	TMPDIR=/tmp $(ORFS_MAKE) DESIGN_NAME=$* synth NUM_CORES=1 > $(BUILD)/syn/synth_$*.log 2>&1
 
 synth-glue:
-	TMPDIR=/tmp $(ORFS_MAKE) DESIGN_NICKNAME=tdbs_top_glue \
+	TMPDIR=/tmp $(ORFS_MAKE) DESIGN_NICKNAME=tdbs_top_glue SYNTH_HIERARCHICAL=0 \
 	  SYNTH_BLACKBOXES="$(SYN_UNITS)" synth > $(BUILD)/syn/synth_glue.log 2>&1
 
 # Slow-corner timing of the synthesized netlist, before placement
