@@ -139,14 +139,15 @@ unbuffered fanout of a Doppler delay-line pointer into its register-file
 addresses (−2,145 ps) and of the ctl pass state into the 128 grid register
 files (−1,657 ps). Both stores have since moved to a few wide RAMs.
 
-The figures of this release come from unit netlists of the RTL before three
+The figures of this release come from unit netlists of the RTL before four
 late changes: the datapath registers that lost their reset, the smaller
-beam stage of tdbs_dbf (section 2.3) and the DMA output skids that clear in
-the flush cycle. The first removes reset logic and the second removes logic
-from tdbs_dbf, where the unit run of the new RTL gave a flop-to-flop slack of
-+1,278 ps. The worst whole-block path runs from the ingest gap counter to the
-ctl sequencer's start decision (+944 ps). The next are the squares of the
-tdbs_dbf beam stage (+971 ps).
+beam stage of tdbs_dbf (section 2.3), the DMA output skids that clear in
+the flush cycle and the ingest gap time-out compare taken a cycle early. The
+first removes reset logic, the second removes logic from tdbs_dbf (its unit
+run of the new RTL gave a flop-to-flop slack of +1,278 ps), and the last
+takes the compare off the worst whole-block path, from the ingest gap
+counter to the ctl sequencer's start decision (+944 ps). The next are the
+squares of the tdbs_dbf beam stage (+971 ps).
 
 The macros of this release, by type, are listed below.
 
@@ -254,6 +255,44 @@ The Doppler FFT (226,772 cells) and the range FFT (135,866) keep a general
 twiddle multiplier in every stage, and dbsm (126,060) is in proportion to one
 cell a cycle (section 3).
 
+2.4 Layout
+----------
+
+tdbs_ingest was laid out alone with the stock flow (``make pnr
+DESIGN_NAME=tdbs_ingest``, ``syn/unit.sdc``) on the RTL before the datapath
+reset changes. The table gives its figures after global routing, with
+global-route parasitics, from ``make pnr-timing`` and
+``syn/pnr_report.py``. Detailed routing had not finished, so the DRC count
+is missing.
+
+==================================================  ==========
+Figure                                              Value
+==================================================  ==========
+WNS at WC, every path (ps)                          −1,252
+TNS at WC, every path (ps)                          −2,009
+Failing endpoints (port-to-port feed-throughs)      2
+Register-to-register setup slack at WC (ps)         +697
+Input-to-register setup slack at WC (ps)            +15
+Register-to-output setup slack at WC (ps)           −106
+Worst hold slack at BC (ps)                         +0.7
+Worst hold slack at WC (ps)                         +28.9
+Area (µm²)                                          3,238
+Utilization                                         44 %
+Macros                                              0
+==================================================  ==========
+
+The register-to-output miss was the path from the gap counter through the
+24-bit time-out compare to ``o_frame_start``. The compare is now taken a
+cycle early into a register, so it is off that path. The layout was not
+run again after the change.
+
+The unit's own testbench passes on its gate netlists in Icarus with the
+ASAP7 cell models, starting from X (``make gls DESIGN_NAME=tdbs_ingest``):
+8 of 8 cases on the synthesized netlist and the 5 short cases on the
+globally routed netlist with its clock-tree and hold buffers. The 3 long
+cases were not run on the routed netlist. ``make gls`` also has benches for
+cube, grid, dma and ctl, which have not been run.
+
 3. Open items
 =============
 
@@ -268,18 +307,29 @@ built and weaknesses found by tests, probes or reasoning.
      - Reason
    * - Whole-block timing of the last RTL
      - The whole-block figures of section 2.1 were taken from unit netlists
-       of the RTL before the reset, beam-stage and DMA flush changes. A
+       of the RTL before the reset, beam-stage, DMA flush and gap time-out
+       changes. A
        whole ``make synth`` of the last RTL was started but had not
        finished when the figures were written, because the beam stage alone
        maps for about an hour.
-   * - Timing before placement only
-     - No unit has been placed, so wire delay, buffering of the reset and
-       high-fanout nets, and hold are not known.
-   * - Layout not run
-     - ``make pnr`` has not completed on any unit. One layout of tdbs_itfm
-       was started and stopped during routing, so no routed WNS, hold,
-       utilization or DRC figure exists, and no gate-level simulation was
-       run.
+   * - Layout of one unit only, not finished
+     - tdbs_ingest was placed and globally routed by ``make pnr`` with
+       ``syn/unit.sdc`` (section 2.4). Its detailed routing was still
+       running when the figures were taken (260 violations left after three
+       passes), so its DRC count and signed-off routed figures are missing.
+       No other unit was laid out. grid, cube, ctl, dma and cfar (33,000 to
+       53,000 cells) could not finish on the loaded machine in the time,
+       and ego, itfm, dbsm, rfft, dfft and dbf are too large for its memory
+       (about 18 GB for 60,000 cells against 24 GB). The whole block was not
+       laid out.
+   * - Timing of the other units before placement only
+     - Wire delay, buffering of the reset and high-fanout nets, and hold are
+       known for tdbs_ingest only.
+   * - Hold padding at unit inputs
+     - The 30 ps minimum input delay of ``syn/unit.sdc`` is measured against
+       about 170 ps of clock insertion at BC, so the hold repair of the
+       ingest layout added about 1,350 buffers on input paths. A unit budget
+       that counts the neighbouring unit's clock tree would need fewer.
    * - Unit budget feed-through paths
      - The flush and soft-reset consume paths pass straight from an input
        to a ready output in ingest (``o_axis_tready``, ``o_frame_start``),

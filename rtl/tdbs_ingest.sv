@@ -266,6 +266,8 @@ module tdbs_ingest
   logic                                   is_origin;
   logic      [      GAP_W-1:0]            gap_limit;
   logic                                   timeout;
+  logic                                   gap_due_r;
+  logic                                   gap_due_nxt;
   logic      [      POS_W-1:0]            p_new;
   logic      [      POS_W-1:0]            p_next;
   logic      [      POS_W-1:0]            frame_last;
@@ -331,8 +333,12 @@ module tdbs_ingest
     start = beat && s0_start_r;
     is_origin = s0_loop_r == '0 && s0_tx_r == '0;
     gap_limit = (gap_r < MIN_GAP) ? MIN_GAP : gap_r;
-    timeout = !start && gap_count_r + 1'b1 >= gap_limit && (mode_r != MODE_IDLE || armed_r);
+    timeout = !start && gap_due_r && (mode_r != MODE_IDLE || armed_r);
     gap_count_nxt = start ? '0 : ((&gap_count_r) ? gap_count_r : gap_count_r + 1'b1);
+
+    // The time-out compare is taken a cycle early, off the frame-start path.
+    // The limit can change only with a start, which clears the count.
+    gap_due_nxt = !start && gap_count_nxt + 1'b1 >= gap_limit;
     if (timeout) begin
       armed_nxt = 1'b0;
     end
@@ -640,6 +646,7 @@ module tdbs_ingest
       sat_rx_r      <= '0;
       pending_dup_r <= '0;
       gap_count_r   <= '0;
+      gap_due_r     <= 1'b0;
       armed_r       <= 1'b0;
     end else begin
       mode_r        <= mode_nxt;
@@ -666,6 +673,7 @@ module tdbs_ingest
       sat_rx_r      <= sat_rx_nxt;
       pending_dup_r <= pending_dup_nxt;
       gap_count_r   <= gap_count_nxt;
+      gap_due_r     <= gap_due_nxt;
       armed_r       <= armed_nxt;
     end
   end

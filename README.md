@@ -120,10 +120,15 @@ and the open issues.
 | Whole-block slow-corner timing before placement | 3.0 ns | +944 ps worst slack, no failing endpoint | `make synth sta` |
 | Line and branch coverage per unit | 90 % | at least 97.1 % and 95.4 % (part of the test set) | `make coverage` |
 | Functional coverage bins | every bin | 77 of 77 | `make fcov` |
+| tdbs_ingest after global routing, WC register paths and BC hold | 3.0 ns, no hold violation | +697 ps, +0.7 ps | `make pnr pnr-timing` |
 
 ## Status
 
-Every unit runs at the top level. Eleven of the twelve units have been
-synthesized alone and timed at the slow corner before placement. The
-whole-block synthesis, the timing of tdbs_dbf, layout and the full
-coverage figures are open, as listed in doc/known_issues.rst.
+This is release 1.0. Every unit runs at the top level under the top-level
+testbench. The whole block, synthesized unit by unit with the stock ASAP7
+flow and joined under the top, has no failing path at the slow corner before
+placement (on the RTL before its last four changes, known issues section
+2.1). One unit, tdbs_ingest, has been placed and globally routed, and its
+own testbench passes on its gate netlists. Layout of the other units and of
+the whole block, the full coverage run and the unbounded forms of two proofs
+are open, as listed in doc/known_issues.rst with every other weakness.
