@@ -262,8 +262,10 @@ tdbs_ingest was laid out alone with the stock flow (``make pnr
 DESIGN_NAME=tdbs_ingest``, ``syn/unit.sdc``) on the RTL before the datapath
 reset changes. The table gives its figures after global routing, with
 global-route parasitics, from ``make pnr-timing`` and
-``syn/pnr_report.py``. Detailed routing had not finished, so the DRC count
-is missing.
+``syn/pnr_report.py``. Detailed routing reached 0 violations in its fourth
+pass (5,194, 565, 260, 2, then 0), after 66 minutes, but the run was stopped
+in its post-processing before the routed database was written, so the
+routed timing, the final DRC report and the finishing step are missing.
 
 ==================================================  ==========
 Figure                                              Value
@@ -314,9 +316,10 @@ built and weaknesses found by tests, probes or reasoning.
        maps for about an hour.
    * - Layout of one unit only, not finished
      - tdbs_ingest was placed and globally routed by ``make pnr`` with
-       ``syn/unit.sdc`` (section 2.4). Its detailed routing was still
-       running when the figures were taken (260 violations left after three
-       passes), so its DRC count and signed-off routed figures are missing.
+       ``syn/unit.sdc`` (section 2.4). Its detailed routing reached 0
+       violations, but the run stopped before the routed database was
+       written, so the routed timing, DRC report and finishing step are
+       missing.
        No other unit was laid out. grid, cube, ctl, dma and cfar (33,000 to
        53,000 cells) could not finish on the loaded machine in the time,
        and ego, itfm, dbsm, rfft, dfft and dbf are too large for its memory
