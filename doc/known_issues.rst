@@ -325,6 +325,9 @@ built and weaknesses found by tests, probes or reasoning.
        and ego, itfm, dbsm, rfft, dfft and dbf are too large for its memory
        (about 18 GB for 60,000 cells against 24 GB). The whole block was not
        laid out.
+   * - Layout report script
+     - ``make pnr-report`` reads the reports of a finished layout. No layout
+       has finished, so it has run on stand-in reports only.
    * - Timing of the other units before placement only
      - Wire delay, buffering of the reset and high-fanout nets, and hold are
        known for tdbs_ingest only.
