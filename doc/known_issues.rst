@@ -104,9 +104,9 @@ The table gives each figure with the make target that measured it.
      - ``make synth sta``
    * - CI run time on a clean clone (lint, elab, test, formal, mutants)
      - 90 minutes
-     - about 39 minutes to the end of the proofs (tests 22 minutes on 8
-       workers) and 26 minutes for the mutants, each measured with other
-       jobs on the machine
+     - 54 minutes on 8 cores with other jobs on the machine (tests 24
+       minutes, proofs 10, mutants about 17); about 75 minutes estimated on
+       2 cores from the CPU time of each step (section 3)
      - ``bash .ci/run``
 
 2.1 Synthesis and timing
@@ -409,6 +409,11 @@ built and weaknesses found by tests, probes or reasoning.
        minutes, and they count as expected failures only when they run past
        their limit. Simulation covers the rest, including about 6,100
        frames on a one-descriptor ring.
+   * - CI on two cores
+     - The two-core figure is an estimate from CPU time measured per test
+       at a load of 14 to 45 (tests about 60 core-minutes, proofs 19,
+       mutants 45 to 50). It has not been measured on a two-core machine,
+       and the cases added since then add about 8 core-minutes.
    * - Proof time limits
      - The proof limits are wall-clock. The cube slot k-induction ran past
        600 s on a loaded machine, so its limit is 1,200 s, and the ctl
