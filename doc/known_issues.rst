@@ -105,8 +105,9 @@ The table gives each figure with the make target that measured it.
    * - CI run time on a clean clone (lint, elab, test, formal, mutants)
      - 90 minutes
      - 54 minutes on 8 cores with other jobs on the machine (tests 24
-       minutes, proofs 10, mutants about 17); about 75 minutes estimated on
-       2 cores from the CPU time of each step (section 3)
+       minutes, proofs 10, the rest lint, elaboration and mutants); about
+       75 minutes estimated on 2 cores from the CPU time of each step
+       (section 3)
      - ``bash .ci/run``
 
 2.1 Synthesis and timing
