@@ -24,6 +24,7 @@ rtl/macros/fakeregfile_32x46.sv
 rtl/tdbs_dbf_pkg.sv
 rtl/tdbs_dbsm_pkg.sv
 rtl/tdbs_ego_pkg.sv
+rtl/tdbs_ingest_pkg.sv
 rtl/tdbs_cfar.sv
 rtl/tdbs_ctl.sv
 rtl/tdbs_ctl_recq.sv
@@ -76,6 +77,7 @@ rtl/tdbs_grid_pose.sv
 rtl/tdbs_grid_rot.sv
 rtl/tdbs_grid_store.sv
 rtl/tdbs_ingest.sv
+rtl/tdbs_ingest_expand.sv
 rtl/tdbs_itfm.sv
 rtl/tdbs_itfm_taper.sv
 rtl/tdbs_itfm_track.sv

@@ -8,8 +8,14 @@
 // A MISSING item carries a run length in its index, so a gap of any size
 // costs one item. A record that keeps a frame acquiring needs two free
 // entries, which always leaves room for the FRAME_END of an overflow drop.
+//
+// A frame start is decided a cycle before its registered o_frame_start
+// pulse, and ctl's answer (i_start_ok, i_start_tag) is applied in the pulse
+// cycle, so no input reaches an output without a register. The record of the
+// deciding cycle waits in a register for that answer before it is queued.
 module tdbs_ingest
   import tdbs_pkg::*;
+  import tdbs_ingest_pkg::*;
 (
     input  logic                       i_clk,
     input  logic                       i_rst_n,
@@ -36,27 +42,13 @@ module tdbs_ingest
     output ing_beat_t                  o_beat
 );
 
-  localparam int unsigned CNT_W = 10;
+  localparam int unsigned CNT_W = ING_CNT_W;
   localparam int unsigned GAP_W = 24;
-  localparam int unsigned POS_W = 10;
-  localparam int unsigned SHIFT_W = 4;
-  localparam int unsigned ACC_W = 32;
-  localparam int unsigned QUEUE_DEPTH = 8;
-  localparam int unsigned QUEUE_CNT_W = $clog2(QUEUE_DEPTH + 1);
+  localparam int unsigned POS_W = ING_POS_W;
+  localparam int unsigned SHIFT_W = ING_SHIFT_W;
   localparam logic [GAP_W-1:0] MIN_GAP = GAP_W'(16);
-  localparam logic [CNT_W-1:0] CNT_MAX = '1;
   localparam logic signed [SAMPLE_W-1:0] CLIP_HIGH = 16'sh7FFF;
   localparam logic signed [SAMPLE_W-1:0] CLIP_LOW = 16'sh8000;
-
-  // record items in stream order
-  localparam int unsigned NUM_ITEMS = 7;
-  localparam int unsigned IT_CE1 = 0;
-  localparam int unsigned IT_MS1 = 1;
-  localparam int unsigned IT_FE1 = 2;
-  localparam int unsigned IT_MS2 = 3;
-  localparam int unsigned IT_DT = 4;
-  localparam int unsigned IT_CE2 = 5;
-  localparam int unsigned IT_FE2 = 6;
 
   typedef enum logic [1:0] {
     MODE_IDLE,
@@ -64,91 +56,6 @@ module tdbs_ingest
     MODE_DISCARD
   } mode_e;
 
-  // A part: the frame that was acquiring. B part: the frame acquiring after.
-  typedef struct packed {
-    logic [NUM_ITEMS-1:0]          items;
-    logic [TAG_W-1:0]              tag_a;
-    logic [LOOP_W-1:0]             close_loop;
-    logic [TX_W-1:0]               close_tx;
-    logic                          close_zero;
-    logic [NUM_RX-1:0]             close_sat;
-    logic [LOOP_W-1:0]             miss_loop;
-    logic [TX_W-1:0]               miss_tx;
-    logic [POS_W-1:0]              miss_count;
-    logic                          end_drop_a;
-    logic [TAG_W-1:0]              tag_b;
-    logic [POS_W-1:0]              lead_count;
-    logic                          new_frame;
-    logic [SHIFT_W-1:0]            dc_shift;
-    logic [LOOP_W-1:0]             data_loop;
-    logic [TX_W-1:0]               data_tx;
-    logic [NS_W-1:0]               data_index;
-    logic [NUM_RX-1:0][CPLX_W-1:0] data;
-    logic                          last_zero;
-    logic [NUM_RX-1:0]             last_sat;
-    logic                          end_drop_b;
-  } record_t;
-
-  localparam int unsigned RECORD_W = $bits(record_t);
-
-  // ===========================================================================
-  // Helpers
-  // ===========================================================================
-  function automatic logic [CNT_W-1:0] count_add(input logic [CNT_W-1:0] count,
-                                                 input logic [CNT_W-1:0] add);
-    logic [CNT_W:0] sum;
-    sum = {1'b0, count} + {1'b0, add};
-    return sum[CNT_W] ? CNT_MAX : sum[CNT_W-1:0];
-  endfunction
-
-  // l * N_tx + t with N_tx of 1 to 3
-  function automatic logic [POS_W-1:0] position(
-      input logic [LOOP_W-1:0] loop, input logic [TX_W-1:0] tx, input logic [NTX_W-1:0] n_tx);
-    logic [POS_W-1:0] result;
-    result = POS_W'(tx);
-    if (n_tx[0]) result = result + POS_W'(loop);
-    if (n_tx[1]) result = result + (POS_W'(loop) << 1);
-    return result;
-  endfunction
-
-  function automatic logic [POS_W-1:0] frame_size(input logic [NL_W-1:0] n_loops,
-                                                  input logic [NTX_W-1:0] n_tx);
-    logic [POS_W-1:0] result;
-    result = '0;
-    if (n_tx[0]) result = result + POS_W'(n_loops);
-    if (n_tx[1]) result = result + (POS_W'(n_loops) << 1);
-    return result;
-  endfunction
-
-  function automatic logic cfg_in_range(input logic [NS_W-1:0] n_samples,
-                                        input logic [NL_W-1:0] n_loops,
-                                        input logic [NTX_W-1:0] n_tx);
-    return n_samples >= NS_W'(MIN_NS) && n_samples <= NS_W'(MAX_NS)
-        && n_loops >= NL_W'(MIN_NL) && n_loops <= NL_W'(MAX_NL) && n_tx != '0;
-  endfunction
-
-  function automatic acq_stat_t snapshot(
-      input logic [TAG_W-1:0] tag, input logic [CNT_W-1:0] missing, input logic [CNT_W-1:0] crc,
-      input logic [CNT_W-1:0] short_long, input logic [CNT_W-1:0] duplicate,
-      input logic [CNT_W-1:0] sat_rx, input logic drop_missing);
-    acq_stat_t stat;
-    stat.tag          = tag;
-    stat.t_last       = '0;
-    stat.missing      = missing;
-    stat.crc          = crc;
-    stat.short_long   = short_long;
-    stat.duplicate    = duplicate;
-    stat.sat_rx       = sat_rx;
-    stat.drop_missing = drop_missing;
-    return stat;
-  endfunction
-
-  function automatic logic [CNT_W-1:0] popcount(input logic [NUM_RX-1:0] bits);
-    logic [CNT_W-1:0] result;
-    result = '0;
-    for (int r = 0; r < NUM_RX; r++) result = result + CNT_W'(bits[r]);
-    return result;
-  endfunction
 
   // ===========================================================================
   // Input register
@@ -162,9 +69,9 @@ module tdbs_ingest
   logic [NUM_RX-1:0]             s0_clip_r;
   logic [NUM_RX-1:0]             clip_in;
 
+  logic                          tready_r;
   logic                          unused_next_cfg;
 
-  assign o_axis_tready   = i_rst_n && !i_soft_reset;
   assign unused_next_cfg = ^i_next_cfg;
 
   // raw I or Q at full scale
@@ -177,11 +84,24 @@ module tdbs_ingest
     end
   end
 
+  // Ready follows the soft reset a cycle late. The top holds it low in
+  // reset, so it resets high to accept from the first cycle after reset.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tready_r <= 1'b1;
+    end else begin
+      tready_r <= !i_soft_reset;
+    end
+  end
+
+  assign o_axis_tready = tready_r;
+
+  // a beat taken in the first soft-reset cycle is discarded here
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_soft_reset) begin
       s0_valid_r <= 1'b0;
     end else begin
-      s0_valid_r <= i_axis_tvalid;
+      s0_valid_r <= i_axis_tvalid && tready_r;
     end
   end
 
@@ -197,97 +117,141 @@ module tdbs_ingest
   // ===========================================================================
   // Frame and chirp state
   // ===========================================================================
-  mode_e                                  mode_r;
-  mode_e                                  mode_nxt;
-  logic      [      TAG_W-1:0]            tag_r;
-  logic      [      TAG_W-1:0]            tag_nxt;
-  logic      [       NS_W-1:0]            ns_r;
-  logic      [       NS_W-1:0]            ns_nxt;
-  logic      [       NL_W-1:0]            nl_r;
-  logic      [       NL_W-1:0]            nl_nxt;
-  logic      [      NTX_W-1:0]            ntx_r;
-  logic      [      NTX_W-1:0]            ntx_nxt;
-  logic      [      GAP_W-1:0]            gap_r;
-  logic      [      GAP_W-1:0]            gap_nxt;
-  logic      [      CNT_W-1:0]            max_missing_r;
-  logic      [      CNT_W-1:0]            max_missing_nxt;
-  logic      [    SHIFT_W-1:0]            dc_shift_r;
-  logic      [    SHIFT_W-1:0]            dc_shift_nxt;
-  logic      [      CNT_W-1:0]            thresh_r;
-  logic      [      CNT_W-1:0]            thresh_nxt;
+  mode_e                                    mode_r;
+  mode_e                                    mode_nxt;
+  logic        [      TAG_W-1:0]            tag_r;
+  logic        [      TAG_W-1:0]            tag_nxt;
+  logic        [       NS_W-1:0]            ns_r;
+  logic        [       NS_W-1:0]            ns_nxt;
+  logic        [       NL_W-1:0]            nl_r;
+  logic        [       NL_W-1:0]            nl_nxt;
+  logic        [      NTX_W-1:0]            ntx_r;
+  logic        [      NTX_W-1:0]            ntx_nxt;
+  logic        [      GAP_W-1:0]            gap_r;
+  logic        [      GAP_W-1:0]            gap_nxt;
+  logic        [      CNT_W-1:0]            max_missing_r;
+  logic        [      CNT_W-1:0]            max_missing_nxt;
+  logic        [    SHIFT_W-1:0]            dc_shift_r;
+  logic        [    SHIFT_W-1:0]            dc_shift_nxt;
+  logic        [      CNT_W-1:0]            thresh_r;
+  logic        [      CNT_W-1:0]            thresh_nxt;
 
-  logic      [      POS_W-1:0]            p_last_r;
-  logic      [      POS_W-1:0]            p_last_nxt;
-  logic      [     LOOP_W-1:0]            last_loop_r;
-  logic      [     LOOP_W-1:0]            last_loop_nxt;
-  logic      [       TX_W-1:0]            last_tx_r;
-  logic      [       TX_W-1:0]            last_tx_nxt;
+  logic        [      POS_W-1:0]            p_last_r;
+  logic        [      POS_W-1:0]            p_last_nxt;
+  logic        [     LOOP_W-1:0]            last_loop_r;
+  logic        [     LOOP_W-1:0]            last_loop_nxt;
+  logic        [       TX_W-1:0]            last_tx_r;
+  logic        [       TX_W-1:0]            last_tx_nxt;
 
-  logic                                   open_r;
-  logic                                   open_nxt;
-  logic      [       NS_W-1:0]            beats_r;
-  logic      [       NS_W-1:0]            beats_nxt;
-  logic                                   long_r;
-  logic                                   long_nxt;
-  logic                                   crc_r;
-  logic                                   crc_nxt;
-  logic      [     NUM_RX-1:0][CNT_W-1:0] clip_r;
-  logic      [     NUM_RX-1:0][CNT_W-1:0] clip_nxt;
+  logic                                     open_r;
+  logic                                     open_nxt;
+  logic        [       NS_W-1:0]            beats_r;
+  logic        [       NS_W-1:0]            beats_nxt;
+  logic                                     long_r;
+  logic                                     long_nxt;
+  logic                                     crc_r;
+  logic                                     crc_nxt;
+  logic        [     NUM_RX-1:0][CNT_W-1:0] clip_r;
+  logic        [     NUM_RX-1:0][CNT_W-1:0] clip_nxt;
 
-  logic      [      CNT_W-1:0]            missing_r;
-  logic      [      CNT_W-1:0]            missing_nxt;
-  logic      [      CNT_W-1:0]            crc_count_r;
-  logic      [      CNT_W-1:0]            crc_count_nxt;
-  logic      [      CNT_W-1:0]            short_long_r;
-  logic      [      CNT_W-1:0]            short_long_nxt;
-  logic      [      CNT_W-1:0]            duplicate_r;
-  logic      [      CNT_W-1:0]            duplicate_nxt;
-  logic      [      CNT_W-1:0]            sat_rx_r;
-  logic      [      CNT_W-1:0]            sat_rx_nxt;
-  logic      [      CNT_W-1:0]            pending_dup_r;
-  logic      [      CNT_W-1:0]            pending_dup_nxt;
+  logic        [      CNT_W-1:0]            missing_r;
+  logic        [      CNT_W-1:0]            missing_nxt;
+  logic        [      CNT_W-1:0]            crc_count_r;
+  logic        [      CNT_W-1:0]            crc_count_nxt;
+  logic        [      CNT_W-1:0]            short_long_r;
+  logic        [      CNT_W-1:0]            short_long_nxt;
+  logic        [      CNT_W-1:0]            duplicate_r;
+  logic        [      CNT_W-1:0]            duplicate_nxt;
+  logic        [      CNT_W-1:0]            sat_rx_r;
+  logic        [      CNT_W-1:0]            sat_rx_nxt;
+  logic        [      CNT_W-1:0]            pending_dup_r;
+  logic        [      CNT_W-1:0]            pending_dup_nxt;
 
-  logic      [      GAP_W-1:0]            gap_count_r;
-  logic      [      GAP_W-1:0]            gap_count_nxt;
-  logic                                   armed_r;
-  logic                                   armed_nxt;
+  logic        [      GAP_W-1:0]            gap_count_r;
+  logic        [      GAP_W-1:0]            gap_count_nxt;
+  logic                                     armed_r;
+  logic                                     armed_nxt;
 
   // ===========================================================================
   // Decision
   // ===========================================================================
-  record_t                                rec;
-  logic                                   push;
-  logic      [QUEUE_CNT_W-1:0]            queue_count;
-  logic      [QUEUE_CNT_W-1:0]            queue_free;
-  logic                                   queue_ready;
+  ing_record_t                              rec;
+  logic                                     push;
+  logic        [QUEUE_CNT_W-1:0]            queue_count;
+  logic        [QUEUE_CNT_W-1:0]            queue_free;
+  logic                                     queue_ready;
 
-  logic                                   beat;
-  logic                                   start;
-  logic                                   is_origin;
-  logic      [      GAP_W-1:0]            gap_limit;
-  logic                                   timeout;
-  logic                                   gap_due_r;
-  logic                                   gap_due_nxt;
-  logic      [      POS_W-1:0]            p_new;
-  logic      [      POS_W-1:0]            p_next;
-  logic      [      POS_W-1:0]            frame_last;
-  logic      [     LOOP_W-1:0]            next_loop;
-  logic      [       TX_W-1:0]            next_tx;
-  logic                                   is_last_index;
-  logic                                   next_cfg_ok;
-  logic      [      POS_W-1:0]            p_start;
-  logic                                   can_start;
-  logic                                   closed_zero;
-  logic      [     NUM_RX-1:0]            closed_sat;
-  logic                                   ended;
-  logic                                   end_drop_missing;
-  logic                                   overflow;
-  logic                                   started;
-  acq_stat_t                              end_stat;
+  logic                                     beat;
+  logic                                     start;
+  logic                                     is_origin;
+  logic        [      GAP_W-1:0]            gap_limit;
+  logic                                     timeout;
+  logic                                     gap_due_r;
+  logic                                     gap_due_nxt;
+  logic        [      POS_W-1:0]            p_new;
+  logic        [      POS_W-1:0]            p_next;
+  logic        [      POS_W-1:0]            frame_last;
+  logic        [     LOOP_W-1:0]            next_loop;
+  logic        [       TX_W-1:0]            next_tx;
+  logic                                     is_last_index;
+  logic                                     next_cfg_ok;
+  logic        [      POS_W-1:0]            p_start;
+  logic                                     can_start;
+  logic                                     closed_zero;
+  logic        [     NUM_RX-1:0]            closed_sat;
+  logic                                     ended;
+  logic                                     end_drop_missing;
+  logic                                     overflow;
+  logic                                     started;
+  acq_stat_t                                end_stat;
+
+  logic                                     start_r;
+  logic                                     push_r;
+  ing_record_t                              rec_r;
+  ing_record_t                              rec_out;
+  logic                                     push_out;
+  logic                                     start_take;
+  logic                                     acq_drop;
+  mode_e                                    mode_cur;
+  logic        [      TAG_W-1:0]            tag_cur;
+  logic        [      CNT_W-1:0]            duplicate_cur;
+  logic        [      CNT_W-1:0]            pending_dup_cur;
+
+  // ===========================================================================
+  // Start answer
+  // ===========================================================================
+  // The frame started last cycle takes ctl's answer of this cycle. ctl's
+  // acq_drop of this cycle is for the frame before that start.
+  always_comb begin
+    start_take      = start_r && i_start_ok;
+    acq_drop        = i_acq_drop && !start_r;
+    mode_cur        = mode_r;
+    tag_cur         = tag_r;
+    duplicate_cur   = duplicate_r;
+    pending_dup_cur = pending_dup_r;
+    if (start_r) begin
+      mode_cur = i_start_ok ? MODE_ACQ : MODE_DISCARD;
+    end
+    if (start_take) begin
+      tag_cur         = i_start_tag;
+      duplicate_cur   = pending_dup_r;
+      pending_dup_cur = '0;
+    end
+
+    // a refused start keeps only the A part of its record
+    rec_out = rec_r;
+    if (start_take) begin
+      rec_out.tag_b = i_start_tag;
+    end else if (start_r) begin
+      rec_out.items[IT_MS2] = 1'b0;
+      rec_out.items[IT_DT]  = 1'b0;
+    end
+    push_out = push_r && rec_out.items != '0;
+  end
 
   always_comb begin
-    mode_nxt = mode_r;
-    tag_nxt = tag_r;
+    mode_nxt = mode_cur;
+    tag_nxt = tag_cur;
     ns_nxt = ns_r;
     nl_nxt = nl_r;
     ntx_nxt = ntx_r;
@@ -306,14 +270,14 @@ module tdbs_ingest
     missing_nxt = missing_r;
     crc_count_nxt = crc_count_r;
     short_long_nxt = short_long_r;
-    duplicate_nxt = duplicate_r;
+    duplicate_nxt = duplicate_cur;
     sat_rx_nxt = sat_rx_r;
-    pending_dup_nxt = pending_dup_r;
+    pending_dup_nxt = pending_dup_cur;
     armed_nxt = armed_r;
 
     rec = '0;
-    rec.tag_a = tag_r;
-    rec.tag_b = tag_r;
+    rec.tag_a = tag_cur;
+    rec.tag_b = tag_cur;
     rec.dc_shift = dc_shift_r;
     rec.data = s0_data_r;
     rec.data_loop = last_loop_r;
@@ -323,17 +287,16 @@ module tdbs_ingest
     end_drop_missing = 1'b0;
     overflow = 1'b0;
     started = 1'b0;
-    o_frame_start = 1'b0;
     closed_zero = 1'b0;
     closed_sat = '0;
     end_stat = '0;
 
-    queue_free = QUEUE_CNT_W'(QUEUE_DEPTH) - queue_count;
+    queue_free = QUEUE_CNT_W'(QUEUE_DEPTH) - queue_count - QUEUE_CNT_W'(push_out);
     beat = s0_valid_r && !i_discard_all;
     start = beat && s0_start_r;
     is_origin = s0_loop_r == '0 && s0_tx_r == '0;
     gap_limit = (gap_r < MIN_GAP) ? MIN_GAP : gap_r;
-    timeout = !start && gap_due_r && (mode_r != MODE_IDLE || armed_r);
+    timeout = !start && gap_due_r && (mode_cur != MODE_IDLE || armed_r);
     gap_count_nxt = start ? '0 : ((&gap_count_r) ? gap_count_r : gap_count_r + 1'b1);
 
     // The time-out compare is taken a cycle early, off the frame-start path.
@@ -365,10 +328,10 @@ module tdbs_ingest
     // -------------------------------------------------------------------------
     // Events on the acquiring frame without a chirp start
     // -------------------------------------------------------------------------
-    if (mode_r == MODE_ACQ && (i_acq_drop || timeout)) begin
+    if (mode_cur == MODE_ACQ && (acq_drop || timeout)) begin
       ended = 1'b1;
       rec.items[IT_FE1] = 1'b1;
-      if (i_acq_drop) begin
+      if (acq_drop) begin
         rec.end_drop_a = 1'b1;
         mode_nxt = MODE_DISCARD;
       end else begin
@@ -395,7 +358,7 @@ module tdbs_ingest
       end
       open_nxt = 1'b0;
       end_stat = snapshot(
-        tag_r,
+        tag_cur,
         missing_nxt,
         crc_count_nxt,
         short_long_nxt,
@@ -403,7 +366,7 @@ module tdbs_ingest
         sat_rx_nxt,
         end_drop_missing
       );
-    end else if (mode_r == MODE_DISCARD && timeout) begin
+    end else if (mode_cur == MODE_DISCARD && timeout) begin
       mode_nxt = MODE_IDLE;
     end
 
@@ -444,7 +407,7 @@ module tdbs_ingest
             end_drop_missing = missing_nxt > max_missing_r;
             rec.end_drop_a = end_drop_missing;
             end_stat = snapshot(
-              tag_r,
+              tag_cur,
               missing_nxt,
               crc_count_nxt,
               short_long_nxt,
@@ -511,47 +474,38 @@ module tdbs_ingest
       // -----------------------------------------------------------------------
       // Frame start with the next configuration
       // -----------------------------------------------------------------------
+      // The B part is written as if ctl takes the frame. A refusal next
+      // cycle turns the mode to DISCARD and drops the B items.
       if (started) begin
-        o_frame_start   = 1'b1;
-        armed_nxt       = 1'b0;
-        ns_nxt          = i_next_cfg.n_samples;
-        nl_nxt          = i_next_cfg.n_loops;
-        ntx_nxt         = i_next_cfg.n_tx;
-        gap_nxt         = i_next_cfg.chirp_gap;
-        max_missing_nxt = i_next_cfg.max_missing;
-        dc_shift_nxt    = i_next_cfg.dc_shift;
-        thresh_nxt      = i_next_cfg.sat_thresh;
-        if (i_start_ok) begin
-          mode_nxt        = MODE_ACQ;
-          tag_nxt         = i_start_tag;
-          missing_nxt     = CNT_W'(p_start);
-          crc_count_nxt   = '0;
-          short_long_nxt  = '0;
-          sat_rx_nxt      = '0;
-          duplicate_nxt   = pending_dup_nxt;
-          pending_dup_nxt = '0;
-          rec.tag_b       = i_start_tag;
-          rec.new_frame   = 1'b1;
-          rec.dc_shift    = i_next_cfg.dc_shift;
-          if (p_start != '0) begin
-            rec.items[IT_MS2] = 1'b1;
-            rec.lead_count    = p_start;
-          end
-          rec.items[IT_DT] = 1'b1;
-          rec.data_loop    = s0_loop_r;
-          rec.data_tx      = s0_tx_r;
-          rec.data_index   = '0;
-          open_nxt         = 1'b1;
-          beats_nxt        = NS_W'(1);
-          long_nxt         = 1'b0;
-          crc_nxt          = s0_crc_r;
-          for (int r = 0; r < NUM_RX; r++) clip_nxt[r] = CNT_W'(s0_clip_r[r]);
-          p_last_nxt    = p_start;
-          last_loop_nxt = s0_loop_r;
-          last_tx_nxt   = s0_tx_r;
-        end else begin
-          mode_nxt = MODE_DISCARD;
-        end
+        armed_nxt         = 1'b0;
+        ns_nxt            = i_next_cfg.n_samples;
+        nl_nxt            = i_next_cfg.n_loops;
+        ntx_nxt           = i_next_cfg.n_tx;
+        gap_nxt           = i_next_cfg.chirp_gap;
+        max_missing_nxt   = i_next_cfg.max_missing;
+        dc_shift_nxt      = i_next_cfg.dc_shift;
+        thresh_nxt        = i_next_cfg.sat_thresh;
+        mode_nxt          = MODE_ACQ;
+        missing_nxt       = CNT_W'(p_start);
+        crc_count_nxt     = '0;
+        short_long_nxt    = '0;
+        sat_rx_nxt        = '0;
+        rec.new_frame     = 1'b1;
+        rec.dc_shift      = i_next_cfg.dc_shift;
+        rec.items[IT_MS2] = p_start != '0;
+        rec.lead_count    = p_start;
+        rec.items[IT_DT]  = 1'b1;
+        rec.data_loop     = s0_loop_r;
+        rec.data_tx       = s0_tx_r;
+        rec.data_index    = '0;
+        open_nxt          = 1'b1;
+        beats_nxt         = NS_W'(1);
+        long_nxt          = 1'b0;
+        crc_nxt           = s0_crc_r;
+        for (int r = 0; r < NUM_RX; r++) clip_nxt[r] = CNT_W'(s0_clip_r[r]);
+        p_last_nxt    = p_start;
+        last_loop_nxt = s0_loop_r;
+        last_tx_nxt   = s0_tx_r;
       end
 
       // -----------------------------------------------------------------------
@@ -579,7 +533,7 @@ module tdbs_ingest
           end_drop_missing = missing_nxt > max_missing_r;
           rec.end_drop_b = end_drop_missing;
           end_stat = snapshot(
-            tag_r,
+            tag_cur,
             missing_nxt,
             crc_count_nxt,
             short_long_nxt,
@@ -610,13 +564,12 @@ module tdbs_ingest
       rec.end_drop_a = 1'b1;
       open_nxt = 1'b0;
       mode_nxt = MODE_DISCARD;
-      end_stat = snapshot(tag_r, missing_nxt, crc_count_nxt, short_long_nxt, duplicate_nxt,
+      end_stat = snapshot(tag_cur, missing_nxt, crc_count_nxt, short_long_nxt, duplicate_nxt,
                           sat_rx_nxt, 1'b0);
     end
 
     if (i_soft_reset) begin
-      push          = 1'b0;
-      o_frame_start = 1'b0;
+      push = 1'b0;
     end
   end
 
@@ -648,6 +601,8 @@ module tdbs_ingest
       gap_count_r   <= '0;
       gap_due_r     <= 1'b0;
       armed_r       <= 1'b0;
+      start_r       <= 1'b0;
+      push_r        <= 1'b0;
     end else begin
       mode_r        <= mode_nxt;
       tag_r         <= tag_nxt;
@@ -675,8 +630,16 @@ module tdbs_ingest
       gap_count_r   <= gap_count_nxt;
       gap_due_r     <= gap_due_nxt;
       armed_r       <= armed_nxt;
+      start_r       <= started;
+      push_r        <= push;
     end
   end
+
+  always_ff @(posedge i_clk) begin
+    rec_r <= rec;
+  end
+
+  assign o_frame_start = start_r;
 
   // ===========================================================================
   // Frame reports
@@ -703,192 +666,42 @@ module tdbs_ingest
     time_prev_r       <= i_time_ns;
     end_stat_r        <= end_stat;
     end_stat_r.t_last <= time_prev_r;
-    overflow_tag_r    <= tag_r;
+    overflow_tag_r    <= tag_cur;
   end
 
   assign o_frame_end_valid = end_valid_r;
   assign o_frame_end_stat  = end_stat_r;
   assign o_overflow_valid  = overflow_r;
   assign o_overflow_tag    = overflow_tag_r;
-  assign o_acquiring       = mode_r == MODE_ACQ;
+  assign o_acquiring       = mode_r == MODE_ACQ && !start_r;
 
   // ===========================================================================
-  // Event queue
+  // Event queue, expander and DC removal
   // ===========================================================================
-  logic                   head_valid;
-  logic                   head_pop;
-  logic    [RECORD_W-1:0] head_rdata;
-  record_t                head;
-
-  tdbs_fifo #(
-      .WIDTH(RECORD_W),
-      .DEPTH(QUEUE_DEPTH)
-  ) u_events (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n && !i_soft_reset),
-      .i_valid(push),
-      .o_ready(queue_ready),
-      .i_data (rec),
-      .o_valid(head_valid),
-      .i_ready(head_pop),
-      .o_data (head_rdata),
-      .o_count(queue_count)
+  tdbs_ingest_expand u_expand (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_soft_reset (i_soft_reset),
+      .i_push       (push_out),
+      .i_record     (rec_out),
+      .o_queue_ready(queue_ready),
+      .o_queue_count(queue_count),
+      .o_beat_valid (o_beat_valid),
+      .i_beat_ready (i_beat_ready),
+      .o_beat       (o_beat)
   );
-
-  assign head = record_t'(head_rdata);
-
-  // ===========================================================================
-  // Expander and DC removal
-  // ===========================================================================
-  logic      [NUM_ITEMS-1:0]                    sent_r;
-  logic      [NUM_ITEMS-1:0]                    sent_nxt;
-  logic      [NUM_ITEMS-1:0]                    remaining;
-  logic      [NUM_ITEMS-1:0]                    pick;
-  logic                                         load;
-  logic                                         emit;
-  logic                                         out_valid_r;
-  ing_beat_t                                    out_r;
-  ing_beat_t                                    item;
-  logic      [   NUM_RX-1:0][1:0][   ACC_W-1:0] acc_r;
-  logic      [   NUM_RX-1:0][1:0][   ACC_W-1:0] acc_nxt;
-  logic      [   NUM_RX-1:0][1:0][SAMPLE_W-1:0] dc_out;
-
-  always_comb begin
-    remaining = head.items & ~sent_r;
-    pick      = remaining & (~remaining + 1'b1);
-    load      = !out_valid_r || i_beat_ready;
-    emit      = head_valid && load;
-    head_pop  = emit && (remaining & ~pick) == '0;
-    sent_nxt  = sent_r;
-    if (emit) begin
-      sent_nxt = head_pop ? '0 : (sent_r | pick);
-    end
-
-    // est = acc >>> K, y = sat_16(x - est), acc += x - est
-    acc_nxt = acc_r;
-    for (int r = 0; r < NUM_RX; r++) begin
-      for (int part = 0; part < 2; part++) begin
-        logic signed [ACC_W-1:0] acc;
-        logic signed [ACC_W-1:0] est;
-        logic signed [SAMPLE_W-1:0] x;
-        logic signed [ACC_W:0] diff;
-        x    = head.data[r][part*SAMPLE_W+:SAMPLE_W];
-        acc  = head.new_frame ? '0 : acc_r[r][part];
-        est  = acc >>> head.dc_shift;
-        diff = (ACC_W + 1)'(x) - (ACC_W + 1)'(est);
-        if (head.dc_shift == '0) begin
-          dc_out[r][part] = x;
-        end else if (diff > (ACC_W + 1)'(32767)) begin
-          dc_out[r][part] = 16'sh7FFF;
-        end else if (diff < -(ACC_W + 1)'(32768)) begin
-          dc_out[r][part] = 16'sh8000;
-        end else begin
-          dc_out[r][part] = diff[SAMPLE_W-1:0];
-        end
-        if (emit && pick[IT_DT]) begin
-          acc_nxt[r][part] = acc + ACC_W'(x) - est;
-        end
-      end
-    end
-
-    item = '0;
-    unique case (1'b1)
-      pick[IT_CE1]: begin
-        item.kind   = TOK_CHIRP_END;
-        item.tag    = head.tag_a;
-        item.loop   = head.close_loop;
-        item.tx     = head.close_tx;
-        item.zero   = head.close_zero;
-        item.rx_sat = head.close_sat;
-      end
-      pick[IT_MS1]: begin
-        item.kind  = TOK_MISSING;
-        item.tag   = head.tag_a;
-        item.loop  = head.miss_loop;
-        item.tx    = head.miss_tx;
-        item.index = NS_W'(head.miss_count);
-      end
-      pick[IT_FE1]: begin
-        item.kind = TOK_FRAME_END;
-        item.tag  = head.tag_a;
-        item.drop = head.end_drop_a;
-      end
-      pick[IT_MS2]: begin
-        item.kind  = TOK_MISSING;
-        item.tag   = head.tag_b;
-        item.index = NS_W'(head.lead_count);
-      end
-      pick[IT_DT]: begin
-        item.kind  = TOK_DATA;
-        item.tag   = head.tag_b;
-        item.loop  = head.data_loop;
-        item.tx    = head.data_tx;
-        item.index = head.data_index;
-        for (int r = 0; r < NUM_RX; r++) begin
-          item.data[r] = {dc_out[r][1], dc_out[r][0]};
-        end
-      end
-      pick[IT_CE2]: begin
-        item.kind   = TOK_CHIRP_END;
-        item.tag    = head.tag_b;
-        item.loop   = head.data_loop;
-        item.tx     = head.data_tx;
-        item.zero   = head.last_zero;
-        item.rx_sat = head.last_sat;
-      end
-      pick[IT_FE2]: begin
-        item.kind = TOK_FRAME_END;
-        item.tag  = head.tag_b;
-        item.drop = head.end_drop_b;
-      end
-      default: ;
-    endcase
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_soft_reset) begin
-      sent_r      <= '0;
-      out_valid_r <= 1'b0;
-    end else begin
-      sent_r <= sent_nxt;
-      if (load) begin
-        out_valid_r <= emit;
-      end
-    end
-  end
-
-  // The DC accumulators restart from zero on the first beat of every frame
-  always_ff @(posedge i_clk) begin
-    acc_r <= acc_nxt;
-    if (emit) begin
-      out_r <= item;
-    end
-  end
-
-  assign o_beat_valid = out_valid_r;
-  assign o_beat       = out_r;
 
   // ===========================================================================
   // Assertions
   // ===========================================================================
 `ifndef SYNTHESIS
-  a_out_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_soft_reset)
-                   o_beat_valid && !i_beat_ready |=> o_beat_valid && $stable(
-      o_beat
-  ));
-
   // the reserve entry means a record always finds room
   a_push_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_soft_reset) push |-> queue_ready);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_soft_reset) push_out |-> queue_ready);
 
   a_acquiring_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_soft_reset)
-                   mode_r == MODE_ACQ |-> queue_free >= QUEUE_CNT_W'(1));
-
-  a_no_empty_record :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_soft_reset)
-                   head_valid |-> head.items != '0);
+                   mode_cur == MODE_ACQ |-> queue_free >= QUEUE_CNT_W'(1));
 
   a_start_answered :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_soft_reset)
@@ -899,8 +712,8 @@ module tdbs_ingest
   a_one_end :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_soft_reset) overflow |-> ended);
 
-  a_tready_in_reset :
-  assert property (@(posedge i_clk) !i_rst_n |-> !o_axis_tready);
+  a_tready_in_soft_reset :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_soft_reset |=> !o_axis_tready);
 `endif
 
 endmodule

@@ -100,7 +100,10 @@ module tdbs_top
   logic                           start_ok;
   logic          [     TAG_W-1:0] start_tag;
   logic                           frame_start;
+  logic                           frame_start_kept;
   logic                           chirp_start;
+  logic                           axis_tready;
+  logic          [    TIME_W-1:0] start_time_r;
   logic                           acq_drop;
   logic                           overflow_valid;
   logic          [     TAG_W-1:0] overflow_tag;
@@ -258,21 +261,34 @@ module tdbs_top
 
   // Doppler stream fork to cfar and dbf; each side sees valid only when the
   // other can also take the sample, so neither consumes it twice.
-  assign cfar_dop_valid = dop_valid & dbf_dop_ready;
-  assign dbf_dop_valid  = dop_valid & cfar_dop_ready;
-  assign dop_ready      = cfar_dop_ready & dbf_dop_ready;
+  assign cfar_dop_valid   = dop_valid & dbf_dop_ready;
+  assign dbf_dop_valid    = dop_valid & cfar_dop_ready;
+  assign dop_ready        = cfar_dop_ready & dbf_dop_ready;
 
   // ===========================================================================
   // Acquisition stage
   // ===========================================================================
-  assign chirp_start    = i_s_axis_tvalid && o_s_axis_tready && i_s_axis_tuser[TUSER_START];
+  assign chirp_start      = i_s_axis_tvalid && o_s_axis_tready && i_s_axis_tuser[TUSER_START];
+
+  // Ingest's ready is high through reset, so the port holds it low there
+  assign o_s_axis_tready  = axis_tready && i_rst_n;
+
+  // A start decided just before a soft reset pulses in its first cycle and is
+  // dropped there, by ingest and by ctl alike
+  assign frame_start_kept = frame_start && !soft_reset;
+
+  // The start pulse comes two cycles after the chirp-start beat, and ctl takes
+  // T_START from the cycle before the pulse
+  always_ff @(posedge i_clk) begin
+    start_time_r <= i_time_ns;
+  end
 
   tdbs_ingest u_ingest (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
       .i_time_ns        (i_time_ns),
       .i_axis_tvalid    (i_s_axis_tvalid),
-      .o_axis_tready    (o_s_axis_tready),
+      .o_axis_tready    (axis_tready),
       .i_axis_tdata     (i_s_axis_tdata),
       .i_axis_tuser     (i_s_axis_tuser),
       .i_soft_reset     (soft_reset),
@@ -628,7 +644,7 @@ module tdbs_top
   tdbs_ctl u_ctl (
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
-      .i_time_ns          (i_time_ns),
+      .i_time_ns          (start_time_r),
       .i_s_axil_awvalid   (i_s_axil_awvalid),
       .o_s_axil_awready   (o_s_axil_awready),
       .i_s_axil_awaddr    (i_s_axil_awaddr),
@@ -667,7 +683,7 @@ module tdbs_top
       .o_next_cfg         (next_cfg),
       .o_start_ok         (start_ok),
       .o_start_tag        (start_tag),
-      .i_frame_start      (frame_start),
+      .i_frame_start      (frame_start_kept),
       .o_acq_drop         (acq_drop),
       .i_overflow_valid   (overflow_valid),
       .i_overflow_tag     (overflow_tag),

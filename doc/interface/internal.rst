@@ -75,15 +75,17 @@ ctx[tag]                      Valid from the frame start until the frame's recor
                               to the host. Units look sizes, addresses and banks up by tag.
 ingest frame_start            A chirp start began a frame; ctl's ``start_ok`` and
                               ``start_tag`` of that cycle say whether it acquires and under
-                              which tag. The pulse follows the chirp-start beat by one
-                              cycle, so ctl takes T_START from the cycle before it.
+                              which tag. The pulse comes from a register two cycles after
+                              the chirp-start beat. ctl's time input is delayed by one
+                              cycle, so it takes T_START from the beat's cycle.
 ingest frame_end              The acquiring frame ended; carries its counters and the
                               MISSING decision. Not reported for a frame dropped at its
                               start.
 ingest overflow               A beat could not be stored; ingest has dropped the frame.
 ctl acq_drop                  Drop the acquiring frame now (DESC_ERROR). A one-cycle pulse
                               that applies to the frame acquiring before any frame start in
-                              the same cycle.
+                              the same cycle. Ingest ignores it in a frame_start cycle,
+                              because that frame has already ended there.
 rfft sat, dfft sat            Per-frame saturation counts, saturating at 65,535, at the
                               frame's last output (rfft: the cycle after its FRAME_END is
                               transferred; dfft: after the frame's last Doppler sample).
@@ -126,3 +128,24 @@ tbl_wr, tbl_refresh           Table word write into a bank; copy the other bank 
                               the calibration table). A flush or soft reset does not stop a
                               refresh; only a hardware reset does.
 ============================  ==============================================================
+
+11.4 Ports around a flush
+-------------------------
+
+No unit passes an input to an output without a register, so a flush or soft
+reset reaches a unit's ready and valid outputs one cycle after it rises. The
+table lists what these ports show in the cycles around it (cycle 0 is the
+first cycle with the flush or soft reset high).
+
+=====================================  ========================================================
+Port                                   Cycles around a flush or soft reset
+=====================================  ========================================================
+ingest ``o_axis_tready``               High in cycle 0 and low from cycle 1 until the cycle after
+                                       the soft reset falls. A beat taken in cycle 0 is
+                                       discarded. The top holds the block's ready low while
+                                       ``i_rst_n`` is low.
+ingest ``o_frame_start``               May pulse in cycle 0 for a start decided before the soft
+                                       reset. The top masks it from ctl, and ingest drops the
+                                       frame with the rest of its state.
+=====================================  ========================================================
+

@@ -425,7 +425,7 @@ async def test_dc_removal(dut):
 
 @cocotb.test()
 async def test_soft_reset(dut):
-    """Soft reset in mid-frame: tready low, no report, then a frame from the next cycle."""
+    """Soft reset in mid-frame: tready low, no report, then a frame once tready returns."""
     bench = IngestBench(dut)
     await bench.start()
     await bench.send(frame([0, 1])[:200])
@@ -435,6 +435,8 @@ async def test_soft_reset(dut):
         await FallingEdge(dut.i_clk)
         assert int(dut.o_axis_tready.value) == 0, "tready high during soft reset"
     dut.i_soft_reset.value = 0
+    await FallingEdge(dut.i_clk)
+    assert int(dut.o_axis_tready.value) == 1, "tready low a cycle after the soft reset"
     bench.raw.clear()
     bench._out_valid = False
     bench.next_tag = 0
@@ -442,6 +444,42 @@ async def test_soft_reset(dut):
     await bench.drain(GAP + 100)
     bench.expect(chirps_of([0, 1], 0) + [MS(0, 2, NL * NTX - 2), FE(0, drop=1)])
     bench.expect_end(0, missing=NL * NTX - 2, drop_missing=1)
+
+
+@cocotb.test()
+async def test_soft_reset_edge(dut):
+    """A chirp start taken in the first soft-reset cycle, while tready is still high, is
+    discarded: no frame start, no token, and tready falls a cycle after the soft reset."""
+    bench = IngestBench(dut)
+    await bench.start()
+    await bench.send(frame([0, 1])[:200])
+    assert int(dut.o_axis_tready.value) == 1, "tready low before the soft reset"
+    dut.i_soft_reset.value = 1
+    dut.i_axis_tvalid.value = 1
+    dut.i_axis_tuser.value = 1
+    dut.i_axis_tdata.value = 0x0123_4567_89AB_CDEF_0123_4567_89AB_CDEF
+    await FallingEdge(dut.i_clk)
+    dut.i_axis_tvalid.value = 0
+    assert int(dut.o_axis_tready.value) == 0, "tready high a cycle after the soft reset"
+    for _ in range(3):
+        assert not int(dut.o_frame_start.value), "frame start during the soft reset"
+        assert not int(dut.o_beat_valid.value), "token during the soft reset"
+        await FallingEdge(dut.i_clk)
+    dut.i_soft_reset.value = 0
+    await FallingEdge(dut.i_clk)
+    assert int(dut.o_axis_tready.value) == 1, "tready low a cycle after the soft reset"
+    for _ in range(4):
+        assert not int(dut.o_frame_start.value), "frame start from the discarded beat"
+        assert not int(dut.o_beat_valid.value), "token from the discarded beat"
+        await FallingEdge(dut.i_clk)
+    bench.raw.clear()
+    bench._out_valid = False
+    bench.next_tag = 0
+    await bench.send(frame([0, 1]))
+    await bench.drain(GAP + 100)
+    bench.expect(chirps_of([0, 1], 0) + [MS(0, 2, NL * NTX - 2), FE(0, drop=1)])
+    bench.expect_end(0, missing=NL * NTX - 2, drop_missing=1)
+    assert bench.starts == [(0, True), (0, True)], bench.starts
 
 
 @cocotb.test()
@@ -532,7 +570,9 @@ def test_ingest():
 
     from dv.common.runner import BUILD_ARGS, common_files
 
-    sources = common_files() + [ROOT / "rtl" / "tdbs_ingest.sv",
+    sources = common_files() + [ROOT / "rtl" / "tdbs_ingest_pkg.sv",
+                                ROOT / "rtl" / "tdbs_ingest.sv",
+                                ROOT / "rtl" / "tdbs_ingest_expand.sv",
                                 Path(__file__).parent / "tb_ingest.sv"]
     sim = get_runner("verilator")
     sim.build(sources=[str(s) for s in sources], hdl_toplevel="tb_ingest", build_dir=BUILD,
