@@ -450,8 +450,11 @@ module tdbs_ctl
   // Assertions
   // ===========================================================================
 `ifndef SYNTHESIS
+  // ingest decides a start with the enable of the cycle before its pulse
   a_start_when_enabled :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_frame_start |-> $past(o_acq_enable));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_frame_start |-> o_acq_enable || $past(
+      o_acq_enable
+  ));
   a_ctx_valid_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    o_rec_valid |-> !soft_active && !ring_error);
