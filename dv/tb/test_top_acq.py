@@ -14,6 +14,7 @@ from dv.tb.clock import cycles
 from dv.tb.checks import Report, check_cube, check_records, check_record_order, drop_name, frame_writes, WID_CUBE
 from dv.tb.env import TopEnv, CheckFailure
 from dv.tb.scenario import BASES, load_cases, make_config, make_samples, make_stream
+from dv.tb.stages import save_stage_times
 from dv.tb.units import long_case, ACQUISITION, FULL, landed, needs
 
 CASE_FILE = "acquisition.json"
@@ -90,6 +91,7 @@ async def acquisition(dut):
     if full:
         check_records(env, model, report)
         check_record_order(env, report)
+        save_stage_times(env, BASES)
     if not frame_writes(env, WID_CUBE):
         report.fail("the cube writer wrote nothing")
     if not report.ok():
