@@ -2,6 +2,7 @@
 # test_top_ctl.py : stage watchdogs, ring lock-out and lost responses
 # =============================================================================
 
+import json
 import os
 
 import cocotb
@@ -17,6 +18,7 @@ from dv.tb.host import IMAGE_BASE, IMAGE_STRIDE
 from dv.tb.regs import (CTRL_ENABLE, CTRL_SOFT_RESET, IRQ_ALL, IRQ_FATAL, REG, STAGE_ACQ, STAGE_EGO, STAGE_PASS1,
                         STAGE_PASS2, STATUS_FATAL, STATUS_RING_READY)
 from dv.tb.scenario import BASES, make_config, make_samples, make_stream
+from dv.tb.stages import STAGES, save_stage_times
 from dv.tb.units import FULL, needs
 
 SCENE = {"name": "ctl", "n_s": 128, "n_l": 32, "n_tx": 1, "seed": 91, "speed": 10.0, "field": True}
@@ -35,6 +37,13 @@ WATCHDOGS = {
 
 FATAL_TIMEOUT = 4_000
 FATAL_SLACK = 64
+
+# Every stage event lies within 64 cycles of the register value by the
+# specification. The port cycles used to time a stage trail its internal events
+# by a few cycles, so the boundary runs sit a further PORT_SLACK outside it.
+WDOG_BAND = 64
+PORT_SLACK = 16
+BOUND_SEED = 97
 
 
 async def start(env, cfg, scene, ring=True):
@@ -97,6 +106,72 @@ async def watchdog(dut):
 @pytest.mark.parametrize("stage", WATCHDOGS)
 def test_watchdog(stage):
     harness.run("dv.tb.test_top_ctl", "watchdog", extra_env={"TDBS_CASE": stage}, name=f"watchdog_{stage}")
+
+
+@cocotb.test()
+async def watchdog_bound(dut):
+    """One frame with the limits in TDBS_LIMITS. TDBS_DROP names the stage
+    expected to drop it, or is empty for a kept frame."""
+    limits = json.loads(os.environ.get("TDBS_LIMITS", "{}"))
+    drop = os.environ.get("TDBS_DROP", "")
+    measured = json.loads(os.environ.get("TDBS_MEASURED", "null"))
+    env = TopEnv(dut, seed=BOUND_SEED)
+    cfg = make_config(SCENE)
+    samples, scene = make_samples(SCENE, cfg)
+    env.watchdog(800_000, "watchdog boundary")
+    report = Report(env)
+    await start(env, cfg.copy(**limits), scene)
+    await env.send(make_stream(SCENE, cfg, samples, 1))
+    await env.wait_records(1, 600_000)
+    if not env.host.captures:
+        finish(env, report)
+        return
+    record = env.host.captures[0].record
+    seen = (record["reason"], record["stage"]) if record["dropped"] else None
+
+    if drop:
+        field, stage, _ = WATCHDOGS[drop]
+        if seen != (ing.DROP_WATCHDOG, stage):
+            report.fail(f"{field} = {limits[field]}: record reason {drop_name(seen[0]) if seen else 'kept'} "
+                        f"stage {seen[1] if seen else None}, expected WATCHDOG stage {stage}")
+        await env.idle(5_000)
+        if env.dram.outstanding_writes or env.dram.outstanding_reads:
+            report.fail("AXI responses still outstanding 5,000 cycles after the drop record")
+        model = env.build_model()
+        # a frame dropped after acquisition still wrote its whole cube
+        check_all(env, model, report, BASES, cube=drop != "acq", cellmap=False, outputs=False,
+                  frames=model.started())
+    else:
+        if seen:
+            report.fail(f"limits {limits}: record {drop_name(seen[0])} stage {seen[1]}, expected kept")
+        times = save_stage_times(env, BASES)
+        if measured and (not times or times[0].times() != measured):
+            report.fail(f"stage times {times[0].times() if times else None} differ from the first run's "
+                        f"{measured}, so the run is not repeatable")
+        model = env.build_model()
+        check_all(env, model, report, BASES)
+    finish(env, report)
+
+
+def bound_run(name, limits, drop="", measured=None):
+    extra = {"TDBS_LIMITS": json.dumps(limits), "TDBS_DROP": drop, "TDBS_MEASURED": json.dumps(measured)}
+    harness.run("dv.tb.test_top_ctl", "watchdog_bound", seed=BOUND_SEED, extra_env=extra, name=name)
+    return harness.BUILD_DIR / "runs" / name
+
+
+@needs(FULL)
+def test_watchdog_boundary():
+    """Each stage is timed with the reset limits, then the same frame runs with
+    every limit 64 + PORT_SLACK cycles above its stage time (kept) and with one
+    limit at a time the same distance below (dropped by that stage)."""
+    folder = bound_run("wdog_bound_measure", {})
+    times = json.loads((folder / "stage_times.json").read_text())[0]["times"]
+    fields = {stage: WATCHDOGS[stage][0] for stage in STAGES}
+    above = {fields[s]: times[s] + WDOG_BAND + PORT_SLACK for s in STAGES}
+    bound_run("wdog_bound_keep", above, measured=times)
+    for stage in STAGES:
+        below = dict(above, **{fields[stage]: times[stage] - WDOG_BAND - PORT_SLACK})
+        bound_run(f"wdog_bound_drop_{stage}", below, drop=stage)
 
 
 # =============================================================================
