@@ -24,6 +24,7 @@ class StageTimes:
     first cell-map AR. Each port cycle trails its event by a few cycles.
     """
     seq: int
+    detections: int
     frame_end: int
     cube_last_b: int
     p1_start: int
@@ -79,6 +80,7 @@ def stage_times(env, bases):
                 and frame_end - 100_000 < w.aw_cycle < p1_start and w.b_cycle]
         found.append(StageTimes(
             seq=cap.record["seq"],
+            detections=cap.record["det_count"],
             frame_end=frame_end,
             cube_last_b=max(cube) if cube else frame_end,
             p1_start=p1_start,
@@ -93,7 +95,7 @@ def save_stage_times(env, bases, name="stage_times.json"):
     """Note each kept frame's stage times and keep them beside the run's log."""
     found = stage_times(env, bases)
     for frame in found:
-        env.note(f"frame {frame.seq} stage times {frame.times()}")
+        env.note(f"frame {frame.seq} with {frame.detections} detections: stage times {frame.times()}")
     with open(os.path.join(os.getcwd(), name), "w") as out:
         json.dump([dict(asdict(f), times=f.times()) for f in found], out, indent=1)
     return found

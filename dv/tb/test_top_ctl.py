@@ -14,7 +14,9 @@ from dv.tb import harness
 from dv.tb.clock import cycles
 from dv.tb.checks import Report, check_all, drop_name
 from dv.tb.env import CheckFailure, TopEnv
-from dv.tb.host import IMAGE_BASE, IMAGE_STRIDE
+from dv.model.records import DONE
+from dv.model.top import IRQ_DROP, IRQ_FRAME
+from dv.tb.host import IMAGE_BASE, IMAGE_STRIDE, RING_BASE
 from dv.tb.regs import (CTRL_ENABLE, CTRL_SOFT_RESET, IRQ_ALL, IRQ_FATAL, REG, STAGE_ACQ, STAGE_EGO, STAGE_PASS1,
                         STAGE_PASS2, STATUS_FATAL, STATUS_RING_READY)
 from dv.tb.scenario import BASES, make_config, make_samples, make_stream
@@ -37,6 +39,7 @@ WATCHDOGS = {
 
 FATAL_TIMEOUT = 4_000
 FATAL_SLACK = 64
+STATUS_HARD_RESET = 1 << 7
 
 # Every stage event lies within 64 cycles of the register value by the
 # specification. The port cycles used to time a stage trail its internal events
@@ -347,3 +350,115 @@ async def lost_responses(dut):
 @needs(FULL)
 def test_lost_responses():
     harness.run("dv.tb.test_top_ctl", "lost_responses", name="lost_responses")
+
+
+# =============================================================================
+# Lost cube write response after an acquisition watchdog drop
+# =============================================================================
+@cocotb.test()
+async def acq_drop_lost_write(dut):
+    """WDOG_ACQ expires before the frame's last cube write, whose B never
+    comes. The drop record waits for that B, so no record is written and FATAL
+    follows the burst's handshake. A soft reset cannot drain the lost response
+    and ends with HARD_RESET_REQUIRED, and after a hardware reset the next
+    frame completes against the model. TDBS_CASE=cleared checks instead that
+    the expired drain also cleared FATAL, and stops there."""
+    cleared = os.environ.get("TDBS_CASE") == "cleared"
+    env = TopEnv(dut, seed=99)
+    cfg = make_config(POINT)
+    samples, scene = make_samples(POINT, cfg)
+    env.watchdog(600_000, "lost write after an acquisition drop")
+    report = Report(env)
+    limit = WATCHDOGS["acq"][2]
+    bursts = cfg.cube_bytes // 256
+    env.dram.withhold("write", BASES[0], BASES[0] + cfg.cube_bytes, bursts - 1)
+
+    await env.reset()
+    env.irq_log = []
+    await env.write(REG["FATAL_TIMEOUT"], FATAL_TIMEOUT)
+    await env.write(REG["IRQ_ENABLE"], IRQ_FATAL)
+    await env.host.setup()
+    await env.configure(cfg.copy(wdog_acq=limit))
+    await env.can(scene.can(0)["speed"], scene.can(0)["yaw"])
+    await env.send(make_stream(POINT, cfg, samples, 1))
+    frame_end = env.beat_log[-1][0]
+    waited = 0
+    while not env.irq_log and waited < 100_000:
+        await cycles(dut.clk, 100)
+        waited += 100
+    if not env.dram.withheld or not env.irq_log:
+        env.fail(f"withheld bursts {len(env.dram.withheld)}, interrupts {env.irq_log}: the case did not run")
+        env.check()
+    handshake = env.dram.withheld[0].aw_cycle
+    if handshake - frame_end <= limit + WDOG_BAND:
+        report.fail(f"last cube write at cycle {handshake}, {handshake - frame_end} after the frame end, not "
+                    f"after the watchdog expiry at +{limit} to +{limit + WDOG_BAND}")
+    delay = env.irq_log[0] - 1 - handshake
+    if not FATAL_TIMEOUT + 1 <= delay <= FATAL_TIMEOUT + FATAL_SLACK:
+        report.fail(f"FATAL {delay} cycles after the handshake of the lost cube write, expected "
+                    f"{FATAL_TIMEOUT + 1} to {FATAL_TIMEOUT + FATAL_SLACK}")
+
+    # the drop record waits for the lost B
+    await env.idle(2_000)
+    status, _ = await env.read(REG["STATUS"])
+    irq, _ = await env.read(REG["IRQ_STATUS"])
+    word0 = int.from_bytes(env.dram.read(RING_BASE, 4), "little")
+    env.host.poll()
+    if not status & STATUS_FATAL or not irq & IRQ_FATAL:
+        report.fail(f"STATUS {status:#x} IRQ_STATUS {irq:#x}, expected FATAL in both")
+    if irq & (IRQ_FRAME | IRQ_DROP) or env.host.captures or word0 & DONE:
+        report.fail(f"IRQ_STATUS {irq:#x}, descriptor 0 word 0 {word0:#x}: a record was written "
+                    f"before the last cube write B")
+
+    # soft reset: the drain expires on the lost response
+    await env.write(REG["CTRL"], CTRL_SOFT_RESET)
+    for _ in range(1_000):
+        ctrl, _ = await env.read(REG["CTRL"])
+        if not ctrl & CTRL_SOFT_RESET:
+            break
+        await cycles(dut.clk, 20)
+    else:
+        report.fail("soft reset did not end")
+    status, _ = await env.read(REG["STATUS"])
+    if not status & STATUS_HARD_RESET or status & STATUS_RING_READY:
+        report.fail(f"STATUS {status:#x} after the soft reset, expected HARD_RESET_REQUIRED and RING_READY clear")
+    env.host.poll()
+    if env.host.captures:
+        report.fail(f"record of the abandoned frame written: {env.host.captures[0].record}")
+    if cleared:
+        # FATAL is frame state, which an expired drain clears
+        if status & STATUS_FATAL:
+            report.fail(f"STATUS {status:#x} after the soft reset drain expired, expected FATAL clear")
+        finish(env, report)
+        return
+
+    # hardware reset with the interconnect, then a clean frame
+    await env.reset()
+    status, _ = await env.read(REG["STATUS"])
+    if status & STATUS_HARD_RESET:
+        report.fail(f"STATUS {status:#x} after the hardware reset")
+    env.dram.write_log = []
+    env.host.start()
+    await env.write(REG["IRQ_ENABLE"], IRQ_ALL)
+    await env.host.setup()
+    await env.configure(cfg)
+    await env.can(scene.can(0)["speed"], scene.can(0)["yaw"])
+    await env.send(make_stream(POINT, cfg, samples, 1))
+    await env.wait_records(1, 300_000)
+    model = env.build_model()
+    if [f.kept for f in model.started()] != [True]:
+        report.fail(f"after the hardware reset: {[(f.seq, drop_name(f.drop)) for f in model.started()]}, "
+                    f"expected one kept frame")
+    check_all(env, model, report, BASES)
+    finish(env, report)
+
+
+FATAL_KEPT = pytest.mark.xfail(reason="STATUS.FATAL stays set after a soft reset whose drain expired, where the "
+                               "expired drain clears frame state, FATAL included", strict=False)
+
+
+@needs(FULL)
+@pytest.mark.parametrize("case", ["recovery", pytest.param("cleared", marks=FATAL_KEPT)])
+def test_acq_drop_lost_write(case):
+    harness.run("dv.tb.test_top_ctl", "acq_drop_lost_write", extra_env={"TDBS_CASE": case},
+                name=f"acq_drop_lost_write_{case}")
