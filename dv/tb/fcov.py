@@ -75,6 +75,9 @@ FAULTS = ("missing", "duplicate", "backward", "short", "long", "CRC", "clipped",
 WRITE_CLASSES = {0: "cube write", 1: "cell-map write", 2: "image write", 3: "grid write",
                  4: "list write", 5: "record write"}
 READ_CLASSES = ("cube read", "cell-map read", "descriptor read")
+WID_RECORD = 5
+LOST_CLASSES = [c for c in WRITE_CLASSES.values() if c != "record write"] + \
+    ["record body write", "record word 0 write"] + list(READ_CLASSES)
 
 BINS = (
     ["N_s 128", "N_s not a power of two", "N_s 512"]
@@ -90,6 +93,7 @@ BINS = (
        for resp in ("SLVERR", "DECERR")]
     + ["reorder buffer full", "ring full", "doorbell refused", "descriptor not owned",
        "descriptor misaligned"]
+    + [f"lost response on {cls}" for cls in LOST_CLASSES]
 )
 
 # whole-chirp decisions of the model's mitigation, counted while a model is built
@@ -340,6 +344,19 @@ def sample_axi(hits, env):
             break
 
 
+def sample_lost(hits, env):
+    for burst in env.dram.withheld:
+        if hasattr(burst, "awid"):
+            if burst.awid == WID_RECORD:
+                name = "record word 0 write" if burst.addr % 128 < 64 else "record body write"
+            else:
+                name = WRITE_CLASSES.get(burst.awid)
+        else:
+            name = read_class(burst.arid)
+        if name:
+            hits[f"lost response on {name}"] += 1
+
+
 def sample(env):
     """Every bin this test reached, from its logs, records and last model."""
     hits = Counter({name: 0 for name in BINS})
@@ -351,6 +368,7 @@ def sample(env):
     sample_alias(hits, model)
     sample_registers(hits, env, model)
     sample_axi(hits, env)
+    sample_lost(hits, env)
     unknown = set(hits) - set(BINS)
     if unknown:
         raise KeyError(f"functional coverage bins not declared: {sorted(unknown)}")

@@ -1,0 +1,242 @@
+=========================
+Talavera-DBS Test Plan
+=========================
+
+1. Test levels
+==============
+
+Every unit has its own cocotb testbench under ``dv/units``, which compares the
+unit with the transaction-level model in ``dv/model``. The top-level tests in
+``dv/tb`` drive ``tdbs_top`` through its wrapper with an AXI4-Stream source,
+an AXI4-Lite host that owns the descriptor ring, and a DRAM model with
+200-cycle latency and 30 % stalls on every channel. Expected values come from
+the model or from the scene's truth, never from the design.
+
+``make test`` runs every case that is not marked long, and CI runs the same
+set. ``make test-long`` runs the cases marked long (``TDBS_LONG=1``), which
+are full-size frames or second seeds.
+
+2. Requirements corner cases
+============================
+
+The table names the top-level test of each corner case of the requirements,
+whether CI runs it, and the unit tests that cover it as well. Cases marked
+planned are written together with designer changes that are under way.
+
+.. list-table:: Corner cases
+   :header-rows: 1
+   :widths: 28 36 8 28
+
+   * - Corner case
+     - Top-level test
+     - CI
+     - Unit tests
+   * - Ego speed crossing 16.2 m/s mid-sequence
+     - ``test_top_corner.py::test_alias_crossing`` (15.0 then 17.5 m/s, CAN
+       fresh, speed checked against the scene)
+     - yes
+     - ego ``test_alias_crossing``, dbsm ``test_unwrap_across_span``
+   * - Points on the velocity direction (x = ±1)
+     - none
+     - no
+     - dbsm ``test_velocity_direction``
+   * - Stale CAN while the radar fit is good
+     - ``test_top_frames.py::test_frames[stale_can_128x32x2]`` (CAN 0.5 s
+       old); ``test_top_ego.py`` planned
+     - yes
+     - ego ``test_stale_can_radar_good``
+   * - Radar fit with 60 % movers beside a traffic jam
+     - ``test_top_ego.py`` planned, with CAN fresh and stale
+     - no
+     - ego ``test_traffic_jam``, ``test_jam_fresh_can``,
+       ``test_jam_stale_can``, ``test_slow_jam``
+   * - Interference burst filling a whole chirp on one RX
+     - ``test_top_acq.py::test_acquisition[interference_128x32x1]``
+       (loop 12, TX 0, RX 0, samples 0 to 127)
+     - yes
+     - itfm ``test_whole_chirp``
+   * - Whole-chirp burst on all four RX
+     - ``test_top_itfm.py`` planned
+     - no
+     - itfm ``test_whole_chirp_by_median_gap``
+   * - 32 loops and 1 TX to 256 loops and 3 TX at a frame boundary under
+       traffic
+     - ``test_top_mode.py::test_mode_change``
+     - yes
+     - none
+   * - Reset with writes in flight
+     - ``test_top_reset.py::test_reset_in_flight``
+     - yes
+     - dma ``test_dma_soft``
+
+3. Stage watchdogs
+==================
+
+3.1 Boundary
+------------
+
+The stage events are internal, so each stage is timed from the master port.
+The frame end is taken from the record's T_LAST, the pass-1 start from the
+frame's first cube AR, the pass-1 end from its last cell-map B, the ego result
+from its first cell-map AR and the pass-2 end from its last image, grid or
+list B. Each port cycle trails its event by a few cycles, so the boundary
+runs sit 16 cycles beyond the specified band of 64 cycles.
+
+``test_top_ctl.py::test_watchdog_boundary`` first runs one 128 × 32 × 1
+field-scene frame with the reset limits and times every stage. The same frame
+then runs with every limit at its stage time + 80, where it must be kept,
+match the model and repeat the first run's times exactly. Four more runs set
+one limit at a time to its stage time − 80, where the record must be a
+WATCHDOG drop with that stage. The table gives the times of the current
+design.
+
+==========  ===========  ===========  ===========
+Register    Stage time   Kept limit   Drop limit
+==========  ===========  ===========  ===========
+WDOG_ACQ    1,724        1,804        1,644
+WDOG_PASS1  10,188       10,268       10,108
+WDOG_EGO    7,575        7,655        7,495
+WDOG_PASS2  34,640       34,720       34,560
+==========  ===========  ===========  ===========
+
+3.2 Stage times at full size
+----------------------------
+
+Every top-level acquisition case saves its kept frames' stage times in
+``stage_times.json`` beside its run log. The table gives them for the
+full-size case (``late_first_512x256x3``, 512 × 256 × 12 with a point scene,
+run by ``make test-long``) beside the reset limits. The point scene leaves few
+detections, so the ego time is also given for
+``field_low_alpha_256x128x1`` (653 detections, also in ``make test-long``).
+The ego stage takes about 32 cycles a detection there, so 1,024 detections
+need about 33,000 cycles.
+
+==========  ===========  ==================  ========
+Register    Reset        Measured            Margin
+==========  ===========  ==================  ========
+WDOG_ACQ    1,048,576    5,871               179×
+WDOG_PASS1  4,194,304    802,310             5.2×
+WDOG_EGO    65,536       995 (20,712 at 653  66× (3.2×)
+                         detections)
+WDOG_PASS2  4,194,304    282,362             15×
+==========  ===========  ==================  ========
+
+4. Lost responses
+=================
+
+``test_top_lost.py`` withholds the response of one burst of one client in a
+128 × 32 × 1 frame with ``FATAL_TIMEOUT`` at 4,000. The memory model answers
+no later burst of that AXI ID either, as AXI ordering requires. The table
+lists the clients with the bursts let through before the withheld one on each
+seed. Seed 101 runs in CI and seed 102 in ``make test-long``.
+
+.. list-table:: Withheld bursts
+   :header-rows: 1
+   :widths: 24 40 18 18
+
+   * - Client
+     - Address window
+     - Seed 101
+     - Seed 102
+   * - Cube writer
+     - Cube buffer 0
+     - 0
+     - 77
+   * - Cube reader
+     - Cube buffer 0
+     - 0
+     - 60
+   * - Cell-map writer
+     - Cell map
+     - 0
+     - 13
+   * - Cell-map reader
+     - Cell map
+     - 0
+     - 9
+   * - Descriptor reader
+     - Ring
+     - 0
+     - 1 (second frame)
+   * - Image, grid, list writers
+     - Buffers of descriptor 0
+     - 0
+     - 150, 300, 0
+   * - Record body, record word 0
+     - Bytes 64 to 127 and 0 to 63 of descriptor 0
+     - 0
+     - 0
+
+Every case checks that ``FATAL`` and ``IRQ.FATAL`` are set 4,001 to 4,064
+cycles after the withheld burst's address handshake. The frame with the
+missing response must not hand back a record. Its word 0 keeps OWN without
+DONE, ``IRQ.FRAME`` and ``IRQ.DROP`` stay clear and ``STATUS.LIVE`` is not 0.
+A lost B of a record's word 0 leaves that word in memory, so that record must
+match the model while its interrupt stays clear. In the two-frame descriptor
+case the first frame's record must match the model.
+
+``test_top_ctl.py::test_acq_drop_lost_write`` sets ``WDOG_ACQ`` to 256 and
+withholds the frame's last cube write, whose handshake comes after the
+watchdog has expired. No record may be written, and ``FATAL`` follows the
+handshake as above. A soft reset must then end with ``HARD_RESET_REQUIRED``,
+no record and ``RING_READY`` clear, and after a hardware reset the next frame
+must match the model. A second case of the same run checks that the expired
+drain also clears ``FATAL``.
+
+5. Output skid after a flush
+============================
+
+``dv/units/dma/test_dma_flush.py`` cuts one frame's image, grid and list
+streams with a pass-2 flush of 1 or 4 cycles and offers the next frame's first
+beats on all three streams in the cycle after the flush, or 1 or 2 cycles
+later. Every beat offered outside the flush is held until taken, so the next
+frame's image, grid and list must land whole in its own buffers and its
+``out_done`` must carry its list count.
+
+6. Functional cover points
+==========================
+
+The top-level tests record functional bins (``dv/tb/fcov.py``), reported by
+``make coverage`` and ``make fcov``. The table lists the groups.
+
+.. list-table:: Functional bins
+   :header-rows: 1
+   :widths: 30 10 60
+
+   * - Group
+     - Bins
+     - Sampled from
+   * - Frame sizes
+     - 9
+     - N_s of 128, 512 and not a power of two; N_l of 32, 256 and odd; N_tx
+       of 1, 2 and 3
+   * - Drops
+     - 13
+     - Drop records by reason and stage
+   * - Chirp faults
+     - 9
+     - Missing, duplicate, backward, short, long, CRC, clipped, mitigated
+       burst and whole-chirp burst
+   * - Ego health
+     - 12
+     - Health bits of kept records
+   * - Alias index
+     - 4
+     - Detection alias codes and unwrap overrides of the model
+   * - Register refusals
+     - 2
+     - Refused table and staged-register writes
+   * - Soft reset
+     - 5
+     - Stage in flight at each soft reset
+   * - AXI errors
+     - 18
+     - SLVERR and DECERR on each write and read client
+   * - Ring and reorder buffer
+     - 5
+     - Reorder buffer full, ring full, doorbell refused, descriptor not
+       owned or misaligned
+   * - Lost responses
+     - 10
+     - Withheld response on each write client (record body and word 0
+       apart) and each read client
