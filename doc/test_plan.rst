@@ -37,9 +37,10 @@ planned are written together with designer changes that are under way.
      - yes
      - ego ``test_alias_crossing``, dbsm ``test_unwrap_across_span``
    * - Points on the velocity direction (x = ±1)
-     - none
-     - no
-     - dbsm ``test_velocity_direction``
+     - ``test_top_corner.py::test_velocity_direction`` (x = +1 only, two
+       points straight ahead beside a field scene)
+     - yes
+     - dbsm ``test_velocity_direction`` (x = +1 and −1)
    * - Stale CAN while the radar fit is good
      - ``test_top_frames.py::test_frames[stale_can_128x32x2]`` (CAN 0.5 s
        old); ``test_top_ego.py`` planned
