@@ -10,6 +10,7 @@ TOP = "dv/tb/"
 LONGEST = (
     "late_first_512x256x3",
     "test_mode_change",
+    "test_watchdog_boundary",
     "road_128x64x3",
     "test_record_conservation",
     "test_busy_discard",
