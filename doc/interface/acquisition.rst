@@ -44,31 +44,71 @@ Window: for sample index i < N_s, with w = ``RANGE_WINDOW[i]`` (signed
 and a_0[i] = 0 for N_s ≤ i < N_r. The datapath is 18 bits.
 
 Butterfly stages: the transform is a decimation-in-frequency FFT in n radix-2
-stages s = 0 to n−1, grouped as radix-2² pairs (s = 2m, 2m+1) with a final
-lone radix-2 stage when n is odd. Stage s works on blocks of M_s = N_r / 2^s
-consecutive elements. In each block, for j < M_s/2,
+stages s = 0 to n−1. Stage s works on blocks of M_s = N_r / 2^s consecutive
+elements. In each block, for j < M_s/2,
 
    u = a[j], v = a[j + M_s/2];  a'[j] = u + v;  a'[j + M_s/2] = u − v
 
 After every butterfly output, if bit s of the scale field is set, the value is
 replaced by ``(x + 1) >>> 1``. Then it is saturated with ``sat_18``.
 
-Trivial rotation: after the first stage of a pair (s = 2m), each element at
-block offset j with 3·M_s/4 ≤ j < M_s is multiplied by −j, that is
+Stage order: with r = n mod 2, a lone radix-2 stage comes first when n is odd
+(stage 0), and the remaining stages form radix-2² pairs (s = r + 2m,
+r + 2m + 1). Every stage is followed by exactly one of the rotations below,
+applied to the saturated butterfly outputs, or by none. The table gives the
+stages of each size by their blocks M_s.
+
+======  ============  ======================================================
+N_r     Lone stage    Pairs (M_s of the first and second stage)
+======  ============  ======================================================
+128     M = 128       (64, 32), (16, 8), (4, 2)
+256     none          (256, 128), (64, 32), (16, 8), (4, 2)
+512     M = 512       (256, 128), (64, 32), (16, 8), (4, 2)
+======  ============  ======================================================
+
+Lone rotation: after the lone stage (n odd, s = 0), the element at offset j
+with N_r/2 ≤ j < N_r is multiplied by W_{N_r}^e with e = j − N_r/2. The
+elements below N_r/2 pass unchanged.
+
+Trivial rotation: after the first stage of a pair (s = r + 2m), each element
+at block offset j with 3·M_s/4 ≤ j < M_s is multiplied by −j, that is
 (re, im) ← (im, −re), with ``sat_18`` on the negation.
 
-Twiddle: after the second stage of a pair (s = 2m+1), consider blocks of
-M = M_{2m} elements. The element at block offset j = q·M/4 + k
+Pair twiddle: after the second stage of a pair (s = r + 2m + 1), consider
+blocks of M = M_{r+2m} elements. The element at block offset j = q·M/4 + k
 (q = 0 to 3, k < M/4) is multiplied by W_M^e with e = k·β(q) and
-β(0, 1, 2, 3) = (0, 2, 1, 3). For e = 0 the element passes unchanged.
-Otherwise, with C = clamp(round(32768·cos(2πe/M))) and
+β(0, 1, 2, 3) = (0, 2, 1, 3). The twiddle after the final pair (M = 4)
+always has e = 0.
+
+Twiddle multiply: a multiplication by W_M^e with e = 0 leaves the element
+unchanged. Otherwise, with C = clamp(round(32768·cos(2πe/M))) and
 S = clamp(round(−32768·sin(2πe/M))) clamped to [−32,768, 32,767] (round half
 away from zero),
 
    re' = sat_18(rnd_15(re·C − im·S)),  im' = sat_18(rnd_15(re·S + im·C))
 
-The lone final stage (n odd) has no rotation. The twiddle after a pair with
-M = 4 always has e = 0.
+The range FFT holds these values as one table of W_512 (entry i = e·512/M,
+entries 0 to 383), which gives the same C and S for every e and M used.
+
+Hardware stages: the range FFT has nine single-path delay feedback stages.
+Stage s of the transform runs in hardware stage 9 − n + s, and the stages in
+front of it are bypassed. Each hardware stage has one rotator, listed in the
+table below. The structure is informative, because only the arithmetic above
+is visible at the output.
+
+=====  =====  ==============================================================
+Stage  Delay  Rotation
+=====  =====  ==============================================================
+0      256    lone rotation at 512 points, bypassed at 128 and 256 points
+1      128    trivial rotation, bypassed at 128 points
+2      64     pair twiddle, lone rotation at 128 points
+3      32     trivial rotation
+4      16     pair twiddle
+5      8      trivial rotation
+6      4      pair twiddle
+7      2      trivial rotation
+8      1      none
+=====  =====  ==============================================================
 
 Output: after the last stage, element a[p] holds bin k = bitrev_n(p). The
 cube sample of bin k is ``sat_16(rnd_2(a[p]))``. The range FFT emits the bins

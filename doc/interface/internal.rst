@@ -23,11 +23,19 @@ itfm → rfft            smp_t         Per closed chirp: RX 0 to 3 in turn, samp
                                      MISSING runs are expanded to one token a position. MISSING and
                                      FRAME_END tokens pass in order; FRAME_END carries the frame's
                                      interference burst count in ``sample[15:0]``.
+                                     rfft's ready is a register. In the first cycle of a soft reset
+                                     it keeps its earlier value, and it is high from the second cycle
+                                     of the soft reset to the first cycle after it. A sample transferred
+                                     in any of these cycles is discarded.
 rfft → cube            rbin_t        Per RX: the N_r bins in bit-reversed order, ``bin`` holding the
                                      natural bin number, ``last`` on the RX's final bin. Tokens pass in
                                      order.
 cube → dfft            col_smp_t     Section 8.1 order; ``first``/``last`` mark a column's first and last
                                      sample.
+                                     dfft's ready is a register. In the first cycle of a pass-1 flush or
+                                     soft reset it keeps its earlier value, and it is high from the
+                                     second cycle of the flush to the first cycle after it. A sample
+                                     transferred in any of these cycles is discarded.
 dfft → cfar, dbf       dop_smp_t     Bit-reversed Doppler position, then range offset, then channel;
                                      ``dop`` holds the natural bin, ``col`` the column, and
                                      ``first``/``last`` mark a column's first and last sample. Both

@@ -23,6 +23,41 @@ The output sample of bin d is ``sat_16(rnd_2(.))`` of the final element.
 DFFT_SAT counts as RFFT_SAT does. Outputs leave in bit-reversed Doppler
 order, and within one Doppler bin by range offset, then channel.
 
+The stage order of section 7.3 applies with n = log2 N_d, so a lone stage
+comes first at 32 and 128 points. The table gives the stages of each size by
+their blocks M_s.
+
+======  ============  ======================================================
+N_d     Lone stage    Pairs (M_s of the first and second stage)
+======  ============  ======================================================
+32      M = 32        (16, 8), (4, 2)
+64      none          (64, 32), (16, 8), (4, 2)
+128     M = 128       (64, 32), (16, 8), (4, 2)
+256     none          (256, 128), (64, 32), (16, 8), (4, 2)
+======  ============  ======================================================
+
+The Doppler FFT holds the twiddle values as one table of W_256 (entry
+i = e·256/M, entries 0 to 191), which gives the same C and S as section 7.3.
+
+The Doppler FFT has eight single-path delay feedback stages in two lanes. The
+S = 16·N_tx sequences of a column are interleaved, so every delay holds S words
+per position. Stage s of the transform runs in hardware stage 8 − n + s, and
+the stages in front of it are bypassed. Each hardware stage has one rotator,
+listed in the table below. As in section 7.3, the structure is informative.
+
+=====  =====  ==============================================================
+Stage  Delay  Rotation
+=====  =====  ==============================================================
+0      128·S  trivial rotation, bypassed below 256 points
+1      64·S   pair twiddle, lone rotation at 128 points, bypassed below 128
+2      32·S   trivial rotation, bypassed at 32 points
+3      16·S   pair twiddle, lone rotation at 32 points
+4      8·S    trivial rotation
+5      4·S    pair twiddle
+6      2·S    trivial rotation
+7      S      none
+=====  =====  ==============================================================
+
 8.3 Non-coherent integration and log2
 -------------------------------------
 
@@ -133,7 +168,7 @@ in decision order.
 ----------------
 
 The reference model's own tests hold the Doppler FFT to NumPy as in
-section 7.3, and the beamformer, for N_tx = 1 to 3 and a single target at
+section 7.3 at every size from 32 to 256 points, and the beamformer, for N_tx = 1 to 3 and a single target at
 random σ from −0.9 to 0.9 and random d_s with unit calibration, to SINE within
 24 LSB (0.023 in sine) of 1024·σ and to the correct alias k, at a per-channel
 SNR of 20 dB or more with N_tx = 2 or 3 and 26 dB or more with N_tx = 1. A
