@@ -48,6 +48,7 @@ module tdbs_dfft
   localparam logic [1:0] ROT_NONE = 2'd0;
   localparam logic [1:0] ROT_MINUS_J = 2'd1;
   localparam logic [1:0] ROT_TWIDDLE = 2'd2;
+  localparam logic [1:0] ROT_LONE = 2'd3;
 
   typedef logic signed [DATA_W-1:0] data_t;
   typedef data_t [1:0] cplx_t;
@@ -63,7 +64,7 @@ module tdbs_dfft
 
   // Registers between the window product and stage POS
   function automatic int unsigned rot_latency(int unsigned pos);
-    return (pos >= 1 && pos <= 6) ? 4 : 1;
+    return (pos % 2 == 1 && pos < 7) ? 4 : 1;
   endfunction
 
   function automatic int unsigned regs_before(int unsigned pos);
@@ -241,10 +242,16 @@ module tdbs_dfft
           active_r[k]      <= k >= 8 - int'(nd_log_r);
           stage_scale_r[k] <= 1'b0;
           rot_r[k]         <= ROT_NONE;
+          // even positions open a pair at every size, and an odd position
+          // that runs stage 0 is the lone stage
           if (k >= 8 - int'(nd_log_r)) begin
             stage_scale_r[k] <= scale_r[k-(8-int'(nd_log_r))];
-            if (k != 7) begin
-              rot_r[k] <= ((k - (8 - int'(nd_log_r))) % 2 == 0) ? ROT_MINUS_J : ROT_TWIDDLE;
+            if (k % 2 == 0 && k != 7) begin
+              rot_r[k] <= ROT_MINUS_J;
+            end else if (k == 8 - int'(nd_log_r)) begin
+              rot_r[k] <= ROT_LONE;
+            end else if (k != 7) begin
+              rot_r[k] <= ROT_TWIDDLE;
             end
           end
         end
@@ -621,7 +628,20 @@ module tdbs_dfft
       .o_count(fifo_count)
   );
 
-  assign o_col_ready = clear || (state_r == ST_RUN && out_ready);
+  // Registered flush, so no input reaches the ready combinationally. A
+  // column taken in the cycle after a flush is still discarded, because the
+  // state is idle then.
+  logic clear_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      clear_r <= 1'b0;
+    end else begin
+      clear_r <= clear;
+    end
+  end
+
+  assign o_col_ready = clear_r || (state_r == ST_RUN && out_ready);
   assign o_idle      = state_r == ST_IDLE && !o_dop_valid;
 
   // ===========================================================================

@@ -4,9 +4,9 @@
 
 // POS is the stage position in the 256-point structure. Stage POS works on
 // half blocks of 2^(7-POS) positions, each position holding STREAMS words, so
-// its delay line is 2^(7-POS) * STREAMS words deep. Positions 1 to 6 carry a
-// twiddle multiplier for W_M with M = 2^(9-POS) and a four-register rotation
-// path; positions 0 and 7 have a one-register rotation path.
+// its delay line is 2^(7-POS) * STREAMS words deep. Positions 1, 3 and 5 carry
+// a twiddle multiplier for W_M with M = 2^(9-POS) and a four-register rotation
+// path; the others turn by -j (or pass, at 7) through one register.
 module tdbs_dfft_stage #(
     parameter  int unsigned POS         = 0,
     parameter  int unsigned MAX_STREAMS = 48,
@@ -37,9 +37,10 @@ module tdbs_dfft_stage #(
   // Rotation roles, shared with tdbs_dfft
   localparam logic [1:0] ROT_MINUS_J = 2'd1;
   localparam logic [1:0] ROT_TWIDDLE = 2'd2;
+  localparam logic [1:0] ROT_LONE = 2'd3;
 
-  localparam bit HAS_TWIDDLE = POS >= 1 && POS <= 6;
-  localparam bit HAS_MINUS_J = POS <= 6;
+  localparam bit HAS_TWIDDLE = POS % 2 == 1 && POS < 7;
+  localparam bit HAS_MINUS_J = POS % 2 == 0 && POS < 7;
   localparam int unsigned HALF_BIT = 7 - POS;
   localparam int unsigned QUARTER_BIT = (HALF_BIT > 0) ? HALF_BIT - 1 : 0;
   localparam int unsigned WIDE_W = DATA_W + 4;
@@ -267,16 +268,21 @@ module tdbs_dfft_stage #(
     logic        [       3:0] turn_sat_r;
     logic        [       3:0] twiddle_sat;
 
-    // exponent e = k * beta(q), beta = (0, 2, 1, 3)
+    // Exponent of W_M: k * beta(q) with beta = (0, 2, 1, 3) after a pair,
+    // 2k on the second half of each block of M / 2 after the lone stage
     always_comb begin
       quarter = bf_pos_r[8-POS-:2];
       offset  = bf_pos_r[K_W-1:0];
-      case (quarter)
-        2'd0:    exponent = '0;
-        2'd1:    exponent = 9'(offset) << 1;
-        2'd2:    exponent = 9'(offset);
-        default: exponent = 9'(offset) + (9'(offset) << 1);
-      endcase
+      if (i_rot == ROT_LONE) begin
+        exponent = quarter[0] ? 9'(offset) << 1 : '0;
+      end else begin
+        case (quarter)
+          2'd0:    exponent = '0;
+          2'd1:    exponent = 9'(offset) << 1;
+          2'd2:    exponent = 9'(offset);
+          default: exponent = 9'(offset) + (9'(offset) << 1);
+        endcase
+      end
       rom_index = 8'(exponent << (POS - 1));
     end
 
@@ -290,7 +296,7 @@ module tdbs_dfft_stage #(
         rot1_r      <= turned;
         pos1_r      <= bf_pos_r;
         rom_index_r <= rom_index;
-        tw1_r       <= i_rot == ROT_TWIDDLE && exponent != '0;
+        tw1_r       <= (i_rot == ROT_TWIDDLE || i_rot == ROT_LONE) && exponent != '0;
 
         rot2_r      <= rot1_r;
         pos2_r      <= pos1_r;

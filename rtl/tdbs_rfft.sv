@@ -44,6 +44,7 @@ module tdbs_rfft
   localparam logic [1:0] ROT_NONE = 2'd0;
   localparam logic [1:0] ROT_MINUS_J = 2'd1;
   localparam logic [1:0] ROT_TWIDDLE = 2'd2;
+  localparam logic [1:0] ROT_LONE = 2'd3;
   localparam logic [COUNT_W-1:0] COUNT_MAX = '1;
 
   logic core_rst_n;
@@ -110,8 +111,19 @@ module tdbs_rfft
       .o_data (in_smp)
   );
 
-  // soft reset consumes and discards
-  assign o_smp_ready = skid_ready || i_soft_reset;
+  // A soft reset consumes and discards from its second cycle to the cycle
+  // after it. The ready is registered so no input reaches it combinationally.
+  logic soft_reset_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      soft_reset_r <= 1'b0;
+    end else begin
+      soft_reset_r <= i_soft_reset;
+    end
+  end
+
+  assign o_smp_ready = skid_ready || soft_reset_r;
   assign in_token    = in_smp.kind != TOK_DATA;
 
   logic                             tok_push;
@@ -401,7 +413,9 @@ module tdbs_rfft
   assign stage_clear    = load_cfg;
 
   for (genvar i = 0; i < NUM_STAGES; i++) begin : g_stage
-    // stage s of the transform runs in hardware stage i = s + 9 - n
+    // Stage s of the transform runs in hardware stage i = s + 9 - n. Odd
+    // hardware stages open a pair at every size, so only the first stage
+    // switches between the lone rotation and the pair twiddle.
     logic       bypass;
     logic       scale;
     logic [1:0] rotate;
@@ -413,8 +427,10 @@ module tdbs_rfft
       scale  = bypass ? 1'b0 : sdf_scale_r[s[3:0]];
       if (bypass || i == NUM_STAGES - 1) begin
         rotate = ROT_NONE;
-      end else if (s % 2 == 0) begin
+      end else if (i % 2 == 1) begin
         rotate = ROT_MINUS_J;
+      end else if (s == 0) begin
+        rotate = ROT_LONE;
       end else begin
         rotate = ROT_TWIDDLE;
       end

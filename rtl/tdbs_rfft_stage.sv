@@ -37,14 +37,15 @@ module tdbs_rfft_stage #(
   localparam int unsigned ADDR_W = (DELAY > 1) ? $clog2(DELAY) : 1;
   localparam int unsigned ITEM_W = SAT_W + 2 * DATA_W;
   localparam bit USE_RAM = DELAY >= 128;
-  localparam bit HAS_TWIDDLE = STAGE >= 1 && STAGE <= 7;
+  localparam bit HAS_TWIDDLE = STAGE % 2 == 0 && STAGE < LAST_STAGE;
   localparam int unsigned ROT_W = $clog2(4 * DELAY);
   localparam int unsigned COEF_W = 16;
   localparam int unsigned PROD_W = DATA_W + COEF_W;
-  localparam int unsigned TWIDDLE_SHIFT = (STAGE >= 1) ? STAGE - 1 : 0;
+  localparam int unsigned PAIR_SHIFT = (STAGE >= 1) ? STAGE - 1 : 0;
 
   localparam logic [1:0] ROT_MINUS_J = 2'd1;
   localparam logic [1:0] ROT_TWIDDLE = 2'd2;
+  localparam logic [1:0] ROT_LONE = 2'd3;
 
   localparam logic [POS_W-1:0] HALF = POS_W'(DELAY);
   localparam logic [POS_W-1:0] LAST_POS = POS_W'(2 * DELAY - 1);
@@ -296,13 +297,7 @@ module tdbs_rfft_stage #(
     assign o_im          = bf_im_r;
     assign o_sat         = bf_sat_r;
   end else begin : g_rotator
-    logic        [ ROT_W-1:0] rot_pos_r;
-    logic                     minus_j;
-    logic                     neg_hit;
-    logic signed [DATA_W-1:0] neg_re;
-    logic signed [DATA_W-1:0] rot_re;
-    logic signed [DATA_W-1:0] rot_im;
-    logic        [ SAT_W-1:0] rot_sat;
+    logic [ROT_W-1:0] rot_pos_r;
 
     // block offset within the pair's first block
     always_ff @(posedge i_clk) begin
@@ -315,27 +310,12 @@ module tdbs_rfft_stage #(
       end
     end
 
-    // -j on the last quarter of each block of 2 * DELAY
-    always_comb begin
-      minus_j = i_rotate == ROT_MINUS_J
-          && (rot_pos_r & ROT_W'(2 * DELAY - 1)) >= ROT_W'(3 * DELAY / 2);
-      neg_re = clamp(-(DATA_W + 3)'(bf_re_r), neg_hit);
-      rot_re = bf_re_r;
-      rot_im = bf_im_r;
-      rot_sat = bf_sat_r;
-      if (minus_j) begin
-        rot_re  = bf_im_r;
-        rot_im  = neg_re;
-        rot_sat = sat_add(bf_sat_r, {1'b0, neg_hit});
-      end
-    end
-
     if (HAS_TWIDDLE) begin : g_twiddle
       localparam int unsigned K_W = (DELAY > 1) ? $clog2(DELAY) : 1;
 
       logic [1:0] quarter;
       logic [K_W-1:0] k;
-      logic [8:0] exponent;
+      logic [K_W+1:0] exponent;
       logic [8:0] rom_index;
       logic [31:0] rom_value;
       logic multiply;
@@ -372,18 +352,24 @@ module tdbs_rfft_stage #(
       logic signed [DATA_W-1:0] out_im_r;
       logic [SAT_W-1:0] out_sat_r;
 
-      // exponent k * beta(q) scaled to W_512
+      // Exponent of W_(4 DELAY): k * beta(q) after a pair, 2k on the second
+      // half of each block of 2 DELAY after the lone stage. Read from W_512.
       always_comb begin
         quarter = 2'((rot_pos_r >> $clog2(DELAY)) & ROT_W'(3));
         k       = K_W'(rot_pos_r & ROT_W'(DELAY - 1));
-        case (quarter)
-          2'd1:    exponent = 9'(k) << 1;
-          2'd2:    exponent = 9'(k);
-          2'd3:    exponent = (9'(k) << 1) + 9'(k);
-          default: exponent = '0;
-        endcase
-        rom_index = exponent << TWIDDLE_SHIFT;
-        multiply  = i_rotate == ROT_TWIDDLE && exponent != '0;
+        if (i_rotate == ROT_LONE) begin
+          exponent  = quarter[0] ? (K_W + 2)'(k) << 1 : '0;
+          rom_index = 9'(10'(k) << STAGE);
+        end else begin
+          case (quarter)
+            2'd1:    exponent = (K_W + 2)'(k) << 1;
+            2'd2:    exponent = (K_W + 2)'(k);
+            2'd3:    exponent = ((K_W + 2)'(k) << 1) + (K_W + 2)'(k);
+            default: exponent = '0;
+          endcase
+          rom_index = 9'(10'(exponent) << PAIR_SHIFT);
+        end
+        multiply = (i_rotate == ROT_TWIDDLE || i_rotate == ROT_LONE) && exponent != '0;
       end
 
       tdbs_rfft_twiddle_rom u_rom (
@@ -405,9 +391,9 @@ module tdbs_rfft_stage #(
       always_ff @(posedge i_clk) begin
         if (i_tick) begin
           mul_en_r  <= multiply;
-          mul_re_r  <= rot_re;
-          mul_im_r  <= rot_im;
-          mul_sat_r <= rot_sat;
+          mul_re_r  <= bf_re_r;
+          mul_im_r  <= bf_im_r;
+          mul_sat_r <= bf_sat_r;
           cos_r     <= rom_value[31:16];
           sin_r     <= rom_value[15:0];
         end
@@ -476,10 +462,31 @@ module tdbs_rfft_stage #(
       assign o_im    = out_im_r;
       assign o_sat   = out_sat_r;
     end else begin : g_trivial
+      logic minus_j;
+      logic neg_hit;
+      logic signed [DATA_W-1:0] neg_re;
+      logic signed [DATA_W-1:0] rot_re;
+      logic signed [DATA_W-1:0] rot_im;
+      logic [SAT_W-1:0] rot_sat;
       logic rot_valid_r;
       logic signed [DATA_W-1:0] rot_re_r;
       logic signed [DATA_W-1:0] rot_im_r;
       logic [SAT_W-1:0] rot_sat_r;
+
+      // -j on the last quarter of each block of 2 * DELAY
+      always_comb begin
+        minus_j = i_rotate == ROT_MINUS_J
+            && (rot_pos_r & ROT_W'(2 * DELAY - 1)) >= ROT_W'(3 * DELAY / 2);
+        neg_re = clamp(-(DATA_W + 3)'(bf_re_r), neg_hit);
+        rot_re = bf_re_r;
+        rot_im = bf_im_r;
+        rot_sat = bf_sat_r;
+        if (minus_j) begin
+          rot_re  = bf_im_r;
+          rot_im  = neg_re;
+          rot_sat = sat_add(bf_sat_r, {1'b0, neg_hit});
+        end
+      end
 
       always_ff @(posedge i_clk) begin
         if (!i_rst_n) begin
@@ -519,6 +526,15 @@ module tdbs_rfft_stage #(
   // the second half starts only once the previous block has drained
   a_drained_before_combine :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_bypass && second_half |-> !draining);
+
+  if (HAS_TWIDDLE) begin : g_twiddle_role
+    a_twiddle_role :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_bypass || i_rotate != ROT_MINUS_J);
+  end else begin : g_trivial_role
+    a_trivial_role :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     i_rotate != ROT_TWIDDLE && i_rotate != ROT_LONE);
+  end
 
   if (2 ** DRAIN_W - 1 > DELAY) begin : g_drain_range
     a_drain_range :
