@@ -35,6 +35,22 @@ def _stage_twiddles(block, n_fft):
     return k * beta
 
 
+def _twiddle(a, re, im, exps, length, exact, counter):
+    """Multiply every element by W_length^e; e = 0 passes unchanged."""
+    sel = exps != 0
+    if not np.any(sel):
+        return a, re, im
+    if exact:
+        a[..., sel] = a[..., sel] * np.exp(-2j * np.pi * exps[sel] / length)
+        return a, re, im
+    c, s_ = twiddle_table(exps[sel], length)
+    xr = re[..., sel]
+    xi = im[..., sel]
+    re[..., sel] = sat(rnd(xr * c - xi * s_, 15), DATA_W, counter)
+    im[..., sel] = sat(rnd(xr * s_ + xi * c, 15), DATA_W, counter)
+    return a, re, im
+
+
 def butterflies(a_re, a_im, scale_bits, counter=None, exact=False):
     """Run the n butterfly stages in place order; returns bit-reversed output.
 
@@ -45,10 +61,14 @@ def butterflies(a_re, a_im, scale_bits, counter=None, exact=False):
     stages = n_fft.bit_length() - 1
     if exact:
         a = np.asarray(a_re, dtype=np.complex128) + 1j * np.asarray(a_im, dtype=np.complex128)
+        re = im = None
     else:
         re = np.array(a_re, dtype=np.int64)
         im = np.array(a_im, dtype=np.int64)
+        a = None
     lead = a_re.shape[:-1]
+    # a lone radix-2 stage leads when the stage count is odd
+    lone = stages % 2
 
     for s in range(stages):
         block = n_fft >> s
@@ -75,9 +95,12 @@ def butterflies(a_re, a_im, scale_bits, counter=None, exact=False):
                 parts.append(out.reshape(lead + (n_fft,)))
             re, im = parts
 
+        # rotation after the stage: lone, trivial, pair twiddle or none
         offsets = np.arange(n_fft) % block
-        if s % 2 == 0 and s + 1 < stages:
-            # trivial rotation by -j on the last quarter of each block
+        if lone and s == 0:
+            exps = np.where(offsets >= half, offsets - half, 0)
+            a, re, im = _twiddle(a, re, im, exps, block, exact, counter)
+        elif (s - lone) % 2 == 0:
             sel = offsets >= 3 * block // 4
             if exact:
                 a[..., sel] = a[..., sel] * (-1j)
@@ -86,19 +109,9 @@ def butterflies(a_re, a_im, scale_bits, counter=None, exact=False):
                 new_im = sat(-re[..., sel], DATA_W, counter)
                 re[..., sel] = new_re
                 im[..., sel] = new_im
-        elif s % 2 == 1:
+        else:
             pair_block = block * 2
-            exps = _stage_twiddles(pair_block, n_fft)
-            sel = exps != 0
-            if np.any(sel):
-                if exact:
-                    a[..., sel] = a[..., sel] * np.exp(-2j * np.pi * exps[sel] / pair_block)
-                else:
-                    c, s_ = twiddle_table(exps[sel], pair_block)
-                    xr = re[..., sel]
-                    xi = im[..., sel]
-                    re[..., sel] = sat(rnd(xr * c - xi * s_, 15), DATA_W, counter)
-                    im[..., sel] = sat(rnd(xr * s_ + xi * c, 15), DATA_W, counter)
+            a, re, im = _twiddle(a, re, im, _stage_twiddles(pair_block, n_fft), pair_block, exact, counter)
 
     if exact:
         return a

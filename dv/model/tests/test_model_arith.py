@@ -10,7 +10,7 @@ import pytest
 from dv.model import pass2
 from dv.model.config import Config
 from dv.model.cube import cube_addr
-from dv.model.fft import fft_exact, fft_fixed, window_input
+from dv.model.fft import butterflies, fft_exact, fft_fixed, window_input
 from dv.model.fixed import LOG_LUT, log2q, log2q_array, twiddle
 from dv.model.pass1 import beamform, cfar, dfft
 
@@ -58,6 +58,93 @@ def test_doppler_fft_within_3_lsb(n_l):
     ref = np.moveaxis(np.fft.fft(a_re + 1j * a_im, axis=-1) / (4 * cfg.n_d), 2, 1)
     assert np.max(np.abs(re - ref.real)) <= 3
     assert np.max(np.abs(im - ref.imag)) <= 3
+
+
+def _scaled(x, scale_bits, s):
+    x = (x + 1) >> 1 if (scale_bits >> s) & 1 else x
+    return max(-(1 << 17), min((1 << 17) - 1, x))
+
+
+def _rotate(x, e, length):
+    if e == 0:
+        return x
+    c, s = twiddle(e, length)
+    re = (x[0] * c - x[1] * s + (1 << 14)) >> 15
+    im = (x[0] * s + x[1] * c + (1 << 14)) >> 15
+    return (max(-(1 << 17), min((1 << 17) - 1, re)), max(-(1 << 17), min((1 << 17) - 1, im)))
+
+
+def _butterfly(u, v, scale_bits, s):
+    top = tuple(_scaled(p + q, scale_bits, s) for p, q in zip(u, v))
+    bottom = tuple(_scaled(p - q, scale_bits, s) for p, q in zip(u, v))
+    return top, bottom
+
+
+def _radix4(block, scale_bits, s):
+    """One radix-2^2 pair on a block, then the same on its four quarters."""
+    m = len(block)
+    if m == 1:
+        return block
+    quarter = m // 4
+    out = list(block)
+    for k in range(quarter):
+        x0, x1, x2, x3 = (block[k + q * quarter] for q in range(4))
+        x0, x2 = _butterfly(x0, x2, scale_bits, s)
+        x1, x3 = _butterfly(x1, x3, scale_bits, s)
+        x3 = (x3[1], max(-(1 << 17), min((1 << 17) - 1, -x3[0])))
+        x0, x1 = _butterfly(x0, x1, scale_bits, s + 1)
+        x2, x3 = _butterfly(x2, x3, scale_bits, s + 1)
+        for q, x in enumerate((x0, x1, x2, x3)):
+            out[k + q * quarter] = _rotate(x, k * (0, 2, 1, 3)[q], m)
+    result = []
+    for q in range(4):
+        result += _radix4(out[q * quarter:(q + 1) * quarter], scale_bits, s + 2)
+    return result
+
+
+def _reference_fft(a_re, a_im, scale_bits):
+    """Section 7.3 written as a lone radix-2 stage and nested radix-2^2 pairs."""
+    n = len(a_re)
+    a = [(int(r), int(i)) for r, i in zip(a_re, a_im)]
+    if (n.bit_length() - 1) % 2 == 0:
+        return _radix4(a, scale_bits, 0)
+    half = n // 2
+    top, bottom = [], []
+    for j in range(half):
+        u, v = _butterfly(a[j], a[j + half], scale_bits, 0)
+        top.append(u)
+        bottom.append(_rotate(v, j, n))
+    return _radix4(top, scale_bits, 1) + _radix4(bottom, scale_bits, 1)
+
+
+@pytest.mark.parametrize("n_fft", [32, 64, 128, 256, 512])
+@pytest.mark.parametrize("scale_bits", [0x1FF, 0x0F3, 0x000])
+def test_fft_stage_order_against_nested_reference(n_fft, scale_bits):
+    """Lone stage first, then radix-2^2 pairs, bit for bit, in bit-reversed order."""
+    rng = np.random.default_rng(RNG_SEED + n_fft + scale_bits)
+    limit = 1 << 17 if scale_bits else 1 << 8
+    a_re = rng.integers(-limit, limit, size=(3, n_fft))
+    a_im = rng.integers(-limit, limit, size=(3, n_fft))
+    re, im = butterflies(a_re, a_im, scale_bits)
+    for row in range(3):
+        want = _reference_fft(a_re[row], a_im[row], scale_bits)
+        assert [(int(x), int(y)) for x, y in zip(re[row], im[row])] == want
+
+
+@pytest.mark.parametrize("table", [512, 256])
+def test_twiddle_tables_cover_every_rotation(table):
+    """The W_512 (range) and W_256 (Doppler) tables give the C and S of every W_M^e used."""
+    entries = 3 * table // 4
+    for m in (4, 8, 16, 32, 64, 128, 256, 512):
+        if m > table:
+            continue
+        used = {k * beta for k in range(m // 4) for beta in (0, 2, 1, 3)}
+        if (m.bit_length() - 1) % 2 and m >= 32:
+            used |= set(range(m // 2))
+        for e in used:
+            index = e * table // m
+            assert index < entries
+            assert twiddle(e, m) == twiddle(index, table), (m, e)
 
 
 def test_fft_saturation_counted():
