@@ -131,11 +131,15 @@ ACC_STEP = 825
 AGE_SHIFT = 20
 AGE_MAX = 65_535
 REF_MAX = 32_767
+GATE_MAX = 65_535
+MOUNT_X_MIN = 256
+YAW_MAX = (1 << 23) - 1
 HYPOTHESES = 64
 LFSR_TAPS = 0x8020_0003
 
 H_SRC_RADAR = 1 << 5
 H_YAW_HELD = 1 << 6
+H_YAW_RADAR = 1 << 7
 H_FIT_VALID = 1 << 8
 H_DISAGREE = 1 << 9
 H_JUMP = 1 << 10
@@ -188,6 +192,7 @@ class FitResult:
     near: list = field(default_factory=list)
     first: object = None           # first refit pass
     second: object = None          # second refit pass
+    yaw: int = None                # radar yaw rate, None when it does not exist
 
 
 @dataclass
@@ -302,7 +307,7 @@ def clamp_q8(v):
 def radar_fit(entries, seq, reference=None, gate=0):
     """Sections 9.5.3 to 9.5.5: hypotheses, consensus and two refit passes.
 
-    reference: (r_x, r_y) in Q8.8 m/s with fresh CAN, otherwise None; gate: EGO_GATE.
+    reference: (r_x, r_y) in Q8.8 m/s, or None; gate: G_R in Q8.8 m/s.
     """
     m = len(entries)
     result = FitResult(entries=m, counts=[0] * HYPOTHESES, near=[False] * HYPOTHESES)
@@ -341,13 +346,19 @@ def radar_fit(entries, seq, reference=None, gate=0):
         result.near[j] = (reference is None
                           or abs(u_x - reference[0]) + abs(u_y - reference[1]) <= gate)
 
-    # best overall, and best near the reference when its count allows a valid refit
+    # reference when it holds enough inliers, then best near it, then best overall
     counts = result.counts
+
+    def enough(n):
+        return n >= MIN_INLIERS and 4 * n >= m
+
     best = counts.index(max(counts))
     near = [j for j in range(HYPOTHESES) if result.near[j]]
-    if near:
+    if reference is not None and enough(counts[0]):
+        best = 0
+    elif near:
         best_near = max(near, key=lambda j: (counts[j], -j))
-        if counts[best_near] >= MIN_INLIERS and 4 * counts[best_near] >= m:
+        if enough(counts[best_near]):
             best = best_near
     if counts[best] == 0:
         return result
@@ -368,11 +379,31 @@ def radar_fit(entries, seq, reference=None, gate=0):
     return result
 
 
-def jump_gate(t_last, t_prev):
+def age_units(t_last, t_prev):
+    """n of section 9.5.1: age of the kept result in units of 2^AGE_SHIFT ns."""
     t_last &= (1 << 64) - 1
     t_prev &= (1 << 64) - 1
     age = t_last - t_prev if t_prev <= t_last else 0
-    return JUMP_GATE + ACC_STEP * min(age >> AGE_SHIFT, AGE_MAX)
+    return min(age >> AGE_SHIFT, AGE_MAX)
+
+
+def jump_gate(t_last, t_prev):
+    return JUMP_GATE + ACC_STEP * age_units(t_last, t_prev)
+
+
+def reference_gate(ego_gate, t_last, t_prev):
+    """G_R of the kept result as the reference (Q8.8 m/s)."""
+    return min(GATE_MAX, ego_gate + ((ACC_STEP * age_units(t_last, t_prev)) >> 8))
+
+
+def radar_yaw(cfg, v_x, v_y):
+    """Section 9.5.7: yaw rate (Q8.16 rad/s) from the fit velocity, None without one."""
+    if abs(cfg.mount_x) < MOUNT_X_MIN:
+        return None
+    _, y_y, _ = cordic_rot(16 * v_x, 16 * v_y, 256 * cfg.mount_yaw, 20)
+    u_y = int(sat(comp(y_y, 22), 24))
+    mag = min(YAW_MAX, (256 * abs(u_y)) // abs(cfg.mount_x))
+    return -mag if (u_y < 0) != (cfg.mount_x < 0) else mag
 
 
 def ego(cfg, can, t_last, detections=(), seq=0, previous=None):
@@ -382,33 +413,49 @@ def ego(cfg, can, t_last, detections=(), seq=0, previous=None):
     speed_fresh = fresh(can["speed_ts"], t_last, cfg.can_max_age)
     yaw_fresh = fresh(can["yaw_ts"], t_last, cfg.can_max_age)
     can_ok = speed_fresh and yaw_fresh
-    prev_ok = previous is not None and fresh(previous.time, t_last, cfg.can_max_age)
+    kept = previous is not None
+    prev_ok = kept and fresh(previous.time, t_last, cfg.can_max_age)
 
+    # prediction for the unwrap, reference and gate for the consensus
     if can_ok:
         prediction = (vx_can, vy_can)
-        reference = (clamp_q8(vx_can), clamp_q8(vy_can))
     elif prev_ok:
         prediction = (previous.vx, previous.vy)
-        reference = None
     else:
         prediction = None
-        reference = None
-    fit = radar_fit(fit_list(cfg, list(detections), prediction), seq, reference, cfg.ego_gate)
+    if can_ok:
+        ref_v, gate = (vx_can, vy_can), cfg.ego_gate
+    elif kept:
+        ref_v, gate = (previous.vx, previous.vy), reference_gate(cfg.ego_gate, t_last, previous.time)
+    else:
+        ref_v, gate = None, None
+    reference = (clamp_q8(ref_v[0]), clamp_q8(ref_v[1])) if ref_v is not None else None
+    fit = radar_fit(fit_list(cfg, list(detections), prediction), seq, reference, gate or 0)
+    if fit.valid:
+        fit.yaw = radar_yaw(cfg, fit.vx, fit.vy)
 
+    # fusion and gates
     v_x, v_y = (fit.vx, fit.vy) if fit.valid else (vx_can, vy_can)
-    disagree = fit.valid and can_ok and abs(fit.vx - vx_can) + abs(fit.vy - vy_can) > 256 * cfg.ego_gate
-    jump = (not can_ok and previous is not None
+    disagree = (fit.valid and ref_v is not None
+                and abs(fit.vx - ref_v[0]) + abs(fit.vy - ref_v[1]) > 256 * gate)
+    jump = (not can_ok and kept
             and abs(v_x - previous.vx) + abs(v_y - previous.vy) > jump_gate(t_last, previous.time))
     good = (fit.valid or can_ok) and not disagree and not jump
     speed, heading = speed_heading(v_x, v_y)
     in_range = SPEED_MIN <= speed <= SPEED_MAX
+
+    # yaw rate: CAN, then radar, then held
+    yaw_radar = not yaw_fresh and fit.yaw is not None
+    yaw_held = not yaw_fresh and fit.yaw is None
+    yaw = omega if yaw_fresh else (fit.yaw if yaw_radar else 0)
+
     health = ((H_GOOD * good) | (H_IN_RANGE * in_range) | (H_SPEED_FRESH * speed_fresh)
               | (H_YAW_FRESH * yaw_fresh) | (H_SRC_CAN * (not fit.valid)) | (H_SRC_RADAR * fit.valid)
-              | (H_YAW_HELD * (not yaw_fresh))
+              | (H_YAW_HELD * yaw_held) | (H_YAW_RADAR * yaw_radar)
               | (H_FIT_VALID * fit.valid) | (H_DISAGREE * disagree) | (H_JUMP * jump)
               | (H_PRED_CAN * can_ok) | (H_PRED_PREV * (not can_ok and prev_ok))
               | (min(7, fit.inliers >> 4) << H_INLIERS_LSB))
-    return EgoResult(v_x, v_y, speed, heading, health, good, in_range, omega if yaw_fresh else 0, fit)
+    return EgoResult(v_x, v_y, speed, heading, health, good, in_range, yaw, fit)
 
 
 def next_previous(result, t_last, previous):
@@ -588,6 +635,18 @@ def image_bytes(image):
 # =============================================================================
 # Grid (sections 9.13, 9.14)
 # =============================================================================
+def pose_tau(t_last, t_prev):
+    """τ of section 9.13 (Q0.24 s) between two frame times."""
+    dt = t_last - t_prev
+    dt = 0 if dt < 0 else min(dt, (1 << 30) - 1)
+    return int(rnd(dt * 18014399, 30))
+
+
+def pose_turn(yaw, tau):
+    """Δφ of section 9.13 (24-bit angle) for a yaw rate held over τ."""
+    return int(rnd(int(rnd(yaw * tau, 16)) * 2670177, 24))
+
+
 class Grid:
     """Grid pose and storage across frames."""
 
@@ -613,12 +672,10 @@ class Grid:
             old_wx, old_wy = self.origin()
         else:
             old_wx, old_wy = self.origin()
-            dt = t_last - self.t_prev
-            dt = 0 if dt < 0 else min(dt, (1 << 30) - 1)
-            tau = int(rnd(dt * 18014399, 30))
+            tau = pose_tau(t_last, self.t_prev)
             if ego_result.good:
                 dist = int(rnd(5 * ego_result.speed * tau, 24))
-                dphi = int(rnd(int(rnd(ego_result.yaw * tau, 16)) * 2670177, 24))
+                dphi = pose_turn(ego_result.yaw, tau)
             else:
                 dist = 0
                 dphi = 0

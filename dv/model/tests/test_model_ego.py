@@ -244,3 +244,113 @@ def test_stale_yaw_held():
     can["yaw_ts"] = 0
     res = pass2.ego(cfg, can, 1500, [], seq=0)
     assert res.yaw == 0 and res.health & pass2.H_YAW_HELD
+
+
+def test_reference_refitted_when_enough():
+    """Hypothesis 0 is refitted whenever its count is enough, ahead of any near hypothesis."""
+    rng = np.random.default_rng(RNG_SEED + 8)
+    cfg = Config(n_s=512, n_l=256, n_tx=3, mount_yaw=0, ego_gate=0x80)
+    for seq in range(10):
+        dets = jam_detections(rng, cfg, 10.0, 3.0)
+        vx_c, vy_c, _ = pass2.can_velocity(cfg, can_of(10.0))
+        entries = pass2.fit_list(cfg, dets, (vx_c, vy_c))
+        ref = (pass2.clamp_q8(vx_c), pass2.clamp_q8(vy_c))
+        fit = pass2.radar_fit(entries, seq, ref, cfg.ego_gate)
+        n_0 = fit.counts[0]
+        if n_0 >= 16 and 4 * n_0 >= len(entries):
+            assert fit.best == 0
+        assert fit.valid and abs(fit.vx / 65536 - 10.0) < 0.3
+
+
+def test_reference_gate_grows_with_age():
+    assert pass2.reference_gate(0x80, 1000, 1000) == 0x80
+    assert pass2.reference_gate(0x80, (40 << 20) + 3, 0) == 0x80 + ((825 * 40) >> 8)
+    assert pass2.reference_gate(0x80, 10, 20) == 0x80
+    assert pass2.reference_gate(0xFF00, 1 << 62, 0) == 65_535
+
+
+@pytest.mark.parametrize("age_ms", [50, 400, 3000])
+def test_stale_can_consensus_held_to_kept_result(age_ms):
+    """With stale CAN a jam of 62 % movers loses to the band around the last good result."""
+    rng = np.random.default_rng(RNG_SEED + 9 + age_ms)
+    cfg = Config(n_s=512, n_l=256, n_tx=3, mount_yaw=0, ego_gate=0x80)
+    t = 10_000_000_000
+    previous = pass2.Previous(10 << 16, 0, t - age_ms * 1_000_000)
+    stale = can_of(3.0, ts=t + 1)
+    for seq in range(10):
+        dets = jam_detections(rng, cfg, 10.0, 4.0)
+        res = pass2.ego(cfg, stale, t, dets, seq=seq, previous=previous)
+        assert res.fit.best == 0, res.fit.counts
+        assert res.good and res.health & pass2.H_FIT_VALID
+        assert bool(res.health & pass2.H_PRED_PREV) == (age_ms * 1_000_000 <= cfg.can_max_age)
+        assert abs(res.vx / 65536 - 10.0) < 0.3 and abs(res.vy / 65536) < 0.3
+
+
+def test_stale_can_fit_beyond_widened_gate_not_good():
+    """A fit that left the last good result by more than G_R is flagged and not good."""
+    rng = np.random.default_rng(RNG_SEED + 10)
+    cfg = Config(n_s=512, n_l=256, n_tx=3, mount_yaw=0, ego_gate=0x80)
+    t = 10_000_000_000
+    stale = can_of(3.0, ts=t + 1)
+    dets = fit_frame(rng, cfg, 11.5, 0.0)
+    for age_ms, good in ((50, False), (1000, True)):
+        previous = pass2.Previous(10 << 16, 0, t - age_ms * 1_000_000)
+        gate = pass2.reference_gate(cfg.ego_gate, t, previous.time)
+        res = pass2.ego(cfg, stale, t, dets, seq=5, previous=previous)
+        assert res.fit.valid
+        beyond = abs(res.fit.vx - previous.vx) + abs(res.fit.vy - previous.vy) > 256 * gate
+        assert beyond == (not good) and bool(res.health & pass2.H_DISAGREE) == beyond
+        assert res.good == good
+
+
+def test_radar_yaw_rate_while_can_yaw_stale():
+    rng = np.random.default_rng(RNG_SEED + 11)
+    t = 10_000_000_000
+    for mount_x, mount_yaw, omega in ((922, 8192, 0.2), (922, 8192, -0.3), (-700, 57344, 0.25)):
+        cfg = Config(n_s=512, n_l=256, n_tx=3, mount_x=mount_x, mount_y=205, mount_yaw=mount_yaw)
+        mx, my = mount_x / 256, 205 / 256
+        g = mount_yaw * 2 * math.pi / 65536
+        ux, uy = 12.0 - omega * my, omega * mx
+        vx, vy = ux * math.cos(g) + uy * math.sin(g), -ux * math.sin(g) + uy * math.cos(g)
+        dets = fit_frame(rng, cfg, vx, vy)
+        can = can_of(12.0, yaw=omega, ts=t)
+        can["yaw_ts"] = t + 1
+        res = pass2.ego(cfg, can, t, dets, seq=2)
+        assert res.fit.valid and res.health & pass2.H_YAW_RADAR and not res.health & pass2.H_YAW_HELD
+        assert res.yaw == res.fit.yaw == pass2.radar_yaw(cfg, res.fit.vx, res.fit.vy)
+        assert abs(res.yaw / 65536 - omega) < 0.05
+    # no radar yaw rate with the mount within 1 m of the reference point
+    cfg = Config(n_s=512, n_l=256, n_tx=3, mount_x=255, mount_y=205, mount_yaw=8192)
+    res = pass2.ego(cfg, can, t, fit_frame(rng, cfg, 8.0, -8.0), seq=2)
+    assert res.fit.valid and res.fit.yaw is None and res.yaw == 0
+    assert res.health & pass2.H_YAW_HELD and not res.health & pass2.H_YAW_RADAR
+    # with fresh CAN yaw both bits are clear and the CAN yaw rate is used
+    can["yaw_ts"] = t
+    res = pass2.ego(cfg, can, t, fit_frame(rng, cfg, 8.0, -8.0), seq=2)
+    assert not res.health & (pass2.H_YAW_HELD | pass2.H_YAW_RADAR) and res.yaw == can["yaw"]
+
+
+@pytest.mark.parametrize("seed", [1, 2, 3])
+def test_turn_heading_bound(seed):
+    """Section 9.5.7 turn: grid heading within 0.5 degrees of the true turn at every frame."""
+    from dv.units.ego import ego_scene
+    rng = np.random.default_rng(seed)
+    cfg = Config(n_s=512, n_l=256, n_tx=3, mount_x=922, mount_y=205, mount_yaw=8192)
+    cfg.log2_nd = 8
+    speed, omega = 14.0, 0.2
+    t0 = 10_000_000_000
+    previous = None
+    phi = 256 * cfg.mount_yaw
+    for k in range(23):
+        t = t0 + k * 50_000_000
+        dets, _ = ego_scene.frame(rng, cfg, speed, omega, 60)
+        can = ego_scene.can_values(speed, omega, t, yaw_age=0 if k < 3 else 200_000_000)
+        res = pass2.ego(cfg, can, t, dets, seq=k, previous=previous)
+        previous = pass2.next_previous(res, t, previous)
+        if k and res.good:
+            phi = (phi + pass2.pose_turn(res.yaw, pass2.pose_tau(t, t - 50_000_000))) % (1 << 24)
+        truth = cfg.mount_yaw * 360 / 65536 + math.degrees(omega * k * 0.05)
+        error = (phi * 360 / (1 << 24) - truth + 180) % 360 - 180
+        assert abs(error) <= 0.5, (k, error, hex(res.health))
+        if k >= 3:
+            assert res.health & pass2.H_YAW_RADAR

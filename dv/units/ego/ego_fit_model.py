@@ -23,6 +23,9 @@ JUMP_GATE = 131_072
 ACC_STEP = 825
 AGE_SHIFT = 20
 AGE_MAX = 65_535
+GATE_MAX = 65_535
+MOUNT_X_MIN = 256
+YAW_MAX = (1 << 23) - 1
 LFSR_TAPS = 0x80200003
 
 H_GOOD = 1 << 0
@@ -32,6 +35,7 @@ H_YAW_FRESH = 1 << 3
 H_SRC_CAN = 1 << 4
 H_SRC_RADAR = 1 << 5
 H_YAW_HELD = 1 << 6
+H_YAW_RADAR = 1 << 7
 H_FIT_VALID = 1 << 8
 H_DISAGREE = 1 << 9
 H_JUMP = 1 << 10
@@ -190,6 +194,7 @@ class Fit:
     counts: list = None
     near: list = None
     passes: list = None        # (K, solvable, vx, vy) of each refit pass run
+    yaw: int = None            # radar yaw rate (Q8.16 rad/s) when it exists
 
 
 def least_squares(c, s, w, mask):
@@ -219,7 +224,7 @@ def least_squares(c, s, w, mask):
 
 
 def radar_fit(c, s, w, seq, ref=None, gate=0):
-    """Consensus and two refits; ref is the CAN reference (Q8.8) with fresh CAN."""
+    """Consensus and two refits; ref is the reference velocity (Q8.8) and gate its G_R."""
     m = len(c)
     lfsr = Lfsr(seq)
     counts = []
@@ -243,7 +248,9 @@ def radar_fit(c, s, w, seq, ref=None, gate=0):
     top = max(counts) if counts else 0
     best = counts.index(top) if counts else -1
     near_counts = [n for n, g in zip(counts, near) if g]
-    if near_counts:
+    if ref is not None and m >= 2 and counts[0] >= MIN_INLIERS and 4 * counts[0] >= m:
+        best, top = 0, counts[0]
+    elif near_counts:
         top_near = max(near_counts)
         best_near = next(j for j in range(HYPOTHESES) if near[j] and counts[j] == top_near)
         if top_near >= MIN_INLIERS and 4 * top_near >= m:
@@ -282,6 +289,23 @@ def can_velocity(cfg, can):
                            vy=int(sat(pass2.comp(y_r, 22), 24)), yaw=omega)
 
 
+def radar_yaw(cfg, vx, vy):
+    """Yaw rate from the lateral fit velocity of the mount point, no side slip (section 9.5.7)."""
+    if abs(cfg.mount_x) < MOUNT_X_MIN:
+        return None
+    _, y_veh, _ = pass2.cordic_rot(16 * vx, 16 * vy, 256 * cfg.mount_yaw, 20)
+    lateral = int(sat(pass2.comp(y_veh, 22), 24))
+    mag = min(YAW_MAX, (abs(lateral) << 8) // abs(cfg.mount_x))
+    return mag if (lateral >= 0) == (cfg.mount_x >= 0) or mag == 0 else -mag
+
+
+def age_count(t_last, t_prev):
+    t_last &= 2 ** 64 - 1
+    t_prev &= 2 ** 64 - 1
+    age = t_last - t_prev if t_prev <= t_last else 0
+    return min(age >> AGE_SHIFT, AGE_MAX)
+
+
 class EgoModel:
     """The ego stage across frames; it keeps the last good result."""
 
@@ -306,24 +330,41 @@ class EgoModel:
             pred = (int(rnd(self.prev["vx"], 6)), int(rnd(self.prev["vy"], 6)))
         else:
             pred = None
-        ref = (q8_clamped(can_res.vx), q8_clamped(can_res.vy)) if can_ok else None
+        # reference: CAN when fresh, else the kept result with its gate widened by age
+        if can_ok:
+            ref_v, gate = (can_res.vx, can_res.vy), cfg.ego_gate
+        elif self.prev is not None:
+            count = age_count(t_last, self.prev["t"])
+            ref_v = (self.prev["vx"], self.prev["vy"])
+            gate = min(GATE_MAX, cfg.ego_gate + ((ACC_STEP * count) >> 8))
+        else:
+            ref_v, gate = None, 0
+        ref = (q8_clamped(ref_v[0]), q8_clamped(ref_v[1])) if ref_v is not None else None
         prep = prepare(cfg, dets, pred)
         use = prep.usable
-        fit = radar_fit(prep.c[use], prep.s[use], prep.w[use], seq, ref, cfg.ego_gate)
+        fit = radar_fit(prep.c[use], prep.s[use], prep.w[use], seq, ref, gate)
+        if fit.valid:
+            fit.yaw = radar_yaw(cfg, fit.vx, fit.vy)
 
         if fit.valid:
             vx, vy = fit.vx, fit.vy
         else:
             vx, vy = can_res.vx, can_res.vy
-        disagree = fit.valid and can_ok and \
-            abs(fit.vx - can_res.vx) + abs(fit.vy - can_res.vy) > 256 * cfg.ego_gate
+        disagree = fit.valid and ref_v is not None and \
+            abs(fit.vx - ref_v[0]) + abs(fit.vy - ref_v[1]) > 256 * gate
         jump = False
         if self.prev is not None and not can_ok:
-            t_prev = self.prev["t"] & (2 ** 64 - 1)
-            age = (t_last & (2 ** 64 - 1)) - t_prev if t_prev <= t_last & (2 ** 64 - 1) else 0
-            gate = JUMP_GATE + ACC_STEP * min(age >> AGE_SHIFT, AGE_MAX)
-            jump = abs(vx - self.prev["vx"]) + abs(vy - self.prev["vy"]) > gate
+            jump_gate = JUMP_GATE + ACC_STEP * age_count(t_last, self.prev["t"])
+            jump = abs(vx - self.prev["vx"]) + abs(vy - self.prev["vy"]) > jump_gate
         good = (fit.valid or can_ok) and not disagree and not jump
+
+        if yaw_fresh:
+            yaw = can_res.yaw
+        elif fit.yaw is not None:
+            yaw = fit.yaw
+        else:
+            yaw = 0
+        yaw_radar = not yaw_fresh and fit.yaw is not None
 
         x_v, z_v = pass2.cordic_vec(16 * vx, 16 * vy, 20)
         speed = min((1 << 24) - 1, int(pass2.comp(x_v, 22)))
@@ -331,13 +372,12 @@ class EgoModel:
         in_range = pass2.SPEED_MIN <= speed <= pass2.SPEED_MAX
         health = (H_GOOD * good) | (H_IN_RANGE * in_range) \
             | (H_SPEED_FRESH * speed_fresh) | (H_YAW_FRESH * yaw_fresh) \
-            | (H_YAW_HELD * (not yaw_fresh)) \
+            | (H_YAW_HELD * (not yaw_fresh and not yaw_radar)) | (H_YAW_RADAR * yaw_radar) \
             | (H_SRC_RADAR if fit.valid else H_SRC_CAN) | (H_FIT_VALID * fit.valid) \
             | (H_DISAGREE * disagree) | (H_JUMP * jump) \
             | (H_PRED_CAN * can_ok) | (H_PRED_PREV * (prev_ok and not can_ok)) \
             | (min(7, fit.count >> 4) << 13)
-        result = EgoResult(vx, vy, speed, heading, health, good, in_range,
-                           can_res.yaw if yaw_fresh else 0)
+        result = EgoResult(vx, vy, speed, heading, health, good, in_range, yaw)
         if good:
             self.prev = dict(vx=vx, vy=vy, t=t_last)
         return result, SimpleNamespace(fit=fit, prep=prep, can=can_res, pred=pred)
