@@ -13,7 +13,9 @@ import math
 
 from tdbs_table_text import banner, case_table, clamp16, hex16, round_half_away, write
 
-# W_256^e for every exponent a Doppler stage can reach (e = k * beta(q) < 192)
+# W_256^e for every exponent a Doppler stage can reach. A pair of block M
+# reads W_M^e = W_256^(e * 256 / M) with e = k * beta(q) < 3 * M / 4, and
+# the lone stage of a size N reads W_N^j = W_256^(j * 256 / N) with j < N / 2.
 TWIDDLE_LENGTH = 256
 TWIDDLE_ENTRIES = 192
 

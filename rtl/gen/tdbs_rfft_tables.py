@@ -12,7 +12,8 @@ import math
 from tdbs_table_text import banner, case_table, clamp16, hex16, round_half_away, write
 
 # W_512^e for every exponent a range stage can reach. A stage pair of block
-# M uses W_M^e = W_512^(e * 512 / M) with e = k * beta(q) < 3 * M / 4.
+# M uses W_M^e = W_512^(e * 512 / M) with e = k * beta(q) < 3 * M / 4, and
+# the lone stage of a size N uses W_N^j = W_512^(j * 512 / N) with j < N / 2.
 TWIDDLE_LENGTH = 512
 TWIDDLE_ENTRIES = 384
 
