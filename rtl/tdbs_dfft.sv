@@ -37,7 +37,6 @@ module tdbs_dfft
   localparam int unsigned WORD_W = 4 * DATA_W;
   localparam int unsigned WIDE_W = DATA_W + 4;
   localparam int unsigned WIN_DEPTH = MAX_ND;
-  localparam int unsigned WIN_ADDR_W = $clog2(WIN_DEPTH);
   localparam int unsigned LAT_W = 15;
   localparam int unsigned PRE_LAT = 4;
   localparam int unsigned OUT_DEPTH = 4;
@@ -314,109 +313,26 @@ module tdbs_dfft
   // ===========================================================================
   // Doppler window table
   // ===========================================================================
-  logic                         win_read;
-  logic                         win_read_r;
-  logic        [          15:0] win_rdata      [2];
-  logic                         win_wen        [2];
-  logic        [WIN_ADDR_W-1:0] win_waddr      [2];
-  logic        [          15:0] win_wdata      [2];
-  logic                         win_ren        [2];
-  logic        [WIN_ADDR_W-1:0] win_raddr      [2];
-  logic signed [          15:0] win_coef;
-  logic signed [          15:0] win_hold_r;
+  logic               win_read;
+  logic signed [15:0] win_coef;
 
-  logic                         refresh_busy_r;
-  logic                         refresh_bank_r;
-  logic        [WIN_ADDR_W-1:0] refresh_ptr_r;
-  logic                         refresh_done_r;
-  logic                         refresh_read;
-  logic                         refresh_read_r;
-  logic        [WIN_ADDR_W-1:0] refresh_addr_r;
-  logic                         host_write;
+  assign win_read = en && state_r == ST_RUN && in_stream_r == '0;
 
-  always_comb begin
-    win_read     = en && state_r == ST_RUN && in_stream_r == '0;
-    host_write   = i_tbl_wr_valid && i_tbl_wr.sel == TBL_DWIN;
-    refresh_read = refresh_busy_r && !refresh_done_r && !(win_read && bank_r != refresh_bank_r);
-
-    for (int b = 0; b < 2; b++) begin
-      win_ren[b]   = 1'b0;
-      win_raddr[b] = in_loop_r;
-      if (win_read && bank_r == 1'(b)) begin
-        win_ren[b] = 1'b1;
-      end else if (refresh_read && refresh_bank_r != 1'(b)) begin
-        win_ren[b]   = 1'b1;
-        win_raddr[b] = refresh_ptr_r;
-      end
-
-      win_wen[b]   = 1'b0;
-      win_waddr[b] = i_tbl_wr.index[WIN_ADDR_W-1:0];
-      win_wdata[b] = i_tbl_wr.data[15:0];
-      if (refresh_read_r && refresh_bank_r == 1'(b)) begin
-        win_wen[b]   = 1'b1;
-        win_waddr[b] = refresh_addr_r;
-        win_wdata[b] = win_rdata[1-b];
-      end else if (host_write && i_tbl_wr.bank == 1'(b)) begin
-        win_wen[b] = 1'b1;
-      end
-    end
-
-    win_coef = win_read_r ? win_rdata[bank_r] : win_hold_r;
-  end
-
-  for (genvar b = 0; b < 2; b++) begin : g_window
-    tdbs_ram_1r1w #(
-        .DEPTH(WIN_DEPTH),
-        .WIDTH(16)
-    ) u_bank (
-        .i_clk  (i_clk),
-        .i_wen  (win_wen[b]),
-        .i_waddr(win_waddr[b]),
-        .i_wdata(win_wdata[b]),
-        .i_ren  (win_ren[b]),
-        .i_raddr(win_raddr[b]),
-        .o_rdata(win_rdata[b])
-    );
-  end
-
-  always_ff @(posedge i_clk) begin
-    win_hold_r <= win_coef;
-  end
-
-  // Refresh copies word by word into the named bank whenever the other
-  // bank's read port is free this cycle.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      win_read_r     <= 1'b0;
-      refresh_busy_r <= 1'b0;
-      refresh_bank_r <= 1'b0;
-      refresh_ptr_r  <= '0;
-      refresh_done_r <= 1'b0;
-      refresh_read_r <= 1'b0;
-      refresh_addr_r <= '0;
-    end else begin
-      win_read_r     <= win_read;
-      refresh_read_r <= refresh_read;
-      if (refresh_read) begin
-        refresh_addr_r <= refresh_ptr_r;
-        refresh_ptr_r  <= refresh_ptr_r + 1'b1;
-        if (&refresh_ptr_r) begin
-          refresh_done_r <= 1'b1;
-        end
-      end
-      if (i_tbl_refresh_valid) begin
-        refresh_busy_r <= 1'b1;
-        refresh_bank_r <= i_tbl_refresh_bank;
-        refresh_ptr_r  <= '0;
-        refresh_done_r <= 1'b0;
-      end else if (refresh_done_r && !refresh_read_r) begin
-        refresh_busy_r <= 1'b0;
-        refresh_done_r <= 1'b0;
-      end
-    end
-  end
-
-  assign o_tbl_refresh_busy = refresh_busy_r;
+  tdbs_dfft_window #(
+      .DEPTH(WIN_DEPTH)
+  ) u_window (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_tbl_wr_valid (i_tbl_wr_valid),
+      .i_tbl_wr       (i_tbl_wr),
+      .i_refresh_valid(i_tbl_refresh_valid),
+      .i_refresh_bank (i_tbl_refresh_bank),
+      .o_refresh_busy (o_tbl_refresh_busy),
+      .i_rd_en        (win_read),
+      .i_rd_bank      (bank_r),
+      .i_rd_index     (in_loop_r),
+      .o_coef         (win_coef)
+  );
 
   // ===========================================================================
   // Window multiply
@@ -542,90 +458,30 @@ module tdbs_dfft
   // ===========================================================================
   // Output rounding and order
   // ===========================================================================
-  lanes_t                                out_lanes;
-  logic        [             CPLX_W-1:0] out_words   [2];
-  logic        [                    2:0] out_sat;
-  logic        [                    2:0] out_sat_r;
-  logic                                  out_push;
-  logic        [              DOP_W-1:0] out_pos_r;
-  logic        [                    1:0] out_rsub_r;
-  logic        [               CH_W-1:0] out_ch_r;
-  logic        [              COL_W-1:0] out_col_r;
-  dop_smp_t                              out_smp;
-  logic                                  fifo_rst_n;
-  logic        [$clog2(OUT_DEPTH+1)-1:0] fifo_count;
-  logic signed [             WIDE_W-1:0] out_rounded;
+  logic       out_push;
+  logic [2:0] out_sat_r;
 
-  assign out_lanes = lanes_t'(stage_x[STAGES]);
-  assign out_push  = en && stage_real[STAGES];
+  assign out_push = en && stage_real[STAGES];
 
-  // sample = sat_16(rnd_2(a))
-  always_comb begin
-    out_sat     = '0;
-    out_rounded = '0;
-    for (int lane = 0; lane < 2; lane++) begin
-      for (int part = 0; part < 2; part++) begin
-        out_rounded = WIDE_W'($signed(out_lanes[lane][part])) + 22'sd2;
-        out_rounded = out_rounded >>> 2;
-        if (!(&out_rounded[WIDE_W-1:SAMPLE_W-1]) && |out_rounded[WIDE_W-1:SAMPLE_W-1]) begin
-          out_words[lane][16*part+:16] = out_rounded[WIDE_W-1] ? 16'h8000 : 16'h7FFF;
-          if (out_push) begin
-            out_sat = out_sat + 1'b1;
-          end
-        end else begin
-          out_words[lane][16*part+:16] = out_rounded[15:0];
-        end
-      end
-    end
-
-    out_smp       = '0;
-    out_smp.tag   = tag_r;
-    out_smp.col   = out_col_r;
-    out_smp.dop   = DOP_W'(bit_reverse(BIN_W'(out_pos_r), nd_log_r));
-    out_smp.rsub  = out_rsub_r;
-    out_smp.ch    = out_ch_r;
-    out_smp.first = out_pos_r == '0 && out_rsub_r == '0 && out_ch_r == '0;
-    out_smp.last  = out_pos_r == nd_mask_r && out_rsub_r == 2'd3 && out_ch_r == channels_r - 1'b1;
-    out_smp.lane  = {out_words[1], out_words[0]};
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || clear || state_r == ST_SETUP) begin
-      out_pos_r  <= '0;
-      out_rsub_r <= '0;
-      out_ch_r   <= '0;
-      out_col_r  <= '0;
-    end else if (out_push) begin
-      if (out_ch_r == channels_r - 1'b1) begin
-        out_ch_r   <= '0;
-        out_rsub_r <= out_rsub_r + 1'b1;
-        if (out_rsub_r == 2'd3) begin
-          out_pos_r <= (out_pos_r == nd_mask_r) ? '0 : out_pos_r + 1'b1;
-          if (out_pos_r == nd_mask_r) begin
-            out_col_r <= out_col_r + 1'b1;
-          end
-        end
-      end else begin
-        out_ch_r <= out_ch_r + 1'b1;
-      end
-    end
-  end
-
-  assign fifo_rst_n = i_rst_n && !clear;
-
-  tdbs_fifo #(
-      .WIDTH($bits(dop_smp_t)),
+  tdbs_dfft_out #(
       .DEPTH(OUT_DEPTH)
   ) u_out (
-      .i_clk  (i_clk),
-      .i_rst_n(fifo_rst_n),
-      .i_valid(out_push),
-      .o_ready(out_ready),
-      .i_data (out_smp),
-      .o_valid(o_dop_valid),
-      .i_ready(i_dop_ready),
-      .o_data (o_dop),
-      .o_count(fifo_count)
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_clear    (clear),
+      .i_start    (state_r == ST_SETUP),
+      .i_tag      (tag_r),
+      .i_nd_log   (nd_log_r),
+      .i_nd_mask  (nd_mask_r),
+      .i_channels (channels_r),
+      .i_push     (out_push),
+      .i_y        (stage_x[STAGES]),
+      .i_pos      (stage_pos[STAGES]),
+      .o_ready    (out_ready),
+      .o_sat      (out_sat_r),
+      .o_dop_valid(o_dop_valid),
+      .i_dop_ready(i_dop_ready),
+      .o_dop      (o_dop)
   );
 
   // Registered flush, so no input reaches the ready combinationally. A
@@ -663,11 +519,9 @@ module tdbs_dfft
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || clear || state_r == ST_SETUP) begin
-      out_sat_r   <= '0;
       sat_sum_r   <= '0;
       sat_count_r <= '0;
     end else begin
-      out_sat_r   <= out_sat;
       sat_sum_r   <= sat_sum;
       sat_count_r <= sat_total[16] ? 16'hFFFF : sat_total[15:0];
     end
@@ -712,26 +566,12 @@ module tdbs_dfft
       i_col
   ));
 
-  a_push_has_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) out_push |-> out_ready);
-
-  a_output_position :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   out_push |-> (stage_pos[STAGES] & nd_mask_r) == out_pos_r);
-
   a_drain_only_after_run :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    state_r == ST_DRAIN |-> !accept || clear);
 
-  a_refresh_no_host_collision :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   refresh_read_r |-> !(host_write && i_tbl_wr.bank == refresh_bank_r));
-
   a_sat_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_sat_valid |=> !o_sat_valid);
-
-  a_fifo_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(fifo_count) <= OUT_DEPTH);
 `endif
 
 endmodule

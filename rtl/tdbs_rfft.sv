@@ -31,8 +31,6 @@ module tdbs_rfft
 
   localparam int unsigned DATA_W = 18;
   localparam int unsigned SAT_W = 6;
-  localparam int unsigned NUM_STAGES = RFFT_STAGES;
-  localparam int unsigned PROD_W = 2 * SAMPLE_W;
   localparam int unsigned BLK_W = 3;
   localparam int unsigned COUNT_W = 16;
   localparam int unsigned QUEUE_DEPTH = 4;
@@ -41,10 +39,6 @@ module tdbs_rfft
   localparam int unsigned META_W = TAG_W + LOOP_W + TX_W + RX_W;
   localparam int unsigned TOKEN_W = $bits(tok_e) + TAG_W + LOOP_W + TX_W + 1 + BLK_W;
 
-  localparam logic [1:0] ROT_NONE = 2'd0;
-  localparam logic [1:0] ROT_MINUS_J = 2'd1;
-  localparam logic [1:0] ROT_TWIDDLE = 2'd2;
-  localparam logic [1:0] ROT_LONE = 2'd3;
   localparam logic [COUNT_W-1:0] COUNT_MAX = '1;
 
   logic core_rst_n;
@@ -58,28 +52,6 @@ module tdbs_rfft
     if (n_samples <= NS_W'(128)) return LOG2N_W'(7);
     if (n_samples <= NS_W'(256)) return LOG2N_W'(8);
     return LOG2N_W'(9);
-  endfunction
-
-  function automatic logic signed [DATA_W-1:0] window_round(input logic signed [PROD_W-1:0] product,
-                                                            output logic hit);
-    logic signed [PROD_W-13:0] rounded;
-    rounded = (PROD_W - 12)'((product + PROD_W'(1 << 12)) >>> 13);
-    hit     = 1'b1;
-    if (rounded > (PROD_W - 12)'(2 ** (DATA_W - 1) - 1)) return DATA_W'(2 ** (DATA_W - 1) - 1);
-    if (rounded < -(PROD_W - 12)'(2 ** (DATA_W - 1))) return DATA_W'(-(2 ** (DATA_W - 1)));
-    hit = 1'b0;
-    return rounded[DATA_W-1:0];
-  endfunction
-
-  function automatic logic signed [SAMPLE_W-1:0] out_round(input logic signed [DATA_W-1:0] value,
-                                                           output logic hit);
-    logic signed [DATA_W-2:0] rounded;
-    rounded = (DATA_W - 1)'(((DATA_W + 1)'(value) + (DATA_W + 1)'(2)) >>> 2);
-    hit     = 1'b1;
-    if (rounded > (DATA_W - 1)'(2 ** (SAMPLE_W - 1) - 1)) return SAMPLE_W'(2 ** (SAMPLE_W - 1) - 1);
-    if (rounded < -(DATA_W - 1)'(2 ** (SAMPLE_W - 1))) return SAMPLE_W'(-(2 ** (SAMPLE_W - 1)));
-    hit = 1'b0;
-    return rounded[SAMPLE_W-1:0];
   endfunction
 
   function automatic logic [COUNT_W-1:0] count_add(input logic [COUNT_W-1:0] count,
@@ -338,157 +310,30 @@ module tdbs_rfft
   );
 
   // ===========================================================================
-  // Window multiply
+  // Window multiply, SDF stages and output rounding
   // ===========================================================================
-  logic                       f1_valid_r;
-  logic                       f1_pad_r;
-  logic signed [SAMPLE_W-1:0] f1_re_r;
-  logic signed [SAMPLE_W-1:0] f1_im_r;
-  logic signed [SAMPLE_W-1:0] f1_w_r;
-  logic                       f2_valid_r;
-  logic                       f2_pad_r;
-  logic signed [  PROD_W-1:0] f2_re_r;
-  logic signed [  PROD_W-1:0] f2_im_r;
-  logic                       f3_valid_r;
-  logic signed [  DATA_W-1:0] f3_re_r;
-  logic signed [  DATA_W-1:0] f3_im_r;
-  logic        [   SAT_W-1:0] f3_sat_r;
+  logic              fin_valid_r;
+  logic [CPLX_W-1:0] fin_sample_r;
+  logic [ SAT_W-1:0] fin_sat_r;
 
-  logic signed [  DATA_W-1:0] win_re;
-  logic signed [  DATA_W-1:0] win_im;
-  logic                       win_hit_re;
-  logic                       win_hit_im;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_soft_reset) begin
-      f1_valid_r <= 1'b0;
-      f2_valid_r <= 1'b0;
-      f3_valid_r <= 1'b0;
-    end else if (tick) begin
-      f1_valid_r <= f0_valid_r;
-      f2_valid_r <= f1_valid_r;
-      f3_valid_r <= f2_valid_r;
-    end
-  end
-
-  always_comb begin
-    win_re = window_round(f2_re_r, win_hit_re);
-    win_im = window_round(f2_im_r, win_hit_im);
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (tick) begin
-      f1_pad_r <= f0_pad_r;
-      f1_re_r  <= f0_x_r[SAMPLE_W-1:0];
-      f1_im_r  <= f0_x_r[CPLX_W-1:SAMPLE_W];
-      f1_w_r   <= win_data;
-      f2_pad_r <= f1_pad_r;
-      f2_re_r  <= f1_re_r * f1_w_r;
-      f2_im_r  <= f1_im_r * f1_w_r;
-      if (f2_pad_r) begin
-        f3_re_r  <= '0;
-        f3_im_r  <= '0;
-        f3_sat_r <= '0;
-      end else begin
-        f3_re_r  <= win_re;
-        f3_im_r  <= win_im;
-        f3_sat_r <= SAT_W'(win_hit_re) + SAT_W'(win_hit_im);
-      end
-    end
-  end
-
-  // ===========================================================================
-  // SDF stages
-  // ===========================================================================
-  logic                     stage_valid [NUM_STAGES+1];
-  logic signed [DATA_W-1:0] stage_re    [NUM_STAGES+1];
-  logic signed [DATA_W-1:0] stage_im    [NUM_STAGES+1];
-  logic        [ SAT_W-1:0] stage_sat   [NUM_STAGES+1];
-  logic                     stage_clear;
-
-  assign stage_valid[0] = f3_valid_r;
-  assign stage_re[0]    = f3_re_r;
-  assign stage_im[0]    = f3_im_r;
-  assign stage_sat[0]   = f3_sat_r;
-  assign stage_clear    = load_cfg;
-
-  for (genvar i = 0; i < NUM_STAGES; i++) begin : g_stage
-    // Stage s of the transform runs in hardware stage i = s + 9 - n. Odd
-    // hardware stages open a pair at every size, so only the first stage
-    // switches between the lone rotation and the pair twiddle.
-    logic       bypass;
-    logic       scale;
-    logic [1:0] rotate;
-    int         s;
-
-    always_comb begin
-      s      = i - (NUM_STAGES - int'(sdf_log2_r));
-      bypass = s < 0;
-      scale  = bypass ? 1'b0 : sdf_scale_r[s[3:0]];
-      if (bypass || i == NUM_STAGES - 1) begin
-        rotate = ROT_NONE;
-      end else if (i % 2 == 1) begin
-        rotate = ROT_MINUS_J;
-      end else if (s == 0) begin
-        rotate = ROT_LONE;
-      end else begin
-        rotate = ROT_TWIDDLE;
-      end
-    end
-
-    tdbs_rfft_stage #(
-        .STAGE (i),
-        .DATA_W(DATA_W),
-        .SAT_W (SAT_W)
-    ) u_stage (
-        .i_clk   (i_clk),
-        .i_rst_n (core_rst_n),
-        .i_tick  (tick),
-        .i_clear (stage_clear),
-        .i_bypass(bypass),
-        .i_scale (scale),
-        .i_rotate(rotate),
-        .i_valid (stage_valid[i]),
-        .i_re    (stage_re[i]),
-        .i_im    (stage_im[i]),
-        .i_sat   (stage_sat[i]),
-        .o_valid (stage_valid[i+1]),
-        .o_re    (stage_re[i+1]),
-        .o_im    (stage_im[i+1]),
-        .o_sat   (stage_sat[i+1])
-    );
-  end
-
-  // ===========================================================================
-  // Output rounding
-  // ===========================================================================
-  logic                       fin_valid_r;
-  logic        [  CPLX_W-1:0] fin_sample_r;
-  logic        [   SAT_W-1:0] fin_sat_r;
-  logic signed [SAMPLE_W-1:0] fin_re;
-  logic signed [SAMPLE_W-1:0] fin_im;
-  logic                       fin_hit_re;
-  logic                       fin_hit_im;
-
-  always_comb begin
-    fin_re = out_round(stage_re[NUM_STAGES], fin_hit_re);
-    fin_im = out_round(stage_im[NUM_STAGES], fin_hit_im);
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_soft_reset) begin
-      fin_valid_r <= 1'b0;
-    end else if (tick) begin
-      fin_valid_r <= stage_valid[NUM_STAGES];
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (tick) begin
-      fin_sample_r <= {fin_im, fin_re};
-      fin_sat_r    <= SAT_W'(stage_sat[NUM_STAGES] + SAT_W'(fin_hit_re) + SAT_W'(fin_hit_im));
-    end
-  end
+  tdbs_rfft_path #(
+      .DATA_W(DATA_W),
+      .SAT_W (SAT_W)
+  ) u_path (
+      .i_clk   (i_clk),
+      .i_rst_n (core_rst_n),
+      .i_tick  (tick),
+      .i_clear (load_cfg),
+      .i_log2  (sdf_log2_r),
+      .i_scale (sdf_scale_r),
+      .i_valid (f0_valid_r),
+      .i_pad   (f0_pad_r),
+      .i_x     (f0_x_r),
+      .i_window(win_data),
+      .o_valid (fin_valid_r),
+      .o_sample(fin_sample_r),
+      .o_sat   (fin_sat_r)
+  );
 
   // ===========================================================================
   // Block descriptors

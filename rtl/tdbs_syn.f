@@ -53,8 +53,10 @@ rtl/tdbs_dbsm_asin_lut.sv
 rtl/tdbs_dbsm_trig_rom.sv
 rtl/tdbs_dbsm_unwrap.sv
 rtl/tdbs_dfft.sv
+rtl/tdbs_dfft_out.sv
 rtl/tdbs_dfft_stage.sv
 rtl/tdbs_dfft_twiddle_rom.sv
+rtl/tdbs_dfft_window.sv
 rtl/tdbs_dma.sv
 rtl/tdbs_dma_age.sv
 rtl/tdbs_dma_out.sv
@@ -80,6 +82,7 @@ rtl/tdbs_itfm.sv
 rtl/tdbs_itfm_taper.sv
 rtl/tdbs_itfm_track.sv
 rtl/tdbs_rfft.sv
+rtl/tdbs_rfft_path.sv
 rtl/tdbs_rfft_stage.sv
 rtl/tdbs_rfft_twiddle_rom.sv
 rtl/tdbs_rfft_window.sv

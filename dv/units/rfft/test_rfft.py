@@ -446,7 +446,7 @@ async def test_soft_reset(dut):
 ROOT = Path(__file__).resolve().parents[3]
 BUILD = ROOT / "build" / "acq" / "rfft"
 RTL = ["rtl/tdbs_rfft_twiddle_rom.sv", "rtl/tdbs_rfft_stage.sv", "rtl/tdbs_rfft_window.sv",
-       "rtl/tdbs_rfft.sv"]
+       "rtl/tdbs_rfft_path.sv", "rtl/tdbs_rfft.sv"]
 SEED = 7301
 
 
