@@ -23,19 +23,11 @@ itfm → rfft            smp_t         Per closed chirp: RX 0 to 3 in turn, samp
                                      MISSING runs are expanded to one token a position. MISSING and
                                      FRAME_END tokens pass in order; FRAME_END carries the frame's
                                      interference burst count in ``sample[15:0]``.
-                                     rfft's ready is a register. In the first cycle of a soft reset
-                                     it keeps its earlier value, and it is high from the second cycle
-                                     of the soft reset to the first cycle after it. A sample transferred
-                                     in any of these cycles is discarded.
 rfft → cube            rbin_t        Per RX: the N_r bins in bit-reversed order, ``bin`` holding the
                                      natural bin number, ``last`` on the RX's final bin. Tokens pass in
                                      order.
 cube → dfft            col_smp_t     Section 8.1 order; ``first``/``last`` mark a column's first and last
                                      sample.
-                                     dfft's ready is a register. In the first cycle of a pass-1 flush or
-                                     soft reset it keeps its earlier value, and it is high from the
-                                     second cycle of the flush to the first cycle after it. A sample
-                                     transferred in any of these cycles is discarded.
 dfft → cfar, dbf       dop_smp_t     Bit-reversed Doppler position, then range offset, then channel;
                                      ``dop`` holds the natural bin, ``col`` the column, and
                                      ``first``/``last`` mark a column's first and last sample. Both
@@ -83,15 +75,17 @@ ctx[tag]                      Valid from the frame start until the frame's recor
                               to the host. Units look sizes, addresses and banks up by tag.
 ingest frame_start            A chirp start began a frame; ctl's ``start_ok`` and
                               ``start_tag`` of that cycle say whether it acquires and under
-                              which tag. The pulse follows the chirp-start beat by one
-                              cycle, so ctl takes T_START from the cycle before it.
+                              which tag. The pulse comes from a register two cycles after
+                              the chirp-start beat. ctl's time input is delayed by one
+                              cycle, so it takes T_START from the beat's cycle.
 ingest frame_end              The acquiring frame ended; carries its counters and the
                               MISSING decision. Not reported for a frame dropped at its
                               start.
 ingest overflow               A beat could not be stored; ingest has dropped the frame.
 ctl acq_drop                  Drop the acquiring frame now (DESC_ERROR). A one-cycle pulse
                               that applies to the frame acquiring before any frame start in
-                              the same cycle.
+                              the same cycle. Ingest ignores it in a frame_start cycle,
+                              because that frame has already ended there.
 rfft sat, dfft sat            Per-frame saturation counts, saturating at 65,535, at the
                               frame's last output (rfft: the cycle after its FRAME_END is
                               transferred; dfft: after the frame's last Doppler sample).
@@ -134,3 +128,30 @@ tbl_wr, tbl_refresh           Table word write into a bank; copy the other bank 
                               the calibration table). A flush or soft reset does not stop a
                               refresh; only a hardware reset does.
 ============================  ==============================================================
+
+11.4 Ports around a flush
+-------------------------
+
+No unit passes an input to an output without a register, so a flush or soft
+reset reaches a unit's ready and valid outputs one cycle after it rises. The
+table lists what these ports show in the cycles around it (cycle 0 is the
+first cycle with the flush or soft reset high).
+
+=====================================  ========================================================
+Port                                   Cycles around a flush or soft reset
+=====================================  ========================================================
+ingest ``o_axis_tready``               High in cycle 0 and low from cycle 1 until the cycle after
+                                       the soft reset falls. A beat taken in cycle 0 is
+                                       discarded. The top holds the block's ready low while
+                                       ``i_rst_n`` is low.
+ingest ``o_frame_start``               May pulse in cycle 0 for a start decided before the soft
+                                       reset. The top masks it from ctl, and ingest drops the
+                                       frame with the rest of its state.
+rfft ``o_smp_ready``                   Keeps its earlier value in cycle 0, then high from cycle 1
+                                       to the cycle after the soft reset falls. A sample taken in
+                                       any of these cycles is discarded.
+dfft ``o_col_ready``                   Keeps its earlier value in cycle 0 of a pass-1 flush or soft
+                                       reset, then high from cycle 1 to the cycle after the flush
+                                       falls. A column taken in any of these cycles is discarded.
+=====================================  ========================================================
+
