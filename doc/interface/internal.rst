@@ -147,5 +147,11 @@ ingest ``o_axis_tready``               High in cycle 0 and low from cycle 1 unti
 ingest ``o_frame_start``               May pulse in cycle 0 for a start decided before the soft
                                        reset. The top masks it from ctl, and ingest drops the
                                        frame with the rest of its state.
+rfft ``o_smp_ready``                   Keeps its earlier value in cycle 0, then high from cycle 1
+                                       to the cycle after the soft reset falls. A sample taken in
+                                       any of these cycles is discarded.
+dfft ``o_col_ready``                   Keeps its earlier value in cycle 0 of a pass-1 flush or soft
+                                       reset, then high from cycle 1 to the cycle after the flush
+                                       falls. A column taken in any of these cycles is discarded.
 =====================================  ========================================================
 
