@@ -116,8 +116,10 @@ Bit    Name          Meaning
 3      YAW_FRESH     CAN_YAW fresh
 4      SRC_CAN       The result uses the CAN velocity (the radar fit is not valid)
 5      SRC_RADAR     The result uses the radar fit
-6      YAW_HELD      CAN_YAW is stale, so the yaw rate of the result is 0
-7      reserved      0
+6      YAW_HELD      CAN_YAW is stale and there is no radar yaw rate, so the yaw
+                     rate of the result is 0
+7      YAW_RADAR     CAN_YAW is stale and the yaw rate of the result is the radar
+                     yaw rate (section 9.5.7)
 15:8   FIT           Radar-fit status (section 9.5.6)
 =====  ============  ==============================================================
 
@@ -126,10 +128,16 @@ GOOD, SPEED_RANGE is NOT IN_RANGE, and CAN_STALE is set when SPEED_FRESH or
 YAW_FRESH is 0. ``EGO_SPEED`` and ``EGO_HEADING`` are SPEED and HEADING.
 
 The ego result passed to pass 2 and the grid holds v_x, v_y (signed Q8.16),
-SPEED, HEADING, the health word, GOOD, IN_RANGE and the yaw rate. The yaw
-rate is ω when YAW_FRESH = 1 and 0 otherwise, so a stale yaw rate never
-turns the grid pose. The pose rotation is held instead, and YAW_HELD and
-CAN_STALE report it.
+SPEED, HEADING, the health word, GOOD, IN_RANGE and the yaw rate (signed
+Q8.16 rad/s). The yaw rate is taken from one of three sources:
+
+* ω of section 9.3 when YAW_FRESH = 1,
+* the radar yaw rate ω^F of section 9.5.7 when YAW_FRESH = 0 and ω^F exists
+  (YAW_RADAR = 1),
+* 0 otherwise (YAW_HELD = 1).
+
+A stale CAN yaw rate never turns the grid pose. YAW_RADAR and YAW_HELD are
+never both set, and both are 0 when YAW_FRESH = 1.
 
 9.5 Radar fit
 -------------
@@ -137,11 +145,13 @@ CAN_STALE report it.
 The radar fit estimates the sensor velocity from the frame's detections with
 64 hypotheses, each solved from a pair of detections, and two least-squares
 refits, the first on the inliers of the best hypothesis and the second on a
-narrower band around the first refit. With fresh CAN the consensus prefers
-hypotheses near the CAN velocity, so a group of movers travelling together
-(a traffic jam) cannot outvote the stationary world. The fit follows the CAN velocity of
-section 9.3, and the two are fused and gated before the vectoring. The table
-lists the constants of the fit.
+narrower band around the first refit. The consensus is held to a reference
+velocity, which is the CAN velocity when CAN is fresh and the last good
+result when it is stale, so a group of movers travelling together (a traffic
+jam) cannot outvote the stationary world. The fit is fused with the CAN
+velocity of section 9.3 and gated before the vectoring, and it also gives a
+yaw rate for use while CAN yaw is stale. The table lists the constants of
+the fit.
 
 ============  =========  ============================================================
 Constant      Value      Meaning
@@ -156,6 +166,7 @@ JUMP_GATE     131,072    Change from the previous good result allowed at age 0, 
 ACC_STEP      825        Growth of the jump gate, Q8.16 per 2^20 ns (about 12 m/s²)
 AGE_SHIFT     20         Age unit of the jump gate, 2^20 ns (about 1.05 ms)
 AGE_MAX       65,535     Largest age in units of 2^AGE_SHIFT ns
+MOUNT_X_MIN   256        Smallest |m_x| for a radar yaw rate, Q8.8 m (1 m)
 ============  =========  ============================================================
 
 9.5.1 Prediction
@@ -172,12 +183,29 @@ The predicted velocity is (v_x, v_y) of section 9.3 when C = 1, otherwise
 (v_x^P, v_y^P) when P = 1. Neither gives no prediction. With a prediction,
 vx10 and vy10 are rnd_6 of its two components.
 
-When C = 1 the consensus also uses the reference velocity (Q8.8 m/s)
+The age of the kept result and its count of age units are
 
-   r_x = clamp(rnd_8(v_x^C), −32,767, 32,767),  r_y = clamp(rnd_8(v_y^C), −32,767, 32,767)
+   a = T − T^P when T^P ≤ T, otherwise 0     (64-bit unsigned, ns)
+   n = min(a >> AGE_SHIFT, AGE_MAX)
 
-with (v_x^C, v_y^C) the CAN velocity of section 9.3. When C = 0 there is no
-reference.
+The consensus is held to a reference velocity (v_x^R, v_y^R) (Q8.16 m/s)
+within a gate G_R (Q8.8 m/s). The table gives both. A reference exists (R = 1)
+when C = 1 or H = 1.
+
+=====  =====  ====================  ================================================
+C      H      (v_x^R, v_y^R)        G_R
+=====  =====  ====================  ================================================
+1      any    (v_x^C, v_y^C)        ``EGO_GATE``
+0      1      (v_x^P, v_y^P)        min(65,535, ``EGO_GATE`` + ((ACC_STEP·n) >> 8))
+0      0      none                  none
+=====  =====  ====================  ================================================
+
+(v_x^C, v_y^C) is the CAN velocity of section 9.3. The kept result serves as
+the reference at any age, unlike the prediction, because its gate grows at
+the acceleration limit of section 9.5.6. The reference enters the consensus
+as (Q8.8 m/s)
+
+   r_x = clamp(rnd_8(v_x^R), −32,767, 32,767),  r_y = clamp(rnd_8(v_y^R), −32,767, 32,767)
 
 9.5.2 Fit list
 ~~~~~~~~~~~~~~
@@ -222,9 +250,9 @@ With a reference and M ≥ 2, hypothesis 0 is the reference itself,
 u = (r_x, r_y), and is never rejected. Its two draws are still made, so
 every other hypothesis keeps its pair. The reference keeps one hypothesis on
 the stationary band even when no drawn pair lies on it. A hypothesis that is
-not rejected is near (G_j = 1) when j = 0 or
+not rejected is near (N_j = 1) when j = 0 or
 
-   |u_x − r_x| + |u_y − r_y| ≤ ``EGO_GATE``       (Q8.8 m/s)
+   |u_x − r_x| + |u_y − r_y| ≤ G_R       (Q8.8 m/s)
 
 Without a reference every hypothesis that is not rejected is near.
 
@@ -242,16 +270,22 @@ was not made.
 
 j_A is the smallest j with the largest n_j over all 64 hypotheses, and j_G
 the smallest j with the largest n_j among the near hypotheses (j_G is
-undefined when no hypothesis is near). The best hypothesis is
+undefined when no hypothesis is near). A count n is enough when
+n ≥ MIN_INLIERS and 4·n ≥ M. The best hypothesis is
 
-   j* = j_G  when j_G is defined, n_{j_G} ≥ MIN_INLIERS and 4·n_{j_G} ≥ M
+   j* = 0    when R = 1 and n_0 is enough
+   j* = j_G  otherwise, when j_G is defined and n_{j_G} is enough
    j* = j_A  otherwise
 
-There is no best hypothesis when every n_j is 0. A traffic jam that
-outnumbers the stationary detections is passed over in this way, while the
-band near CAN still holds enough inliers for a valid refit. When it does not,
-CAN itself is in doubt, and the refit of j_A lets the disagreement gate of
-section 9.5.6 report it. Without a reference j* = j_A.
+There is no best hypothesis when every n_j is 0. The reference itself is
+refitted whenever it holds enough inliers, because the drawn hypotheses
+that score highest beside a jam are those tilted to take in the movers
+whose radial velocity crosses the stationary band, and their refit turns
+the heading. A traffic jam that outnumbers the stationary detections is
+passed over in this way. When neither the reference nor any near hypothesis
+holds enough inliers, the reference itself is in doubt, and the refit of
+j_A lets the disagreement gate of section 9.5.6 report it. Without a
+reference j* = j_A.
 
 9.5.5 Refit
 ~~~~~~~~~~~
@@ -310,23 +344,26 @@ With (v_x^C, v_y^C) the CAN velocity of section 9.3, the result velocity and
 the gates are
 
    (v_x, v_y) = (v_x^F, v_y^F) when F = 1, otherwise (v_x^C, v_y^C)
-   DISAGREE = F ∧ C ∧ (|v_x^F − v_x^C| + |v_y^F − v_y^C| > 256·EGO_GATE)
+   DISAGREE = F ∧ R ∧ (|v_x^F − v_x^R| + |v_y^F − v_y^R| > 256·G_R)
    JUMP = ¬C ∧ H ∧ (|v_x − v_x^P| + |v_y − v_y^P| > J)
    GOOD = (F ∨ C) ∧ ¬DISAGREE ∧ ¬JUMP
 
-The jump gate J grows with the age a of the kept result:
+with the reference and G_R of section 9.5.1. The jump gate J grows with the
+age of the kept result:
 
-   a = T − T^P when T^P ≤ T, otherwise 0     (64-bit unsigned, ns)
-   J = JUMP_GATE + ACC_STEP·min(a >> AGE_SHIFT, AGE_MAX)     (Q8.16 m/s)
+   J = JUMP_GATE + ACC_STEP·n     (Q8.16 m/s)
 
-J never lapses, so a radar-only result is never good when it has moved from
-the last good result by more than the acceleration limit allows for the time
-between them. With fresh CAN the jump gate does not apply, because the
-disagreement gate already holds the result to CAN. J is below 2^26.
+With stale CAN a result is good only when the fit lies within G_R of the last
+good result, so a jam that wins the consensus far from the stationary band
+is never reported good. J never lapses either, and it bounds the change
+when ``EGO_GATE`` exceeds JUMP_GATE. With fresh CAN the jump gate does not
+apply, because the disagreement gate already holds the result to CAN. J is
+below 2^26.
 
 The sum of the component differences is never below the difference of the
-two speeds, so GOOD is 0 whenever both sources are valid and their speeds
-differ by more than ``EGO_GATE``. SPEED and HEADING follow from (v_x, v_y) by
+two speeds, so with fresh CAN GOOD is 0 whenever both sources are valid and
+their speeds differ by more than ``EGO_GATE``. SPEED and HEADING follow from
+(v_x, v_y) by
 the vectoring of section 9.3, IN_RANGE is defined in section 9.4, and the
 yaw rate is given in section 9.4. A result with GOOD = 1 becomes the kept
 previous result, with T^P = T.
@@ -337,18 +374,45 @@ The table gives the FIT field, bits 15:8 of the health word.
 Bit    Name        Meaning
 =====  ==========  ===============================================================
 8      FIT_VALID   F, the radar fit is valid
-9      DISAGREE    Fit and fresh CAN differ beyond ``EGO_GATE``
+9      DISAGREE    The fit and the reference differ beyond G_R
 10     JUMP        The result differs from the previous good result beyond J
 11     PRED_CAN    The unwrap was predicted from CAN (C)
 12     PRED_PREV   The unwrap was predicted from the previous good result (¬C ∧ P)
 15:13  INLIERS     min(7, K_F >> 4)
 =====  ==========  ===============================================================
 
-9.5.7 Schedule
+9.5.7 Radar yaw rate
+~~~~~~~~~~~~~~~~~~~~
+
+The vehicle reference point is taken to move along the vehicle x axis (no
+side slip), so the lateral velocity of the mount point in the vehicle frame
+is ω·m_x (section 9.3). When F = 1 the fit velocity is turned into the
+vehicle frame by γ with 4 guard bits, and its lateral component gives the
+yaw rate:
+
+   (x_Y, y_Y, z_Y) = ROT(16·v_x^F, 16·v_y^F, 256·γ, 20)
+   u_y^F = sat_24(comp_22(y_Y))                              (Q8.16 m/s)
+   |ω^F| = min(2^23 − 1, floor(256·|u_y^F| / |m_x|))         (Q8.16 rad/s)
+
+ω^F is negative when u_y^F and m_x have opposite signs (m_x is the signed
+Q8.8 field of ``MOUNT_POS``). The radar yaw rate exists when F = 1 and
+|m_x| ≥ MOUNT_X_MIN, and it is computed whether or not it is used. The
+CORDIC registers are 30 bits wide.
+
+The grid heading is bounded on the ego unit testbench in a turn of constant
+radius, 14 m/s at 0.2 rad/s (70 m), with the mount of 3.6 m, 0.8 m and 45°,
+60 stationary detections a frame with 30 % movers and 5 % outliers, and
+frames 50 ms apart. After three frames with fresh CAN, CAN_YAW is stale for
+20 frames while CAN_SPEED stays fresh. The heading φ of section 9.13,
+advanced from the result's yaw rate over each stale frame, must stay within
+0.5° of the true turn at every frame.
+
+9.5.8 Schedule
 ~~~~~~~~~~~~~~
 
 The result is delivered at most 40,000 cycles after the ego start with 1,024
-detections. The fit list is built at one detection a cycle. Each hypothesis
+detections, the radar yaw rate included. The fit list is built at one
+detection a cycle. Each hypothesis
 is solved by iterative division and then tested against two fit entries a
 cycle, so the consensus at M = 1,024 takes 64 × 512 = 32,768 cycles plus
 about 40 a hypothesis. Each refit pass reads two entries a cycle, and its
@@ -558,8 +622,9 @@ T_prev that of the previous frame whose grid pass began (T_prev > T gives
    D = rnd_24(5·SPEED·τ)                  (Q.16 cells)
    Δφ = rnd_24(rnd_16(ω·τ) · 2670177)     (24-bit angle)
 
-with ω the yaw rate of the ego result (section 9.4), and D = 0 and Δφ = 0
-when GOOD = 0. The position moves along the velocity
+with ω the yaw rate of the ego result (section 9.4), which is the radar
+yaw rate while CAN yaw is stale, and D = 0 and Δφ = 0 when GOOD = 0. The
+position moves along the velocity
 direction at the old heading, then the heading turns:
 
    (X, Y, ·) = ROT(D, 0, φ + 256·ψ_v, 16)
