@@ -64,8 +64,11 @@ rtl/tdbs_dma_wbuf.sv
 rtl/tdbs_dma_wr.sv
 rtl/tdbs_ego_cos_rom.sv
 rtl/tdbs_ego_mul.sv
+rtl/tdbs_ego_cordic.sv
+rtl/tdbs_ego_kinematics.sv
 rtl/tdbs_ego_lane.sv
 rtl/tdbs_ego_solve.sv
+rtl/tdbs_ego_pair.sv
 rtl/tdbs_ego_prep.sv
 rtl/tdbs_ego_fit.sv
 rtl/tdbs_ego.sv

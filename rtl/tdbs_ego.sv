@@ -26,20 +26,9 @@ module tdbs_ego
     output logic               o_idle
 );
 
-  localparam int CORDIC_W = 30;
-  localparam int Z_W = 24;
-  localparam int ITERS = 20;
-  localparam int ITER_W = 5;
-  localparam int GUARD = 4;
-  localparam int MUL_A_W = CORDIC_W;
-  localparam int MUL_B_W = 18;
-  localparam int PROD_W = MUL_A_W + MUL_B_W;
   localparam int DET_W = BIN_W + DOP_W + $bits(cell_t);
   localparam int DET_ADDR_W = $clog2(MAX_DET);
   localparam int AGE_W = TIME_W + 1;
-
-  // round(2^18 / K_20)
-  localparam logic [MUL_B_W-1:0] GAIN_COMP = MUL_B_W'(159188);
   localparam int SPEED_MIN = 98_304;
   localparam int SPEED_MAX = 2_621_440;
 
@@ -50,6 +39,7 @@ module tdbs_ego
   localparam int H_SRC_CAN = 4;
   localparam int H_SRC_RADAR = 5;
   localparam int H_YAW_HELD = 6;
+  localparam int H_YAW_RADAR = 7;
   localparam int H_FIT_VALID = 8;
   localparam int H_DISAGREE = 9;
   localparam int H_JUMP = 10;
@@ -58,51 +48,30 @@ module tdbs_ego
   localparam int H_INLIERS = 13;
   localparam int DIFF_W = VEL_W + 2;
   localparam int AGE_TOP = AGE_SHIFT + AGE_UNITS_W;
-  localparam int STEP_W = LIMIT_W - 1;
+  localparam int STEP_W = LIMIT_W;
+  localparam int WIDE_GATE_W = STEP_W - 8 + 2;
 
   typedef enum logic [4:0] {
     ST_IDLE,
     ST_AGE,
     ST_FRESH,
-    ST_LEVER_Y,
-    ST_LEVER_X,
-    ST_LEVER,
-    ST_ROTATE,
-    ST_COMP_X,
-    ST_COMP_Y,
+    ST_CAN,
     ST_PREDICT,
     ST_FIT_START,
     ST_FIT,
     ST_SELECT,
     ST_GATE,
     ST_JUDGE,
-    ST_VECTOR,
-    ST_COMP_S,
+    ST_RESULT,
     ST_DONE
   } state_e;
 
-  typedef logic [Z_W-1:0] atan_table_t[ITERS];
-
-  function automatic atan_table_t make_atan_table();
-    atan_table_t result;
-    real         pi;
-
-    // A real localparam would stop the unit being a black box under the top
-    pi = 3.14159265358979323846;
-    for (int i = 0; i < ITERS; i++) begin
-      result[i] = Z_W'(int'(16777216.0 * $atan(2.0 ** (-real'(i))) / (2.0 * pi)));
+  function automatic logic signed [VEL_W-1:0] sat_can(input logic [31:0] value);
+    if ($signed(value) > 32'sd8388607) begin
+      return VEL_W'(8_388_607);
     end
-    return result;
-  endfunction
-
-  localparam atan_table_t ATAN = make_atan_table();
-
-  function automatic logic signed [VEL_W-1:0] sat_vel(input logic signed [PROD_W-1:0] value);
-    if (value > PROD_W'(2 ** (VEL_W - 1) - 1)) begin
-      return VEL_W'(2 ** (VEL_W - 1) - 1);
-    end
-    if (value < -PROD_W'(2 ** (VEL_W - 1))) begin
-      return VEL_W'(-(2 ** (VEL_W - 1)));
+    if ($signed(value) < -32'sd8388608) begin
+      return VEL_W'(-8_388_608);
     end
     return VEL_W'(value);
   endfunction
@@ -171,14 +140,8 @@ module tdbs_ego
   logic        [      AGE_W-1:0] yaw_age_r;
   logic                          speed_fresh_r;
   logic                          yaw_fresh_r;
-  logic signed [     PROD_W-1:0] lever_y_r;
-  logic signed [      VEL_W-1:0] mount_vx_r;
-  logic signed [      VEL_W-1:0] mount_vy_r;
-  logic signed [      VEL_W-1:0] can_vx_r;
-  logic signed [      VEL_W-1:0] can_vy_r;
   logic signed [      VEL_W-1:0] vx_r;
   logic signed [      VEL_W-1:0] vy_r;
-  logic        [      VEL_W-1:0] speed_r;
   logic        [    LOG2N_W-1:0] log2_nd_r;
   logic        [      NTX_W-1:0] n_tx_r;
   logic        [      VEL_W-1:0] span_r;
@@ -189,8 +152,8 @@ module tdbs_ego
   logic                          pred_r;
   logic signed [      V10_W-1:0] vx10_r;
   logic signed [      V10_W-1:0] vy10_r;
-  logic        [     DIFF_W-1:0] can_diff_x_r;
-  logic        [     DIFF_W-1:0] can_diff_y_r;
+  logic        [     DIFF_W-1:0] ref_diff_x_r;
+  logic        [     DIFF_W-1:0] ref_diff_y_r;
   logic        [     DIFF_W-1:0] prev_diff_x_r;
   logic        [     DIFF_W-1:0] prev_diff_y_r;
   logic                          disagree_r;
@@ -200,9 +163,14 @@ module tdbs_ego
   logic        [    LIMIT_W-1:0] jump_limit_r;
   logic signed [        U_W-1:0] ref_x_r;
   logic signed [        U_W-1:0] ref_y_r;
+  logic        [           15:0] ref_gate_r;
 
   // radar fit
   logic                          can_fresh;
+  logic                          ref_valid;
+  logic signed [      VEL_W-1:0] ref_vx;
+  logic signed [      VEL_W-1:0] ref_vy;
+  logic        [WIDE_GATE_W-1:0] wide_gate;
   logic                          fit_start;
   logic                          entry_valid;
   fit_entry_t                    entry;
@@ -216,158 +184,30 @@ module tdbs_ego
   logic        [      CNT_W-1:0] fit_usable;
   logic                          fit_idle;
 
+  // kinematics
+  logic                          can_done;
+  logic signed [      VEL_W-1:0] can_vx;
+  logic signed [      VEL_W-1:0] can_vy;
+  logic                          result_done;
+  logic        [      VEL_W-1:0] speed;
+  logic        [           15:0] heading;
+  logic signed [      VEL_W-1:0] radar_yaw;
+  logic                          kinematics_idle;
+
   // last good result
   logic                          prev_valid_r;
   logic signed [      VEL_W-1:0] prev_vx_r;
   logic signed [      VEL_W-1:0] prev_vy_r;
   logic        [     TIME_W-1:0] prev_time_r;
 
-  // multiplier
-  logic                          mul_start;
-  logic signed [    MUL_A_W-1:0] mul_a_in;
-  logic        [    MUL_B_W-1:0] mul_b_in;
-  logic                          mul_neg_in;
-  logic signed [     PROD_W-1:0] mul_a_r;
-  logic        [    MUL_B_W-1:0] mul_b_r;
-  logic                          mul_neg_r;
-  logic signed [     PROD_W-1:0] mul_acc_r;
-  logic                          mul_busy_r;
-  logic signed [     PROD_W-1:0] product;
-  logic                          mul_done;
-
-  // CORDIC
-  logic                          cordic_start;
-  logic                          cordic_vector;
-  logic signed [   CORDIC_W-1:0] cordic_x_in;
-  logic signed [   CORDIC_W-1:0] cordic_y_in;
-  logic signed [        Z_W-1:0] cordic_z_in;
-  logic signed [   CORDIC_W-1:0] x_r;
-  logic signed [   CORDIC_W-1:0] y_r;
-  logic signed [        Z_W-1:0] z_r;
-  logic        [     ITER_W-1:0] iter_r;
-  logic                          cordic_busy_r;
-  logic                          vector_r;
-  logic                          cordic_done;
-
-  // ===========================================================================
-  // Shift-add multiplier, one multiplier bit a cycle
-  // ===========================================================================
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      mul_busy_r <= 1'b0;
-    end else if (flush) begin
-      mul_busy_r <= 1'b0;
-    end else if (mul_start) begin
-      mul_busy_r <= 1'b1;
-    end else if (mul_busy_r && mul_b_r == '0) begin
-      mul_busy_r <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (mul_start) begin
-      mul_a_r   <= PROD_W'(mul_a_in);
-      mul_b_r   <= mul_b_in;
-      mul_neg_r <= mul_neg_in;
-      mul_acc_r <= '0;
-    end else if (mul_busy_r && mul_b_r != '0) begin
-      if (mul_b_r[0]) begin
-        mul_acc_r <= mul_acc_r + mul_a_r;
-      end
-      mul_a_r <= mul_a_r <<< 1;
-      mul_b_r <= mul_b_r >> 1;
-    end
-  end
-
-  assign mul_done = mul_busy_r && mul_b_r == '0;
-  assign product  = mul_neg_r ? -mul_acc_r : mul_acc_r;
-
-  // ===========================================================================
-  // Iterative CORDIC, one iteration a cycle
-  // ===========================================================================
-  logic signed [CORDIC_W-1:0] x_shift;
-  logic signed [CORDIC_W-1:0] y_shift;
-  logic                       rotate_up;
-  logic                       pre_flip;
-  logic signed [     Z_W-1:0] pre_z;
-
-  always_comb begin
-    x_shift   = x_r >>> iter_r;
-    y_shift   = y_r >>> iter_r;
-    rotate_up = vector_r ? y_r[CORDIC_W-1] : !z_r[Z_W-1];
-
-    // rotation turns by 180 degrees outside [-90, 90); vectoring when x < 0
-    if (cordic_vector) begin
-      pre_flip = cordic_x_in[CORDIC_W-1];
-      pre_z    = pre_flip ? Z_W'(1 << (Z_W - 1)) : '0;
-    end else begin
-      pre_flip = cordic_z_in[Z_W-1] != cordic_z_in[Z_W-2];
-      pre_z    = pre_flip ? cordic_z_in + Z_W'(1 << (Z_W - 1)) : cordic_z_in;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      cordic_busy_r <= 1'b0;
-    end else if (flush) begin
-      cordic_busy_r <= 1'b0;
-    end else if (cordic_start) begin
-      cordic_busy_r <= 1'b1;
-    end else if (cordic_busy_r && iter_r == ITER_W'(ITERS - 1)) begin
-      cordic_busy_r <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (cordic_start) begin
-      x_r      <= pre_flip ? -cordic_x_in : cordic_x_in;
-      y_r      <= pre_flip ? -cordic_y_in : cordic_y_in;
-      z_r      <= pre_z;
-      iter_r   <= '0;
-      vector_r <= cordic_vector;
-    end else if (cordic_busy_r) begin
-      if (rotate_up) begin
-        x_r <= x_r - y_shift;
-        y_r <= y_r + x_shift;
-        z_r <= z_r - ATAN[iter_r];
-      end else begin
-        x_r <= x_r + y_shift;
-        y_r <= y_r - x_shift;
-        z_r <= z_r + ATAN[iter_r];
-      end
-      iter_r <= iter_r + 1'b1;
-    end
-  end
-
-  assign cordic_done = cordic_busy_r && iter_r == ITER_W'(ITERS - 1);
-
   // ===========================================================================
   // Sequencer
   // ===========================================================================
-  // Each step starts its multiply or CORDIC on entry and moves on when done.
-  logic signed [PROD_W-1:0] rounded8;
-  logic signed [PROD_W-1:0] rounded22;
-  logic signed [PROD_W-1:0] lever_sum;
-  logic        [PROD_W-1:0] speed_raw;
-  ctx_t                     start_ctx;
+  ctx_t                          start_ctx;
 
   always_comb begin
-    start_ctx     = i_ctx[i_ego_start_tag];
-    rounded8      = (product + PROD_W'(128)) >>> 8;
-    rounded22     = (product + PROD_W'(1 << 21)) >>> 22;
-    lever_sum     = PROD_W'(can_speed_r) - lever_y_r;
-    speed_raw     = PROD_W'(rounded22);
-
-    state_nxt     = state_r;
-    mul_start     = 1'b0;
-    mul_a_in      = MUL_A_W'(yaw_r);
-    mul_b_in      = '0;
-    mul_neg_in    = 1'b0;
-    cordic_start  = 1'b0;
-    cordic_vector = 1'b0;
-    cordic_x_in   = '0;
-    cordic_y_in   = '0;
-    cordic_z_in   = '0;
+    start_ctx = i_ctx[i_ego_start_tag];
+    state_nxt = state_r;
 
     case (state_r)
       ST_IDLE: begin
@@ -376,78 +216,17 @@ module tdbs_ego
         end
       end
 
-      ST_AGE: begin
-        state_nxt = ST_FRESH;
-      end
+      ST_AGE:   state_nxt = ST_FRESH;
+      ST_FRESH: state_nxt = ST_CAN;
 
-      // omega * m_y, magnitude times sign
-      ST_FRESH: begin
-        mul_start  = 1'b1;
-        mul_a_in   = MUL_A_W'(yaw_r);
-        mul_b_in   = MUL_B_W'(mount_y_r[15] ? -17'(mount_y_r) : 17'(mount_y_r));
-        mul_neg_in = mount_y_r[15];
-        state_nxt  = ST_LEVER_Y;
-      end
-
-      ST_LEVER_Y: begin
-        if (mul_done) begin
-          mul_start  = 1'b1;
-          mul_a_in   = MUL_A_W'(yaw_r);
-          mul_b_in   = MUL_B_W'(mount_x_r[15] ? -17'(mount_x_r) : 17'(mount_x_r));
-          mul_neg_in = mount_x_r[15];
-          state_nxt  = ST_LEVER_X;
-        end
-      end
-
-      ST_LEVER_X: begin
-        if (mul_done) begin
-          state_nxt = ST_LEVER;
-        end
-      end
-
-      // u = (v_c - omega m_y, omega m_x), turned by -gamma
-      ST_LEVER: begin
-        cordic_start  = 1'b1;
-        cordic_vector = 1'b0;
-        cordic_x_in   = CORDIC_W'(mount_vx_r) <<< GUARD;
-        cordic_y_in   = CORDIC_W'(mount_vy_r) <<< GUARD;
-        cordic_z_in   = -Z_W'({mount_yaw_r, 8'b0});
-        state_nxt     = ST_ROTATE;
-      end
-
-      ST_ROTATE: begin
-        if (cordic_done) begin
-          state_nxt = ST_COMP_X;
-        end
-      end
-
-      ST_COMP_X: begin
-        if (!mul_busy_r) begin
-          mul_start = 1'b1;
-          mul_a_in  = x_r;
-          mul_b_in  = GAIN_COMP;
-        end
-        if (mul_done) begin
-          mul_start = 1'b1;
-          mul_a_in  = y_r;
-          mul_b_in  = GAIN_COMP;
-          state_nxt = ST_COMP_Y;
-        end
-      end
-
-      ST_COMP_Y: begin
-        if (mul_done) begin
+      ST_CAN: begin
+        if (can_done) begin
           state_nxt = ST_PREDICT;
         end
       end
 
-      ST_PREDICT: begin
-        state_nxt = ST_FIT_START;
-      end
-
-      ST_FIT_START: begin
-        state_nxt = ST_FIT;
-      end
+      ST_PREDICT:   state_nxt = ST_FIT_START;
+      ST_FIT_START: state_nxt = ST_FIT;
 
       ST_FIT: begin
         if (fit_done) begin
@@ -455,35 +234,12 @@ module tdbs_ego
         end
       end
 
-      ST_SELECT: begin
-        state_nxt = ST_GATE;
-      end
+      ST_SELECT: state_nxt = ST_GATE;
+      ST_GATE:   state_nxt = ST_JUDGE;
+      ST_JUDGE:  state_nxt = ST_RESULT;
 
-      ST_GATE: begin
-        state_nxt = ST_JUDGE;
-      end
-
-      ST_JUDGE: begin
-        cordic_start  = 1'b1;
-        cordic_vector = 1'b1;
-        cordic_x_in   = CORDIC_W'(vx_r) <<< GUARD;
-        cordic_y_in   = CORDIC_W'(vy_r) <<< GUARD;
-        state_nxt     = ST_VECTOR;
-      end
-
-      ST_VECTOR: begin
-        if (cordic_done) begin
-          state_nxt = ST_COMP_S;
-        end
-      end
-
-      ST_COMP_S: begin
-        if (!mul_busy_r) begin
-          mul_start = 1'b1;
-          mul_a_in  = x_r;
-          mul_b_in  = GAIN_COMP;
-        end
-        if (mul_done) begin
+      ST_RESULT: begin
+        if (result_done) begin
           state_nxt = ST_DONE;
         end
       end
@@ -494,9 +250,7 @@ module tdbs_ego
     endcase
 
     if (flush) begin
-      state_nxt    = ST_IDLE;
-      mul_start    = 1'b0;
-      cordic_start = 1'b0;
+      state_nxt = ST_IDLE;
     end
   end
 
@@ -529,8 +283,8 @@ module tdbs_ego
       speed_ts_r  <= i_can_speed_ts;
       yaw_ts_r    <= i_can_yaw_ts;
       max_age_r   <= start_ctx.cfg.can_max_age;
-      can_speed_r <= sat_vel(PROD_W'($signed(i_can_speed)));
-      yaw_r       <= sat_vel(PROD_W'($signed(i_can_yaw)));
+      can_speed_r <= sat_can(i_can_speed);
+      yaw_r       <= sat_can(i_can_yaw);
       mount_x_r   <= start_ctx.cfg.mount_x;
       mount_y_r   <= start_ctx.cfg.mount_y;
       mount_yaw_r <= start_ctx.cfg.mount_yaw;
@@ -566,38 +320,44 @@ module tdbs_ego
       end
     end
 
-    // jump gate grows at the acceleration limit
+    // allowance grows at the acceleration limit
     if (state_r == ST_PREDICT) begin
       jump_step_r <= STEP_W'(age_units_r) * STEP_W'(ACC_STEP);
-      ref_x_r     <= round_to_q8(can_vx_r);
-      ref_y_r     <= round_to_q8(can_vy_r);
+      ref_x_r     <= round_to_q8(ref_vx);
+      ref_y_r     <= round_to_q8(ref_vy);
     end
     if (state_r == ST_FIT_START) begin
       jump_limit_r <= LIMIT_W'(JUMP_GATE) + LIMIT_W'(jump_step_r);
+      if (can_fresh) begin
+        ref_gate_r <= gate_r;
+      end else begin
+        ref_gate_r <= (wide_gate > WIDE_GATE_W'(16'hFFFF)) ? 16'hFFFF : wide_gate[15:0];
+      end
     end
 
     // prediction from CAN, else from the last good result
     if (state_r == ST_PREDICT) begin
       pred_r <= can_fresh || prev_ok_r;
       if (can_fresh) begin
-        vx10_r <= round6(can_vx_r);
-        vy10_r <= round6(can_vy_r);
+        vx10_r <= round6(can_vx);
+        vy10_r <= round6(can_vy);
       end else begin
         vx10_r <= round6(prev_vx_r);
         vy10_r <= round6(prev_vy_r);
       end
     end
 
-    // result velocity and the distance of the fit from CAN
+    // result velocity and the distance of the fit from the reference
     if (state_r == ST_SELECT) begin
-      vx_r         <= fit_valid ? fit_vx : can_vx_r;
-      vy_r         <= fit_valid ? fit_vy : can_vy_r;
-      can_diff_x_r <= abs_diff(fit_vx, can_vx_r);
-      can_diff_y_r <= abs_diff(fit_vy, can_vy_r);
+      vx_r         <= fit_valid ? fit_vx : can_vx;
+      vy_r         <= fit_valid ? fit_vy : can_vy;
+      ref_diff_x_r <= abs_diff(fit_vx, ref_vx);
+      ref_diff_y_r <= abs_diff(fit_vy, ref_vy);
     end
 
     if (state_r == ST_GATE) begin
-      disagree_r <= fit_valid && can_fresh && can_diff_x_r + can_diff_y_r > DIFF_W'({gate_r, 8'b0});
+      disagree_r <= fit_valid && ref_valid &&
+          ref_diff_x_r + ref_diff_y_r > DIFF_W'({ref_gate_r, 8'b0});
       prev_diff_x_r <= abs_diff(vx_r, prev_vx_r);
       prev_diff_y_r <= abs_diff(vy_r, prev_vy_r);
     end
@@ -605,34 +365,44 @@ module tdbs_ego
     if (state_r == ST_JUDGE) begin
       jump_r <= !can_fresh && prev_valid_r && prev_diff_x_r + prev_diff_y_r > jump_limit_r;
     end
-
-    if (state_r == ST_LEVER_Y && mul_done) begin
-      lever_y_r <= rounded8;
-    end
-
-    // saturated lever-arm velocity, registered ahead of the CORDIC
-    if (state_r == ST_LEVER_X && mul_done) begin
-      mount_vx_r <= sat_vel(lever_sum);
-      mount_vy_r <= sat_vel(rounded8);
-    end
-
-    if (state_r == ST_COMP_Y && mul_done) begin
-      can_vy_r <= sat_vel(rounded22);
-    end
-    if (state_r == ST_COMP_X && mul_done) begin
-      can_vx_r <= sat_vel(rounded22);
-    end
-
-    if (state_r == ST_COMP_S && mul_done) begin
-      speed_r <= speed_raw >= PROD_W'(2 ** VEL_W - 1) ? '1 : VEL_W'(speed_raw);
-    end
   end
+
+  // ===========================================================================
+  // Kinematics
+  // ===========================================================================
+  tdbs_ego_kinematics u_kinematics (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_flush       (flush),
+      .i_mount_x     (mount_x_r),
+      .i_mount_y     (mount_y_r),
+      .i_mount_yaw   (mount_yaw_r),
+      .i_can_start   (state_r == ST_FRESH && !flush),
+      .i_can_speed   (can_speed_r),
+      .i_can_yaw     (yaw_r),
+      .o_can_done    (can_done),
+      .o_can_vx      (can_vx),
+      .o_can_vy      (can_vy),
+      .i_result_start(state_r == ST_JUDGE && !flush),
+      .i_vx          (vx_r),
+      .i_vy          (vy_r),
+      .o_result_done (result_done),
+      .o_speed       (speed),
+      .o_heading     (heading),
+      .o_radar_yaw   (radar_yaw),
+      .o_idle        (kinematics_idle)
+  );
 
   // ===========================================================================
   // Radar fit
   // ===========================================================================
-
+  // With stale CAN the last good result is the reference at any age, its gate
+  // widened by the allowance of the jump gate.
   assign can_fresh = speed_fresh_r && yaw_fresh_r;
+  assign ref_valid = can_fresh || prev_valid_r;
+  assign ref_vx    = can_fresh ? can_vx : prev_vx_r;
+  assign ref_vy    = can_fresh ? can_vy : prev_vy_r;
+  assign wide_gate = WIDE_GATE_W'(gate_r) + WIDE_GATE_W'(jump_step_r >> 8);
   assign fit_start = state_r == ST_FIT_START && !flush;
 
   tdbs_ego_prep u_prep (
@@ -663,10 +433,10 @@ module tdbs_ego
       .i_flush      (flush),
       .i_start      (fit_start),
       .i_seq        (seq_r),
-      .i_ref_valid  (can_fresh),
+      .i_ref_valid  (ref_valid),
       .i_ref_x      (ref_x_r),
       .i_ref_y      (ref_y_r),
-      .i_gate       (gate_r),
+      .i_gate       (ref_gate_r),
       .i_entry_valid(entry_valid),
       .i_entry      (entry),
       .i_fill_done  (prep_done),
@@ -682,19 +452,18 @@ module tdbs_ego
   // ===========================================================================
   // Result
   // ===========================================================================
-  ego_t                  ego_r;
-  logic                  ego_valid_r;
-  logic                  good;
-  logic                  in_range;
-  logic signed [Z_W-1:0] heading_rounded;
-
-  logic        [    2:0] inlier_bucket;
+  ego_t       ego_r;
+  logic       ego_valid_r;
+  logic       good;
+  logic       in_range;
+  logic       radar_yaw_ok;
+  logic [2:0] inlier_bucket;
 
   always_comb begin
-    good            = (fit_valid || can_fresh) && !disagree_r && !jump_r;
-    in_range        = speed_r >= VEL_W'(SPEED_MIN) && speed_r <= VEL_W'(SPEED_MAX);
-    heading_rounded = (z_r + Z_W'(128)) >>> 8;
-    inlier_bucket   = (fit_inliers >= CNT_W'(112)) ? 3'd7 : fit_inliers[6:4];
+    good          = (fit_valid || can_fresh) && !disagree_r && !jump_r;
+    in_range      = speed >= VEL_W'(SPEED_MIN) && speed <= VEL_W'(SPEED_MAX);
+    radar_yaw_ok  = fit_valid && (mount_x_r >= 16'(MOUNT_X_MIN) || mount_x_r <= -16'(MOUNT_X_MIN));
+    inlier_bucket = (fit_inliers >= CNT_W'(112)) ? 3'd7 : fit_inliers[6:4];
   end
 
   always_ff @(posedge i_clk) begin
@@ -704,12 +473,18 @@ module tdbs_ego
     end else begin
       ego_valid_r <= state_r == ST_DONE && !flush;
       if (state_r == ST_DONE && !flush) begin
-        ego_r.tag                   <= tag_r;
-        ego_r.vx                    <= vx_r;
-        ego_r.vy                    <= vy_r;
-        ego_r.speed                 <= speed_r;
-        ego_r.heading               <= heading_rounded[15:0];
-        ego_r.yaw                   <= yaw_fresh_r ? yaw_r : '0;
+        ego_r.tag     <= tag_r;
+        ego_r.vx      <= vx_r;
+        ego_r.vy      <= vy_r;
+        ego_r.speed   <= speed;
+        ego_r.heading <= heading;
+        if (yaw_fresh_r) begin
+          ego_r.yaw <= yaw_r;
+        end else if (radar_yaw_ok) begin
+          ego_r.yaw <= radar_yaw;
+        end else begin
+          ego_r.yaw <= '0;
+        end
         ego_r.health                <= '0;
         ego_r.health[H_GOOD]        <= good;
         ego_r.health[H_IN_RANGE]    <= in_range;
@@ -717,7 +492,8 @@ module tdbs_ego
         ego_r.health[H_YAW_FRESH]   <= yaw_fresh_r;
         ego_r.health[H_SRC_CAN]     <= !fit_valid;
         ego_r.health[H_SRC_RADAR]   <= fit_valid;
-        ego_r.health[H_YAW_HELD]    <= !yaw_fresh_r;
+        ego_r.health[H_YAW_HELD]    <= !yaw_fresh_r && !radar_yaw_ok;
+        ego_r.health[H_YAW_RADAR]   <= !yaw_fresh_r && radar_yaw_ok;
         ego_r.health[H_FIT_VALID]   <= fit_valid;
         ego_r.health[H_DISAGREE]    <= disagree_r;
         ego_r.health[H_JUMP]        <= jump_r;
@@ -730,7 +506,7 @@ module tdbs_ego
     end
   end
 
-  // the last good result predicts and gates the next frames
+  // the last good result predicts, holds and gates the next frames
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       prev_valid_r <= 1'b0;
@@ -752,12 +528,12 @@ module tdbs_ego
   assign o_ego_valid = ego_valid_r;
   assign o_ego       = ego_r;
   assign o_det_ready = det_ready_r;
-  assign o_idle      = state_r == ST_IDLE && !mul_busy_r && !cordic_busy_r && prep_idle && fit_idle;
+  assign o_idle      = state_r == ST_IDLE && kinematics_idle && prep_idle && fit_idle;
 
   logic unused;
   assign unused = ^{det_rdata[DET_W-1:DOP_W+32], i_det.tag, i_det.last, start_ctx,
-                    heading_rounded[Z_W-1:16], speed_raw[PROD_W-1:VEL_W], i_can_speed[31:VEL_W],
-                    i_can_yaw[31:VEL_W], fit_usable};
+                    i_can_speed[31:VEL_W], i_can_yaw[31:VEL_W], fit_usable,
+                    wide_gate[WIDE_GATE_W-1:16]};
 
   // ===========================================================================
   // Assertions
@@ -780,15 +556,15 @@ module tdbs_ego
   a_list_port_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) prep_rd_en |-> !det_write);
 
-  // health is never good while fresh CAN and a valid fit differ beyond the gate
+  // health is never good while a valid fit and the reference differ beyond the gate
   a_good_agrees :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   state_r == ST_DONE && good && fit_valid && can_fresh |->
+                   state_r == ST_DONE && good && fit_valid && ref_valid |->
                    abs_diff(
-      fit_vx, can_vx_r
+      fit_vx, ref_vx
   ) + abs_diff(
-      fit_vy, can_vy_r
-  ) <= DIFF_W'({gate_r, 8'b0}));
+      fit_vy, ref_vy
+  ) <= DIFF_W'({ref_gate_r, 8'b0}));
 
   // a radar-only result never jumps beyond the acceleration limit
   a_good_no_jump :
@@ -800,9 +576,15 @@ module tdbs_ego
       vy_r, prev_vy_r
   ) <= jump_limit_r);
 
-  a_stale_yaw_held :
+  a_yaw_source :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_ego_valid && !o_ego.health[H_YAW_FRESH] |-> o_ego.yaw == '0);
+                   o_ego_valid |-> !(o_ego.health[H_YAW_HELD] && o_ego.health[H_YAW_RADAR]) &&
+                   (o_ego.health[H_YAW_FRESH] || o_ego.health[H_YAW_HELD] ||
+                    o_ego.health[H_YAW_RADAR]));
+
+  a_held_yaw_zero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_ego_valid && o_ego.health[H_YAW_HELD] |-> o_ego.yaw == '0);
 
   a_no_lost_detection :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

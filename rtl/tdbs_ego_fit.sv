@@ -31,14 +31,6 @@ module tdbs_ego_fit
   localparam int ADDR_W = $clog2(WORDS);
   localparam int DRAW_W = 16;
   localparam int PICK_W = DRAW_W + CNT_W;
-  localparam int PAIR_W = COS_W + SIG_W + 1;
-  localparam int WS_W = W_W + SIG_W;
-  localparam int WC_W = W_W + COS_W + 1;
-  localparam int D_W = PAIR_W + 1;
-  localparam int N_W = 33;
-  localparam int NUM_W = 31;
-  localparam int DEN_W = 26;
-  localparam int QUO_W = 15;
   localparam int DRAIN = 7;
   localparam int DRAIN_W = 4;
   localparam int GAP_W = U_W + 2;
@@ -54,10 +46,8 @@ module tdbs_ego_fit
     ST_READ_A,
     ST_READ_B,
     ST_CAPTURE,
-    ST_PRODUCT,
     ST_SOLVE_PAIR,
-    ST_DIVIDE,
-    ST_DIVIDE_WAIT,
+    ST_PAIR_WAIT,
     ST_HYPOTHESIS,
     ST_DISTANCE,
     ST_TOLERANCE,
@@ -215,19 +205,15 @@ module tdbs_ego_fit
   // ===========================================================================
   // Two-point solve
   // ===========================================================================
-  fit_entry_t               entry_a_r;
-  fit_entry_t               entry_b_r;
-  logic signed [PAIR_W-1:0] cs_ab_r;
-  logic signed [PAIR_W-1:0] cs_ba_r;
-  logic signed [  WS_W-1:0] ws_ba_r;
-  logic signed [  WS_W-1:0] ws_ab_r;
-  logic signed [  WC_W-1:0] wc_ab_r;
-  logic signed [  WC_W-1:0] wc_ba_r;
-  logic signed [   D_W-1:0] det_r;
-  logic signed [   N_W-1:0] num_x_r;
-  logic signed [   N_W-1:0] num_y_r;
-  fit_entry_t               half_a;
-  fit_entry_t               half_b;
+  fit_entry_t            entry_a_r;
+  fit_entry_t            entry_b_r;
+  fit_entry_t            half_a;
+  fit_entry_t            half_b;
+  logic                  pair_done;
+  logic                  pair_valid;
+  logic signed [U_W-1:0] pair_ux;
+  logic signed [U_W-1:0] pair_uy;
+  logic                  pair_idle;
 
   assign half_a = pick_a_r[0] ? ram_rdata[2*ENTRY_W-1:ENTRY_W] : ram_rdata[ENTRY_W-1:0];
   assign half_b = pick_b_r[0] ? ram_rdata[2*ENTRY_W-1:ENTRY_W] : ram_rdata[ENTRY_W-1:0];
@@ -239,76 +225,21 @@ module tdbs_ego_fit
     if (state_r == ST_CAPTURE) begin
       entry_b_r <= half_b;
     end
-
-    // c_a s_b, s_a c_b, w_b s_a, w_a s_b, w_a c_b, w_b c_a
-    if (state_r == ST_PRODUCT) begin
-      cs_ab_r <= $signed({1'b0, entry_a_r.c}) * entry_b_r.s;
-      cs_ba_r <= entry_a_r.s * $signed({1'b0, entry_b_r.c});
-      ws_ba_r <= entry_b_r.w * entry_a_r.s;
-      ws_ab_r <= entry_a_r.w * entry_b_r.s;
-      wc_ab_r <= entry_a_r.w * $signed({1'b0, entry_b_r.c});
-      wc_ba_r <= entry_b_r.w * $signed({1'b0, entry_a_r.c});
-    end
-
-    if (state_r == ST_SOLVE_PAIR) begin
-      det_r   <= D_W'(cs_ab_r) - D_W'(cs_ba_r);
-      num_x_r <= (N_W'(ws_ba_r) - N_W'(ws_ab_r)) <<< 5;
-      num_y_r <= N_W'(wc_ab_r) - N_W'(wc_ba_r);
-    end
   end
 
-  logic             det_ok;
-  logic [DEN_W-1:0] det_mag;
-  logic [NUM_W-1:0] num_mag    [2];
-  logic             div_start;
-  logic [      1:0] div_ready;
-  logic [      1:0] div_valid;
-  logic [      1:0] div_zero;
-  logic [QUO_W-1:0] quotient   [2];
-  logic [QUO_W-1:0] quo_r      [2];
-  logic [      1:0] div_seen_r;
-
-  assign det_mag    = det_r[D_W-1] ? DEN_W'(-det_r) : DEN_W'(det_r);
-  assign det_ok     = det_mag >= DEN_W'(DET_MIN);
-  assign num_mag[0] = num_x_r[N_W-1] ? NUM_W'(-num_x_r) : NUM_W'(num_x_r);
-  assign num_mag[1] = num_y_r[N_W-1] ? NUM_W'(-num_y_r) : NUM_W'(num_y_r);
-  assign div_start  = state_r == ST_DIVIDE && det_ok;
-
-  for (genvar d = 0; d < 2; d++) begin : g_div
-    tdbs_div_iter #(
-        .NUM_W(NUM_W),
-        .DEN_W(DEN_W),
-        .QUO_W(QUO_W),
-        .FRAC (10)
-    ) u_div (
-        .i_clk     (i_clk),
-        .i_rst_n   (i_rst_n),
-        .i_valid   (div_start),
-        .o_ready   (div_ready[d]),
-        .i_num     (num_mag[d]),
-        .i_den     (det_mag),
-        .o_valid   (div_valid[d]),
-        .i_ready   (1'b1),
-        .o_quo     (quotient[d]),
-        .o_div_zero(div_zero[d])
-    );
-
-    always_ff @(posedge i_clk) begin
-      if (div_valid[d]) begin
-        quo_r[d] <= quotient[d];
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      div_seen_r <= '0;
-    end else if (div_start || i_flush) begin
-      div_seen_r <= '0;
-    end else begin
-      div_seen_r <= div_seen_r | div_valid;
-    end
-  end
+  tdbs_ego_pair u_pair (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_flush  (i_flush),
+      .i_start  (state_r == ST_SOLVE_PAIR),
+      .i_entry_a(entry_a_r),
+      .i_entry_b(entry_b_r),
+      .o_done   (pair_done),
+      .o_valid  (pair_valid),
+      .o_ux     (pair_ux),
+      .o_uy     (pair_uy),
+      .o_idle   (pair_idle)
+  );
 
   // ===========================================================================
   // Current and best hypothesis
@@ -322,10 +253,11 @@ module tdbs_ego_fit
   logic signed [  U_W-1:0] near_ux_r;
   logic signed [  U_W-1:0] near_uy_r;
   logic        [CNT_W-1:0] near_count_r;
+  logic        [CNT_W-1:0] ref_count_r;
   logic                    near_r;
   logic                    take_near;
+  logic                    take_ref;
   logic        [CNT_W-1:0] count_r;
-  logic                    hyp_ok;
   logic        [  U_W-1:0] ux_mag;
   logic        [  U_W-1:0] uy_mag;
   logic                    use_ref;
@@ -334,15 +266,15 @@ module tdbs_ego_fit
   logic        [GAP_W-1:0] gap_y_r;
   logic        [  TAU_W:0] tau_wide;
 
-  // With fresh CAN the first hypothesis is the CAN velocity itself. The best
-  // hypothesis near it is refitted when it holds enough inliers for a valid
-  // refit, so that a traffic jam cannot outvote the stationary band.
+  // With a reference the first hypothesis is the reference itself. It is
+  // refitted when it holds enough inliers for a valid refit, else the best
+  // hypothesis near it, so that a traffic jam cannot outvote or tilt the
+  // stationary band.
   assign use_ref = i_ref_valid && hyp_r == '0;
+  assign take_ref = i_ref_valid && ref_count_r >= CNT_W'(MIN_INLIERS) &&
+      {ref_count_r, 2'b0} >= (CNT_W + 2)'(usable_r);
   assign take_near = near_count_r >= CNT_W'(MIN_INLIERS) &&
       {near_count_r, 2'b0} >= (CNT_W + 2)'(usable_r);
-
-  // a quotient of all ones is the divider's overflow and the first rejected value
-  assign hyp_ok = use_ref || (!(&quo_r[0]) && !(&quo_r[1]));
   assign ux_mag = ux_r[U_W-1] ? U_W'(-ux_r) : U_W'(ux_r);
   assign uy_mag = uy_r[U_W-1] ? U_W'(-uy_r) : U_W'(uy_r);
   assign tau_wide = (TAU_W + 1)'(TOL) + (TAU_W + 1)'((U_W + 1)'(ux_mag) + (U_W + 1)'(uy_mag) >>
@@ -359,8 +291,8 @@ module tdbs_ego_fit
         ux_r <= i_ref_x;
         uy_r <= i_ref_y;
       end else begin
-        ux_r <= (num_x_r[N_W-1] != det_r[D_W-1]) ? -U_W'(quo_r[0]) : U_W'(quo_r[0]);
-        uy_r <= (num_y_r[N_W-1] != det_r[D_W-1]) ? -U_W'(quo_r[1]) : U_W'(quo_r[1]);
+        ux_r <= pair_ux;
+        uy_r <= pair_uy;
       end
     end
     if (state_r == ST_DISTANCE) begin
@@ -380,8 +312,13 @@ module tdbs_ego_fit
       near_uy_r <= uy_r;
     end
     if (state_r == ST_REFIT) begin
-      ux_r <= take_near ? near_ux_r : best_ux_r;
-      uy_r <= take_near ? near_uy_r : best_uy_r;
+      if (take_ref) begin
+        ux_r <= i_ref_x;
+        uy_r <= i_ref_y;
+      end else begin
+        ux_r <= take_near ? near_ux_r : best_ux_r;
+        uy_r <= take_near ? near_uy_r : best_uy_r;
+      end
     end
     if (state_r == ST_RECENTRE) begin
       ux_r <= round_to_q8(fit_vx_r);
@@ -394,16 +331,21 @@ module tdbs_ego_fit
       hyp_r        <= '0;
       best_count_r <= '0;
       near_count_r <= '0;
+      ref_count_r  <= '0;
       pass_r       <= PASS_CONSENSUS;
     end else begin
       if (state_r == ST_TAIL) begin
         hyp_r        <= '0;
         best_count_r <= '0;
         near_count_r <= '0;
+        ref_count_r  <= '0;
         pass_r       <= PASS_CONSENSUS;
       end
       if (state_r == ST_NEXT) begin
         hyp_r <= hyp_r + 1'b1;
+        if (hyp_r == '0) begin
+          ref_count_r <= count_r;
+        end
         if (count_r > best_count_r) begin
           best_count_r <= count_r;
         end
@@ -564,18 +506,12 @@ module tdbs_ego_fit
       ST_PAIR:       state_nxt = ST_READ_A;
       ST_READ_A:     state_nxt = ST_READ_B;
       ST_READ_B:     state_nxt = ST_CAPTURE;
-      ST_CAPTURE:    state_nxt = ST_PRODUCT;
-      ST_PRODUCT:    state_nxt = ST_SOLVE_PAIR;
-      ST_SOLVE_PAIR: state_nxt = ST_DIVIDE;
-      ST_DIVIDE: begin
-        state_nxt = det_ok ? ST_DIVIDE_WAIT : ST_NEXT;
+      ST_CAPTURE:    state_nxt = ST_SOLVE_PAIR;
+      ST_SOLVE_PAIR: state_nxt = ST_PAIR_WAIT;
+      ST_PAIR_WAIT: begin
+        if (pair_done) state_nxt = pair_valid ? ST_HYPOTHESIS : ST_NEXT;
       end
-      ST_DIVIDE_WAIT: begin
-        if (&div_seen_r) state_nxt = ST_HYPOTHESIS;
-      end
-      ST_HYPOTHESIS: begin
-        state_nxt = hyp_ok ? ST_DISTANCE : ST_NEXT;
-      end
+      ST_HYPOTHESIS: state_nxt = ST_DISTANCE;
       ST_DISTANCE:   state_nxt = ST_TOLERANCE;
       ST_TOLERANCE:  state_nxt = ST_EVAL;
       ST_EVAL: begin
@@ -643,11 +579,10 @@ module tdbs_ego_fit
   assign o_vy      = fit_vy_r;
   assign o_inliers = inliers_r;
   assign o_usable  = usable_r;
-  assign o_idle    = state_r == ST_IDLE && (&div_ready) && solve_idle;
+  assign o_idle    = state_r == ST_IDLE && pair_idle && solve_idle;
 
   logic unused;
-  assign unused = ^{div_zero, lane_valid[0], lane_valid[1], pick2_r[DRAW_W-1:0],
-                    pick1_r[DRAW_W-1:0]};
+  assign unused = ^{lane_valid[0], lane_valid[1], pick2_r[DRAW_W-1:0], pick1_r[DRAW_W-1:0]};
 
   // ===========================================================================
   // Assertions

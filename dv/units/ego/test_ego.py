@@ -14,6 +14,7 @@ from cocotb.utils import get_sim_time
 
 from dv.common.runner import ROOT, common_files, run
 from dv.common.tb import CLOCK_NS, reset, start_clock
+from dv.model import pass2
 from dv.units.ego import ego_fit_model as fitmodel
 from dv.units.ego import ego_scene as scene
 
@@ -24,6 +25,9 @@ FLUSH_CYCLES = 32
 RMS_FRAMES = int(os.environ.get("EGO_RMS_FRAMES", "200"))
 JAM_FRAMES = 40
 JAM_STALE_FRAMES = 20
+TURN_FRAMES = 20
+# grid heading bound of the stale-yaw turn, degrees
+TURN_HEADING_BOUND = 0.5
 # speed bias beside a crawling jam, as measured when the second refit was designed
 SLOW_JAM_BIAS = 0.10
 
@@ -299,8 +303,8 @@ async def test_stale_can_radar_good(dut):
 
 @cocotb.test()
 async def test_traffic_jam(dut):
-    """60% movers beside a jam: a good result always agrees with fresh CAN, and with
-    stale CAN the jump gate holds while the last good result is fresh."""
+    """60% movers beside a jam: a good result is always near the truth, with fresh CAN
+    and with stale CAN, where the consensus holds to the last good result."""
     await setup(dut)
     rng = np.random.default_rng(46)
     cfg = scene.config()
@@ -321,10 +325,10 @@ async def test_traffic_jam(dut):
             got, info = await bench.frame(cfg, step, scene.can_values(20.0, 0.0, t_last, age),
                                           t_last, dets, ("jam", stale, step))
             speed_err, _ = scene.errors(as_result(got), truth)
-            if got["good"] and not stale:
-                assert abs(speed_err) < 0.5, (step, speed_err)
+            if got["good"]:
+                assert abs(speed_err) < 0.5, (stale, step, speed_err)
             if stale and step in (3, 4):
-                assert not got["good"] and got["health"] & fitmodel.H_JUMP, (step, got)
+                assert got["good"] and got["health"] & fitmodel.H_PRED_PREV, (step, got)
             not_good += not got["good"]
             t_last += scene.FRAME_NS
         dut._log.info("jam, stale CAN %s: %d of 10 frames not good", stale, not_good)
@@ -389,23 +393,33 @@ async def test_jam_fresh_can(dut):
     assert speed_rms <= 0.1 and head_rms <= 0.5, (speed_rms, head_rms)
 
 
+def age_units(t_last, t_prev):
+    age = t_last - t_prev if t_prev <= t_last else 0
+    return min(age >> 20, 65_535)
+
+
 def jump_bound(t_last, t_prev):
     """Largest change from the last good result, m/s, from the acceleration limit."""
-    age = t_last - t_prev if t_prev <= t_last else 0
-    return (131_072 + 825 * min(age >> 20, 65_535)) / 65536
+    return (131_072 + 825 * age_units(t_last, t_prev)) / 65536
+
+
+def reference_gate(ego_gate, t_last, t_prev):
+    """Gate around the last good result with stale CAN, m/s."""
+    return min(65_535, ego_gate + ((825 * age_units(t_last, t_prev)) >> 8)) / 256
 
 
 @cocotb.test()
 async def test_jam_stale_can(dut):
-    """Stale CAN and a last good result older than CAN_MAX_AGE, then a jam: a good
-    result never moves from the last good one by more than the acceleration bound."""
+    """Stale CAN and a last good result older than CAN_MAX_AGE, then 20 frames beside
+    a jam 8 m/s away with 60% movers: no good result lies beyond the gate from the
+    truth or beyond the acceleration bound from the last good result."""
     await setup(dut)
     bench = Bench(dut)
     rng = np.random.default_rng(50)
     cfg = scene.config()
     t_last = T_LAST
     last_good = None
-    far, good, first_jam = 0, 0, None
+    far, good = 0, 0
     for step in range(3 + JAM_STALE_FRAMES):
         jam = step >= 3
         if step == 3:
@@ -416,20 +430,50 @@ async def test_jam_stale_can(dut):
         got, _ = await bench.frame(cfg, step, can, t_last, dets, ("jam stale", step))
         speed_err, _ = scene.errors(as_result(got), truth)
         if jam:
-            if first_jam is None:
-                first_jam = got
             assert not got["health"] & fitmodel.H_PRED_PREV or t_last - last_good[2] <= MAX_AGE
             if got["good"]:
                 moved = (abs(got["vx"] - last_good[0]) + abs(got["vy"] - last_good[1])) / 65536
                 assert moved <= jump_bound(t_last, last_good[2]), (step, moved)
+                error = abs(got["vx"] / 65536 - truth[0]) + abs(got["vy"] / 65536 - truth[1])
+                assert error <= reference_gate(cfg.ego_gate, t_last, last_good[2]), \
+                    (step, error)
                 good += 1
                 far += abs(speed_err) > 1.0
         if got["good"]:
             last_good = (got["vx"], got["vy"], t_last)
         t_last += scene.FRAME_NS
-    assert not first_jam["good"] and first_jam["health"] & fitmodel.H_JUMP, first_jam
     dut._log.info("jam with stale CAN, %d frames: %d good, %d of them more than 1 m/s off",
                   JAM_STALE_FRAMES, good, far)
+    assert far == 0, far
+
+
+@cocotb.test()
+async def test_jam_heading(dut):
+    """A jam at 2 m/s with 60% movers, whose radial velocity crosses the stationary
+    band, fresh CAN: good on every frame and within the speed and heading targets."""
+    await setup(dut)
+    bench = Bench(dut)
+    rng = np.random.default_rng(54)
+    cfg = scene.config()
+    t_last = T_LAST
+    speed_errs, head_errs, good = [], [], 0
+    for step in range(JAM_FRAMES):
+        speed = 12.0 + 0.25 * step
+        dets, truth = scene.frame(rng, cfg, speed, 0.0, int(rng.integers(40, 80)),
+                                  mover_share=0.6, jam=2.0)
+        got, _ = await bench.frame(cfg, step, scene.can_values(speed, 0.0, t_last), t_last, dets,
+                                   ("jam heading", step))
+        speed_err, head_err = scene.errors(as_result(got), truth)
+        speed_errs.append(speed_err)
+        head_errs.append(head_err)
+        good += got["good"]
+        t_last += scene.FRAME_NS
+    speed_rms = float(np.sqrt(np.mean(np.square(speed_errs))))
+    head_rms = float(np.sqrt(np.mean(np.square(head_errs))))
+    dut._log.info("jam at 2 m/s, %d frames: %d good, speed RMS %.4f m/s, heading RMS %.4f deg",
+                  JAM_FRAMES, good, speed_rms, head_rms)
+    assert good == JAM_FRAMES
+    assert speed_rms <= 0.1 and head_rms <= 0.5, (speed_rms, head_rms)
 
 
 @cocotb.test()
@@ -457,26 +501,64 @@ async def test_slow_jam(dut):
 
 
 @cocotb.test()
-async def test_stale_yaw_held(dut):
-    """CAN yaw stale while the radar fit is good: the result is good with a zero yaw rate."""
+async def test_stale_yaw_from_fit(dut):
+    """CAN yaw stale while the radar fit is good: the yaw rate comes from the fit, or
+    is held at 0 when the mount lies too near the reference point's lateral axis."""
     await setup(dut)
     bench = Bench(dut)
     rng = np.random.default_rng(52)
-    cfg = scene.config()
     t_last = T_LAST
-    for step in range(8):
+    for step in range(12):
         stale = step % 2 == 1
+        near_axis = step >= 8
+        cfg = scene.config(mount_x=128) if near_axis else scene.config()
         dets, truth = scene.frame(rng, cfg, 14.0, 0.25, 60)
         can = scene.can_values(14.0, 0.25, t_last, yaw_age=2 * MAX_AGE if stale else 0)
         got, info = await bench.frame(cfg, step, can, t_last, dets, ("yaw", step))
         assert info.fit.valid and got["good"], (step, hex(got["health"]))
-        if stale:
-            assert got["yaw"] == 0 and got["health"] & fitmodel.H_YAW_HELD, got
+        held = bool(got["health"] & fitmodel.H_YAW_HELD)
+        radar = bool(got["health"] & fitmodel.H_YAW_RADAR)
+        if not stale:
+            assert got["yaw"] == scene.q16(0.25) and not held and not radar, got
+        elif near_axis:
+            assert got["yaw"] == 0 and held and not radar, got
         else:
-            assert got["yaw"] == scene.q16(0.25) and not got["health"] & fitmodel.H_YAW_HELD
+            assert radar and not held, got
+            assert abs(got["yaw"] / 65536 - 0.25) < 0.05, (step, got["yaw"] / 65536)
         speed_err, head_err = scene.errors(as_result(got), truth)
         assert abs(speed_err) < 0.3 and abs(head_err) < 1.0, (step, speed_err, head_err)
         t_last += scene.FRAME_NS
+
+
+@cocotb.test()
+async def test_turn_stale_yaw(dut):
+    """A turn of 70 m radius with CAN yaw stale for 20 frames: the grid heading,
+    advanced from the result's yaw rate, stays within the bound of the true turn."""
+    await setup(dut)
+    bench = Bench(dut)
+    rng = np.random.default_rng(53)
+    cfg = scene.config()
+    speed, yaw = 14.0, 0.2
+    t_last = T_LAST
+    phi, worst = 0, 0.0
+    for step in range(3 + TURN_FRAMES):
+        stale = step >= 3
+        dets, truth = scene.frame(rng, cfg, speed, yaw, 60)
+        can = scene.can_values(speed, yaw, t_last, yaw_age=3 * MAX_AGE if stale else 0)
+        got, _ = await bench.frame(cfg, step, can, t_last, dets, ("turn", step))
+        speed_err, head_err = scene.errors(as_result(got), truth)
+        assert abs(speed_err) < 0.3 and abs(head_err) < 1.0, (step, speed_err, head_err)
+        if stale:
+            assert got["good"] and got["health"] & fitmodel.H_YAW_RADAR, (step, got)
+            tau = pass2.pose_tau(t_last, t_last - scene.FRAME_NS)
+            phi += pass2.pose_turn(got["yaw"], tau)
+            turn = math.degrees(yaw * (step - 2) * scene.FRAME_NS * 1e-9)
+            error = phi * 360 / 2 ** 24 - turn
+            worst = max(worst, abs(error))
+        t_last += scene.FRAME_NS
+    dut._log.info("turn with stale CAN yaw, %d frames: grid heading error at most %.3f deg "
+                  "(bound %.1f)", TURN_FRAMES, worst, TURN_HEADING_BOUND)
+    assert worst <= TURN_HEADING_BOUND, worst
 
 
 # =============================================================================
@@ -526,7 +608,8 @@ async def test_target_rms(dut):
 
 def test_ego():
     sources = common_files() + [ROOT / f"rtl/{name}.sv" for name in (
-        "tdbs_ego_pkg", "tdbs_ego_cos_rom", "tdbs_ego_mul", "tdbs_ego_lane", "tdbs_ego_solve",
-        "tdbs_ego_prep", "tdbs_ego_fit", "tdbs_ego")] + [ROOT / "dv/units/ego/tb_ego.sv"]
+        "tdbs_ego_pkg", "tdbs_ego_cos_rom", "tdbs_ego_mul", "tdbs_ego_cordic",
+        "tdbs_ego_kinematics", "tdbs_ego_lane", "tdbs_ego_solve", "tdbs_ego_pair", "tdbs_ego_prep",
+        "tdbs_ego_fit", "tdbs_ego")] + [ROOT / "dv/units/ego/tb_ego.sv"]
     run("tb_ego", name="ego_unit", sources=sources, test_module="dv.units.ego.test_ego",
         extra_env=dict(EGO_RMS_FRAMES=os.environ.get("EGO_RMS_FRAMES", "200")))
