@@ -214,7 +214,7 @@ module tdbs_ego_kinematics
     cordic_z_in   = '0;
 
     case (state_r)
-      // omega * m_y, magnitude times sign
+      // CAN starts with omega * m_y, the result with the turn by +gamma
       ST_IDLE: begin
         if (i_can_start) begin
           mul_start = 1'b1;
