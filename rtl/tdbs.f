@@ -67,6 +67,7 @@ rtl/tdbs_ego_mul.sv
 rtl/tdbs_ego_cordic.sv
 rtl/tdbs_ego_kinematics.sv
 rtl/tdbs_ego_lane.sv
+rtl/tdbs_ego_sums.sv
 rtl/tdbs_ego_solve.sv
 rtl/tdbs_ego_pair.sv
 rtl/tdbs_ego_prep.sv

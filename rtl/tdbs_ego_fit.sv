@@ -363,84 +363,38 @@ module tdbs_ego_fit
   end
 
   // ===========================================================================
-  // Residual lanes
+  // Residual lanes and sums
   // ===========================================================================
-  logic                        lane_in_r  [2];
-  logic                        lane_valid [2];
-  logic                        lane_inlier[2];
-  logic        [  2*COS_W-1:0] lane_cc    [2];
-  logic        [  2*SIG_W-1:0] lane_ss    [2];
-  logic signed [COS_W+SIG_W:0] lane_cs    [2];
-  logic signed [  W_W+COS_W:0] lane_wc    [2];
-  logic signed [W_W+SIG_W-1:0] lane_ws    [2];
-  fit_entry_t                  lane_entry [2];
+  logic       [1:0] lane_in_r;
+  fit_entry_t       lane_entry [2];
+  fit_sums_t        sums_r;
+  logic             clear_sums;
 
   assign lane_entry[0] = ram_rdata[ENTRY_W-1:0];
   assign lane_entry[1] = ram_rdata[2*ENTRY_W-1:ENTRY_W];
+  assign clear_sums    = state_r == ST_DRAW1 || state_r == ST_REFIT || state_r == ST_RECENTRE;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
-      lane_in_r[0] <= 1'b0;
-      lane_in_r[1] <= 1'b0;
+      lane_in_r <= '0;
     end else begin
       lane_in_r[0] <= state_r == ST_EVAL;
       lane_in_r[1] <= state_r == ST_EVAL && !(eval_addr_r == last_word && usable_r[0]);
     end
   end
 
-  for (genvar l = 0; l < 2; l++) begin : g_lane
-    tdbs_ego_lane u_lane (
-        .i_clk   (i_clk),
-        .i_rst_n (i_rst_n),
-        .i_flush (i_flush),
-        .i_valid (lane_in_r[l]),
-        .i_entry (lane_entry[l]),
-        .i_ux    (ux_r),
-        .i_uy    (uy_r),
-        .i_tau   (tau_r),
-        .o_valid (lane_valid[l]),
-        .o_inlier(lane_inlier[l]),
-        .o_cc    (lane_cc[l]),
-        .o_ss    (lane_ss[l]),
-        .o_cs    (lane_cs[l]),
-        .o_wc    (lane_wc[l]),
-        .o_ws    (lane_ws[l])
-    );
-  end
-
-  // ===========================================================================
-  // Counts and sums
-  // ===========================================================================
-  logic        [            1:0] pair_count_r;
-  logic        [      2*COS_W:0] pair_cc_r;
-  logic        [      2*SIG_W:0] pair_ss_r;
-  logic signed [COS_W+SIG_W+1:0] pair_cs_r;
-  logic signed [  W_W+COS_W+1:0] pair_wc_r;
-  logic signed [    W_W+SIG_W:0] pair_ws_r;
-  fit_sums_t                     sums_r;
-  logic                          clear_sums;
-
-  assign clear_sums = state_r == ST_DRAW1 || state_r == ST_REFIT || state_r == ST_RECENTRE;
-
-  always_ff @(posedge i_clk) begin
-    pair_count_r <= 2'(lane_inlier[0]) + 2'(lane_inlier[1]);
-    pair_cc_r    <= (2 * COS_W + 1)'(lane_cc[0]) + (2 * COS_W + 1)'(lane_cc[1]);
-    pair_ss_r    <= (2 * SIG_W + 1)'(lane_ss[0]) + (2 * SIG_W + 1)'(lane_ss[1]);
-    pair_cs_r    <= (COS_W + SIG_W + 2)'(lane_cs[0]) + (COS_W + SIG_W + 2)'(lane_cs[1]);
-    pair_wc_r    <= (W_W + COS_W + 2)'(lane_wc[0]) + (W_W + COS_W + 2)'(lane_wc[1]);
-    pair_ws_r    <= (W_W + SIG_W + 1)'(lane_ws[0]) + (W_W + SIG_W + 1)'(lane_ws[1]);
-
-    if (clear_sums) begin
-      sums_r <= '0;
-    end else begin
-      sums_r.count <= sums_r.count + CNT_W'(pair_count_r);
-      sums_r.cc    <= sums_r.cc + SCC_W'(pair_cc_r);
-      sums_r.ss    <= sums_r.ss + SSS_W'(pair_ss_r);
-      sums_r.cs    <= sums_r.cs + SCS_W'(pair_cs_r);
-      sums_r.wc    <= sums_r.wc + SWC_W'(pair_wc_r);
-      sums_r.ws    <= sums_r.ws + SWS_W'(pair_ws_r);
-    end
-  end
+  tdbs_ego_sums u_sums (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_flush(i_flush),
+      .i_clear(clear_sums),
+      .i_valid(lane_in_r),
+      .i_entry(lane_entry),
+      .i_ux   (ux_r),
+      .i_uy   (uy_r),
+      .i_tau  (tau_r),
+      .o_sums (sums_r)
+  );
 
   assign count_r = sums_r.count;
 
@@ -582,7 +536,7 @@ module tdbs_ego_fit
   assign o_idle    = state_r == ST_IDLE && pair_idle && solve_idle;
 
   logic unused;
-  assign unused = ^{lane_valid[0], lane_valid[1], pick2_r[DRAW_W-1:0], pick1_r[DRAW_W-1:0]};
+  assign unused = ^{pick2_r[DRAW_W-1:0], pick1_r[DRAW_W-1:0]};
 
   // ===========================================================================
   // Assertions

@@ -609,7 +609,7 @@ async def test_target_rms(dut):
 def test_ego():
     sources = common_files() + [ROOT / f"rtl/{name}.sv" for name in (
         "tdbs_ego_pkg", "tdbs_ego_cos_rom", "tdbs_ego_mul", "tdbs_ego_cordic",
-        "tdbs_ego_kinematics", "tdbs_ego_lane", "tdbs_ego_solve", "tdbs_ego_pair", "tdbs_ego_prep",
-        "tdbs_ego_fit", "tdbs_ego")] + [ROOT / "dv/units/ego/tb_ego.sv"]
+        "tdbs_ego_kinematics", "tdbs_ego_lane", "tdbs_ego_sums", "tdbs_ego_solve", "tdbs_ego_pair",
+        "tdbs_ego_prep", "tdbs_ego_fit", "tdbs_ego")] + [ROOT / "dv/units/ego/tb_ego.sv"]
     run("tb_ego", name="ego_unit", sources=sources, test_module="dv.units.ego.test_ego",
         extra_env=dict(EGO_RMS_FRAMES=os.environ.get("EGO_RMS_FRAMES", "200")))
