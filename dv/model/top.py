@@ -539,7 +539,8 @@ class TopModel:
             n_r, n_d = p1.words.shape
             cells = (np.repeat(np.arange(n_r), n_d), mapped.theta_out.reshape(-1), p1.power.reshape(-1))
             rows, restart = self.grid.frame(frame.cfg, ego, frame.t_last, cells)
-            frame._expect["pass2"] = {"ego": ego, "map": mapped, "grid": rows, "grid_restart": restart}
+            frame._expect["pass2"] = {"ego": ego, "map": mapped, "grid": rows, "grid_restart": restart,
+                                      "pose": (self.grid.px, self.grid.py, self.grid.phi)}
             self.grid_done = frame.seq
         return self
 
