@@ -113,7 +113,7 @@ RESET = {
     "WDOG_PASS1": 0x0040_0000,
     "VEL_SPAN": 0x0020_7230,
     "RANGE_BIN": 0x0000_199A,
-    "ITFM_CTRL": 0x000B_6021,
+    "ITFM_CTRL": 0x000B_7021,
     "WDOG_ACQ": 0x0010_0000,
     "WDOG_EGO": 0x0001_0000,
     "WDOG_PASS2": 0x0040_0000,
@@ -200,7 +200,7 @@ class Config:
     wdog_pass1: int = 0x40_0000
     vel_span: int = 0x20_7230
     range_bin: int = 0x199A
-    itfm_ctrl: int = 0x000B_6021
+    itfm_ctrl: int = 0x000B_7021
     wdog_acq: int = 0x10_0000
     wdog_ego: int = 0x1_0000
     wdog_pass2: int = 0x40_0000

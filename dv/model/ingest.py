@@ -281,9 +281,7 @@ class Ingest:
         frame = chirp.frame
         cfg = frame.cfg
         mitigation = frame.mitigation
-        flags = whole = None
-        if mitigation.enable:
-            flags, whole = mitigation.chirp(chirp.out, cfg.n_s)
+        flags, whole = mitigation.chirp(chirp.out, cfg.n_s)
         zero = False
         if chirp.crc:
             frame.count("crc", Q_CRC)
@@ -300,10 +298,11 @@ class Ingest:
                 frame.count("sat_rx", Q_SATURATION)
         if zero:
             return
+        mitigation.update(whole)
         bursts = 0
         for rx in range(4):
             y = out[:, rx, :]
-            if flags is not None:
+            if mitigation.enable:
                 y, runs = mitigation.apply(y, flags[:, rx], whole[rx])
                 bursts += runs
             if over[rx]:

@@ -53,17 +53,20 @@ def threshold(median, factor):
 
 
 class Mitigation:
-    """Per-frame itfm settings and the frame's burst count."""
+    """Per-frame itfm settings, running levels and the frame's burst count."""
 
     def __init__(self, itfm_ctrl):
         self.enable, self.dilate, self.factor, self.whole = fields(itfm_ctrl)
         self.bursts = 0
+        # running level per RX in quarter codes, None until set in the frame
+        self.levels = [None] * 4
 
     def chirp(self, samples, n_s):
         """Flags of one chirp's stored samples (int [n, rx, part], n <= n_s).
 
         Returns (flags [n, rx] bool, whole [rx] bool). The medians count the
-        first n_s samples only. Nothing is kept from one chirp to the next.
+        first n_s samples only. The whole-chirp rule uses the running levels
+        from before the chirp, and update() moves them once the chirp is kept.
         """
         x = np.asarray(samples, dtype=np.int64).reshape(-1, 4, 2)[:n_s]
         mags = magnitudes(x)
@@ -75,9 +78,19 @@ class Mitigation:
             for rx in range(4):
                 flags[:, rx] = 128 * mags[:, rx] > threshold(medians[rx], self.factor)
             quietest = min(medians)
-            whole = np.array([m > quietest + self.whole for m in medians])
+            whole = np.array([m > quietest + self.whole
+                              or (level is not None and 4 * m > level + 4 * self.whole)
+                              for m, level in zip(medians, self.levels)])
         self.medians = medians
         return flags, whole
+
+    def update(self, whole):
+        """Running levels after a chirp that is not zeroed; an RX zeroed whole keeps its level."""
+        for rx, m in enumerate(self.medians):
+            if whole[rx]:
+                continue
+            level = self.levels[rx]
+            self.levels[rx] = 4 * m if level is None else level + ((4 * m - level) >> 2)
 
     def apply(self, y, flags, whole):
         """Zero and taper one RX of a kept chirp; y int [n_s, part]. Returns (y', bursts)."""

@@ -6,6 +6,8 @@ import math
 
 import numpy as np
 import pytest
+from scipy.special import ndtr
+from scipy.stats import binom
 
 from dv.model import ingest as ing
 from dv.model import itfm
@@ -16,8 +18,8 @@ from dv.scene.objects import point
 from dv.scene.scene import Scene, quantize
 from dv.scene.stream import Stream, chirp_period
 
-ON = 0x000B_6021           # reset value, mitigation on
-OFF = 0x000B_6020
+ON = 0x000B_7021           # reset value, mitigation on
+OFF = 0x000B_7020
 
 
 def noise_chirp(rng, n, rms=100.0):
@@ -25,8 +27,8 @@ def noise_chirp(rng, n, rms=100.0):
 
 
 def test_reset_value_and_fields():
-    assert itfm.fields(0x000B_6021) == (1, 2, 0x60, 11)
-    assert small_cfg().itfm_ctrl == 0x000B_6021
+    assert itfm.fields(0x000B_7021) == (1, 2, 0x70, 11)
+    assert small_cfg().itfm_ctrl == 0x000B_7021
 
 
 def test_taper_table():
@@ -173,3 +175,142 @@ def test_noise_floor_after_mitigation(seed):
     p_dirty, frame = floor(dirty)
     assert frame.itfm_bursts >= cfg.n_l * 4
     assert 10 * np.log10(p_dirty / p_clean) <= 3.0
+
+
+def test_running_level_moves_a_quarter_and_skips_zeroed_rx():
+    rng = np.random.default_rng(11)
+    mit = itfm.Mitigation(ON)
+    chirp = noise_chirp(rng, 128, rms=400.0)
+    flags, whole = mit.chirp(list(chirp), 128)
+    assert mit.levels == [None] * 4 and not whole.any()
+    mit.update(whole)
+    first = list(mit.medians)
+    assert mit.levels == [4 * m for m in first]
+
+    # a quieter chirp pulls each level a quarter of the way down, rounded toward minus infinity
+    chirp = noise_chirp(rng, 128, rms=100.0)
+    flags, whole = mit.chirp(list(chirp), 128)
+    mit.update(whole)
+    assert mit.levels == [4 * a + ((4 * b - 4 * a) >> 2) for a, b in zip(first, mit.medians)]
+
+    # an RX zeroed whole keeps its level
+    kept = list(mit.levels)
+    chirp = noise_chirp(rng, 128, rms=100.0)
+    chirp[:, 2, :] = 20000
+    flags, whole = mit.chirp(list(chirp), 128)
+    assert list(whole) == [False, False, True, False]
+    mit.update(whole)
+    assert mit.levels[2] == kept[2]
+
+
+def test_running_level_kept_with_mitigation_off():
+    rng = np.random.default_rng(12)
+    mit = itfm.Mitigation(OFF)
+    for _ in range(3):
+        chirp = noise_chirp(rng, 128, rms=300.0)
+        flags, whole = mit.chirp(list(chirp), 128)
+        assert not flags.any() and not whole.any()
+        mit.update(whole)
+    assert all(level is not None for level in mit.levels)
+
+
+def test_whole_chirp_burst_on_all_rx_found_after_the_first_chirp():
+    """A burst over a whole chirp on all four RX rises above the running level."""
+    rng = np.random.default_rng(13)
+    for start in (0, 5):
+        mit = itfm.Mitigation(ON)
+        found = []
+        for n in range(8):
+            chirp = noise_chirp(rng, 256, rms=float(rng.uniform(80, 160)))
+            if n == start:
+                chirp[:, :, 0] += 25000
+            flags, whole = mit.chirp(list(chirp), 256)
+            found.append(bool(whole.all()))
+            assert not whole.any() or whole.all()
+            mit.update(whole)
+        # no running level is set before the frame's first counted chirp
+        assert found == [n == start and start > 0 for n in range(8)]
+
+
+def test_whole_chirp_burst_through_the_frame_model():
+    """Bursts over chirp 9 on all RX and over chirp 14 on RX 1: zeroed and counted."""
+    cfg = small_cfg(n_tx=1, itfm_ctrl=ON)
+    scene = Scene(seed=4, noise_rms=20.0, amplitude=2000.0)
+    scene.add(point(12.0, 3.0))
+    samples = scene.chirps(cfg.n_s, cfg.n_l, cfg.n_tx)
+    interference_burst(samples, 9, 0, None, 0, 128, 20000.0)
+    interference_burst(samples, 14, 0, 1, 0, 128, 20000.0)
+    model = make_model(cfg)
+    stream = Stream()
+    stream.frame(quantize(samples), cfg.n_tx, chirp_period(cfg.n_s))
+    frame = run(model, stream)[0]
+    assert not frame.samples_re[9, 0].any() and not frame.samples_im[9, 0].any()
+    assert not frame.samples_re[14, 0, 1].any()
+    assert frame.samples_re[14, 0, [0, 2, 3]].any()
+    assert frame.itfm_bursts == 5
+    assert frame.quality & (1 << ing.Q_INTERFERENCE)
+
+
+def test_unit_model_agrees_with_project_model():
+    """The itfm unit's frame model and the project model give the same samples and count."""
+    from dv.units.itfm.itfm_model import ItfmCtrl, mitigate_frame
+    rng = np.random.default_rng(14)
+    for trial in range(4):
+        word = int(rng.choice([ON, 0x000B_6021, 0x0006_5031]))
+        chirps = noise_chirp(rng, 16 * 128, rms=200.0).reshape(16, 128, 4, 2)
+        for c in rng.choice(16, size=4, replace=False):
+            rx = None if rng.random() < 0.5 else int(rng.integers(0, 4))
+            length = int(rng.choice([20, 128]))
+            chirps[c, :length, slice(None) if rx is None else rx, 0] += 20000
+        re = np.moveaxis(chirps[..., 0], 1, 2)
+        im = np.moveaxis(chirps[..., 1], 1, 2)
+        want_re, want_im, want_count = mitigate_frame(re, im, ItfmCtrl.from_word(word))
+        mit = itfm.Mitigation(word)
+        count = 0
+        for c in range(16):
+            flags, whole = mit.chirp(list(chirps[c]), 128)
+            mit.update(whole)
+            for rx in range(4):
+                y, runs = mit.apply(chirps[c, :, rx, :], flags[:, rx], whole[rx])
+                count += runs
+                assert np.array_equal(y[:, 0], want_re[c, rx]) and np.array_equal(y[:, 1], want_im[c, rx])
+        assert count == want_count
+
+
+def expected_noise_flags(sigma, factor, n_s=512, chirp_rx=3072):
+    """Flags expected in a full-size frame (768 chirps, four RX) of Gaussian noise.
+
+    I and Q are rounded normal samples of RMS sigma. The median code of a chirp
+    follows from the binomial count of samples at or below each code, and each
+    sample is judged against the threshold of that median.
+    """
+    span = int(12 * sigma + 12)
+    k = np.arange(-span, span + 1)
+    p = ndtr((k + 0.5) / sigma) - ndtr((k - 0.5) / sigma)
+    part = np.bincount(np.abs(k), weights=p)
+    i = np.arange(len(part))
+    mag = np.maximum(i[:, None], i[None, :]) + (np.minimum(i[:, None], i[None, :]) >> 1)
+    pmf = np.bincount(mag.ravel(), weights=(part[:, None] * part[None, :]).ravel())
+    per_code = np.bincount(itfm.level_code(np.arange(len(pmf))), weights=pmf, minlength=64)
+    at_or_below = binom.sf(n_s // 2 - 1, n_s, np.clip(np.cumsum(per_code), 0.0, 1.0))
+    median = np.diff(np.concatenate([[0.0], at_or_below]))
+    tail = np.concatenate([np.cumsum(pmf[::-1])[::-1], [0.0]])
+    flags = 0.0
+    for code in np.flatnonzero(median > 0):
+        first = min(itfm.threshold(int(code), factor) // 128 + 1, len(pmf))
+        flags += median[code] * tail[first]
+    return chirp_rx * n_s * flags
+
+
+def test_reset_factor_false_alarms_below_one_percent_of_frames():
+    """Noise of 2 LSB RMS or more flags a sample in under 1 % of full-size frames.
+
+    The expected flag count of a frame bounds the share of frames with a flag.
+    Codes repeat every octave, so 2 to 128 LSB covers larger noise as well.
+    """
+    factor = itfm.fields(ON)[2]
+    sigmas = np.concatenate([np.arange(2.0, 8.0, 0.25), np.geomspace(8.0, 128.0, 40)])
+    worst = max(expected_noise_flags(s, factor) for s in sigmas)
+    assert worst < 0.01, worst
+    # the former factor of 6.0 does not meet it near 2 LSB
+    assert expected_noise_flags(2.25, 0x60) > 0.01

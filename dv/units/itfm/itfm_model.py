@@ -34,10 +34,10 @@ class ItfmCtrl:
         return self.enable | self.dilate << 4 | self.factor << 8 | self.whole << 16
 
 
-RESET_CTRL = ItfmCtrl.from_word(0x000B_6021)
+RESET_CTRL = ItfmCtrl.from_word(0x000B_7021)
 # The reset fields, in which mitigation is enabled
 ON_CTRL = RESET_CTRL
-OFF_CTRL = ItfmCtrl.from_word(0x000B_6020)
+OFF_CTRL = ItfmCtrl.from_word(0x000B_7020)
 
 
 # =============================================================================
@@ -87,15 +87,34 @@ def flag_threshold(median, factor):
     return (factor * (9 + 2 * (median & 3))) << (median >> 2)
 
 
-def chirp_flags(mags, medians, ctrl):
-    """Flags [rx, n] and whole-chirp decisions [rx] of one chirp."""
+def chirp_flags(mags, medians, ctrl, levels=None):
+    """Flags [rx, n] and whole-chirp decisions [rx] of one chirp.
+
+    levels: running level per RX before the chirp (quarter codes), None where unset.
+    """
     mags = np.asarray(mags, dtype=np.int64)
     if not ctrl.enable:
         return np.zeros(mags.shape, dtype=bool), [False] * len(medians)
+    levels = levels or [None] * len(medians)
     flags = np.stack([128 * mags[rx] > flag_threshold(m, ctrl.factor)
                       for rx, m in enumerate(medians)])
     quietest = min(medians)
-    return flags, [m > quietest + ctrl.whole for m in medians]
+    whole = []
+    for m, level in zip(medians, levels):
+        spread = m > quietest + ctrl.whole
+        rise = level is not None and 4 * m > level + 4 * ctrl.whole
+        whole.append(bool(spread or rise))
+    return flags, whole
+
+
+def next_levels(levels, medians, whole):
+    """Running levels after a kept chirp; an RX zeroed whole keeps its level."""
+    out = list(levels)
+    for rx, m in enumerate(medians):
+        if whole[rx]:
+            continue
+        out[rx] = 4 * m if levels[rx] is None else levels[rx] + ((4 * m - levels[rx]) >> 2)
+    return out
 
 
 # =============================================================================
@@ -157,6 +176,8 @@ class ItfmModel:
         self.beats = {}
         self.counts = np.zeros((NUM_RX, NUM_CODES), dtype=np.int64)
         self.frame_count = 0
+        self.levels = [None] * NUM_RX
+        self.level_log = []
 
     def run(self, items):
         out = []
@@ -204,7 +225,9 @@ class ItfmModel:
                               dtype=np.int64)
             im_all = np.array([[self.beats[i][rx][1] for i in range(ns)] for rx in range(NUM_RX)],
                               dtype=np.int64)
-            flags, whole = chirp_flags(magnitude(re_all, im_all), medians, ctrl)
+            flags, whole = chirp_flags(magnitude(re_all, im_all), medians, ctrl, self.levels)
+            self.levels = next_levels(self.levels, medians, whole)
+        self.level_log.append(list(self.levels))
         for rx in range(NUM_RX):
             if zero:
                 re = np.zeros(ns, dtype=np.int64)
@@ -237,6 +260,7 @@ class ItfmModel:
     def _frame_end(self, item):
         self.beats = {}
         self.counts[:] = 0
+        self.levels = [None] * NUM_RX
         count = self.frame_count
         self.frame_count = 0
         return [(TOK_FRAME_END, item["tag"], 0, 0, 0, 0, 0, count, item.get("drop", 0))]
@@ -249,7 +273,7 @@ def mitigate_frame(re, im, ctrl, n_samples=None):
     """Mitigate a frame given as (chirps, RX, N_s) int arrays, in chirp order.
 
     Returns the mitigated arrays and the frame's burst count. The clipping
-    weight is not applied.
+    weight is not applied, and no chirp is zeroed by ingest.
     """
     re = np.asarray(re, dtype=np.int64)
     im = np.asarray(im, dtype=np.int64)
@@ -260,10 +284,12 @@ def mitigate_frame(re, im, ctrl, n_samples=None):
     mags = magnitude(re, im)[..., :ns]
     codes = level_code(mags)
     count = 0
+    levels = [None] * n_rx
     for c in range(n_chirps):
         medians = [median_code(np.bincount(codes[c, rx], minlength=NUM_CODES))
                    for rx in range(n_rx)]
-        flags, whole = chirp_flags(mags[c], medians, ctrl)
+        flags, whole = chirp_flags(mags[c], medians, ctrl, levels)
+        levels = next_levels(levels, medians, whole)
         for rx in range(n_rx):
             out_re[c, rx, :ns], out_im[c, rx, :ns], bursts = taper_rx(
                 re[c, rx, :ns], im[c, rx, :ns], flags[rx], ctrl.dilate, whole[rx])

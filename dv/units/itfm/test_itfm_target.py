@@ -162,8 +162,8 @@ def test_first_samples_of_frame(start):
 # Model self-checks against the specification text
 # =============================================================================
 def test_reset_word():
-    assert RESET_CTRL == ItfmCtrl(enable=1, dilate=2, factor=0x60, whole=11)
-    assert RESET_CTRL.word() == 0x000B_6021
+    assert RESET_CTRL == ItfmCtrl(enable=1, dilate=2, factor=0x70, whole=11)
+    assert RESET_CTRL.word() == 0x000B_7021
 
 
 def test_taper_table():
