@@ -26,10 +26,10 @@
 #   pass1.cell_words(...)                cell map words
 #   pass1.pass1(cfg, cube_re, cube_im)   Pass1Result (cell map, detections)
 #   ingest.Ingest                        frame delimiting, DC, chirp store
-#   itfm.Mitigation                      median trackers, burst flags, taper, burst count
+#   itfm.Mitigation                      medians, running levels, burst flags, taper, count
 #   records.Record / Descriptor          record and descriptor bytes
 #   top.TopModel                         registers, frames, records
 #   config.Config                        staged set and tables of a frame
 #   pass2.ego(cfg, can, t, detections, seq, previous)
-#                                        CAN velocity, radar fit, fusion and gates
+#                                        CAN velocity, radar fit, gates, radar yaw rate
 #   pass2                                section 9 (mapper, grid)
