@@ -119,7 +119,11 @@ ctl soft_reset (level)        As flush for every unit, then clear all frame stat
                               writer discards its input and queued pairs, raises no new AW,
                               sends the remaining W beats of granted bursts with strobes off,
                               drops complete bursts whose AW was never raised, and reports no
-                              cube_done.
+                              cube_done. itfm's ``o_beat_ready`` is a register output. In the
+                              first cycle of a soft reset it keeps its earlier value, and a
+                              beat taken in that cycle is discarded. It is low from the second
+                              cycle of the soft reset to the first cycle after it, so itfm
+                              takes no beat while ingest clears its output.
 tbl_wr, tbl_refresh           Table word write into a bank; copy the other bank into the
                               named bank, with ``refresh_busy`` high from at most the second
                               cycle after the command until the copy is done (one cycle for

@@ -8,16 +8,18 @@ level of each RX is taken from the counts, and a sample is flagged as it is
 read when its magnitude exceeds a multiple of its RX's median. Every flagged
 sample and its neighbours are zeroed and the samples next to the zeroed run
 are weighted by a raised-cosine taper of 8 samples. An RX whose median stands
-far above the quietest RX of the same chirp is zeroed whole. The bursts are
+far above the quietest RX of the same chirp, or far above its own running
+level from the earlier chirps of the frame, is zeroed whole. The bursts are
 counted per chirp and the frame's total is reported to ctl. All values below
 are integers, and ``ITFM_CTRL`` is taken from the frame's context.
 
-No state is carried from one chirp to the next, so the result for a chirp
-depends only on its own samples and the frame's ``ITFM_CTRL``. The beat
-signal of a road scene changes its level by up to a factor of 4 from chirp
-to chirp and from RX to RX, while its peaks stay below 5 times the median of
-the same chirp and RX. A burst of up to half a chirp does not move the median
-much.
+The flag threshold depends only on the chirp's own samples and the frame's
+``ITFM_CTRL``. The beat signal of a road scene changes its level by up to a
+factor of 4 from chirp to chirp and from RX to RX, while its peaks stay below
+5 times the median of the same chirp and RX, so a level carried from earlier
+chirps would flag the strong chirps of a road scene. A burst of up to half a
+chirp does not move the median much. The running level of each RX is carried
+from chirp to chirp within a frame and serves the whole-chirp rule only.
 
 Magnitude and level code
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -65,18 +67,46 @@ the clipping weight) satisfies
 Every sample of the chirp is judged, the first ones after a frame start
 included. With ENABLE = 0 no sample is flagged.
 
+Running level
+~~~~~~~~~~~~~
+
+Each RX r has a running level L_r, an unsigned integer from 0 to 252 in
+units of a quarter of a level code, and a flag V_r that says whether L_r is
+set. A hardware reset, a soft reset and every FRAME_END token clear V_r, so
+every frame starts without a running level. The running level is used and
+updated at the CHIRP_END tokens whose ``zero`` is 0. A CHIRP_END with
+``zero`` set, a MISSING token and DATA beats leave it unchanged.
+
+At such a CHIRP_END the whole-chirp rule below is judged with the running
+level from before the chirp. Then, for each RX r that the rule does not zero,
+
+   L_r = 4·M_r and V_r = 1                  when V_r = 0
+
+   L_r = L_r + ((4·M_r − L_r) >> 2)         when V_r = 1
+
+where >> is an arithmetic shift of the signed difference, so the level moves
+a quarter of the way to the chirp's median, rounded toward minus infinity.
+An RX that the rule zeroes keeps its L_r and V_r, so a burst does not raise
+the level against which the next chirp is judged. The running level is kept
+and updated whatever the value of ``ITFM_CTRL.ENABLE``.
+
 Whole-chirp rule
 ~~~~~~~~~~~~~~~~
 
 With G = ``ITFM_CTRL.WHOLE``, RX r of a chirp meets the whole-chirp rule when
+ENABLE = 1 and either of the following holds:
 
-   ENABLE = 1  and  M_r > min(M_0, M_1, M_2, M_3) + G
+* M_r > min(M_0, M_1, M_2, M_3) + G, so its median is more than 2^(G/4) times
+  that of the quietest RX of the chirp.
+* V_r = 1 and 4·M_r > L_r + 4·G, so its median is more than 2^(G/4) times its
+  running level.
 
-that is, when its median is more than 2^(G/4) times that of the quietest RX.
-The rule catches a burst that fills most of a chirp on some RX, which raises
-their medians and hides the burst from the flag. A burst that fills more than
-half of a chirp on all four RX is not found. An RX driven into the ADC rails
-is weighted by the clipping rule of section 7.2 instead.
+The first condition catches a burst that fills most of a chirp on some of
+the RX, which raises their medians and hides the burst from the flag. The
+second catches a burst that fills more than half of a chirp on all four RX.
+A burst of that kind in the first counted chirp of a frame, where no running
+level is set yet, is not found. An RX driven into the ADC rails is weighted
+by the clipping rule of section 7.2 instead.
 
 Zeroing and taper
 ~~~~~~~~~~~~~~~~~
@@ -137,12 +167,15 @@ Register
 ~~~~~~~~
 
 ``ITFM_CTRL`` is a staged register at offset 0x0A8 with reset value
-0x000B_6021, so mitigation is on after reset. A factor of 6.0 over the chirp
-median is exceeded by Gaussian noise with a probability below 10^−7 a sample
-and by the beat signal of the road scenes of the scene generator not at all,
-while a burst 20 dB over the scene stands about 10 times over the median. A
+0x000B_7021, so mitigation is on after reset. A factor of 7.0 over the chirp
+median flags a sample of Gaussian noise of 2 LSB RMS or more in fewer than
+1 % of full-size frames (N_s = 512, 768 chirps, 1,572,864 samples), and never
+a sample of the beat signal of the road scenes of the scene generator, while a
+burst 20 dB over the scene stands about 10 times over the median. Below about
+2 LSB RMS the median falls into the wide codes 0 to 6, and noise is flagged. A
 gap of 11 quarter-octaves (a factor of 6.7) is above the largest spread of
-the RX medians of a road scene (8 quarter-octaves). The table lists its
+the RX medians of a road scene (8 quarter-octaves) and above the largest rise
+of a road-scene median over its running level (5 quarter-octaves). The table lists its
 fields. Every value is legal.
 
 ==================  ======  =====  =====================================================
@@ -150,7 +183,8 @@ Field               Bits    Reset  Meaning
 ==================  ======  =====  =====================================================
 ITFM_CTRL.ENABLE    0       1      Flag, zero and count bursts; 0 passes samples unchanged
 ITFM_CTRL.DILATE    5:4     2      Samples zeroed on each side of a flagged sample, D
-ITFM_CTRL.FACTOR    15:8    0x60   Flag threshold over the chirp median, unsigned Q4.4
-ITFM_CTRL.WHOLE     19:16   11     Median gap to the quietest RX, in quarter-octaves,
-                                   above which an RX is zeroed whole
+ITFM_CTRL.FACTOR    15:8    0x70   Flag threshold over the chirp median, unsigned Q4.4
+ITFM_CTRL.WHOLE     19:16   11     Median gap to the quietest RX or rise over the running
+                                   level, in quarter-octaves, above which an RX is zeroed
+                                   whole
 ==================  ======  =====  =====================================================

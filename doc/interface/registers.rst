@@ -47,7 +47,7 @@ Offset  Name                 Access  Reset       Class
 0x09C   WDOG_PASS1           RW      0040_0000   staged
 0x0A0   VEL_SPAN             RW      0020_7230   staged
 0x0A4   RANGE_BIN            RW      0000_199A   staged
-0x0A8   ITFM_CTRL            RW      000B_6021   staged
+0x0A8   ITFM_CTRL            RW      000B_7021   staged
 0x0AC   WDOG_ACQ             RW      0010_0000   staged
 0x0B0   WDOG_EGO             RW      0001_0000   staged
 0x0B4   WDOG_PASS2           RW      0040_0000   staged
@@ -170,7 +170,7 @@ RANGE_BIN                   15:0    Range bin size at the frame's N_r, unsigned 
 ITFM_CTRL.ENABLE            0       Interference mitigation on (section 7.5), on after reset
 ITFM_CTRL.DILATE            5:4     Samples zeroed on each side of a flagged sample, 0 to 3
 ITFM_CTRL.FACTOR            15:8    Flag threshold over the chirp median, unsigned Q4.4
-ITFM_CTRL.WHOLE             19:16   RX median gap, in quarter-octaves, that zeroes an RX whole
+ITFM_CTRL.WHOLE             19:16   RX median gap or rise, in quarter-octaves, that zeroes an RX whole
 ==========================  ======  ================================================================
 
 A staged write while ``COMMIT`` is pending is refused with SLVERR, changes
