@@ -93,8 +93,10 @@ module tdbs_itfm
       .o_data (in_beat)
   );
 
-  // soft reset consumes and discards
-  assign o_beat_ready = skid_ready || i_soft_reset;
+  // Ready comes straight from the skid register, so no input reaches it in
+  // the same cycle. A beat taken in the first soft-reset cycle is dropped
+  // because the skid input is gated.
+  assign o_beat_ready = skid_ready;
 
   // ===========================================================================
   // Write admission
@@ -289,6 +291,7 @@ module tdbs_itfm
       .i_bank        (s2_buf_r),
       .i_code        (s2_code_r),
       .i_chirp_end   (s2_chirp_end),
+      .i_zero        (s2_beat_r.zero),
       .i_frame_end   (s2_frame_end),
       .i_enable      (s2_enable_r),
       .i_factor      (s2_factor_r),

@@ -19,6 +19,7 @@ module tdbs_itfm_track #(
     input  logic [   BUF_W-1:0]                           i_bank,
     input  logic [  NUM_RX-1:0][CODE_W-1:0]               i_code,
     input  logic                                          i_chirp_end,
+    input  logic                                          i_zero,
     input  logic                                          i_frame_end,
     input  logic                                          i_enable,
     input  logic [FACTOR_W-1:0]                           i_factor,
@@ -35,53 +36,71 @@ module tdbs_itfm_track #(
   localparam int unsigned NUM_CODES = 1 << CODE_W;
   localparam int unsigned GROUP_W = CODE_W / 2;
   localparam int unsigned NUM_GROUPS = 1 << GROUP_W;
+  localparam int unsigned GROUP_SIZE = NUM_CODES / NUM_GROUPS;
   localparam int unsigned PROD_W = FACTOR_W + 4;
-  localparam logic [GROUP_W-1:0] LAST_STEP = '1;
+  localparam int unsigned LEVEL_W = CODE_W + 2;
+  localparam int unsigned RISE_W = LEVEL_W + 2;
+  localparam int unsigned SUM_W = COUNT_W + 1;
 
-  typedef enum logic [2:0] {
-    SCAN_IDLE   = 3'd0,
-    SCAN_GROUPS = 3'd1,
-    SCAN_BINS   = 3'd2,
-    SCAN_LEVELS = 3'd3,
-    SCAN_STORE  = 3'd4
+  typedef enum logic [1:0] {
+    SCAN_IDLE   = 2'd0,
+    SCAN_BINS   = 2'd1,
+    SCAN_LEVELS = 2'd2,
+    SCAN_STORE  = 2'd3
   } scan_e;
 
   // ===========================================================================
-  // Histograms
+  // Histogram
   // ===========================================================================
-  // One bank per store half, each with a count per code and per group of
-  // eight codes. The bank being written and the bank being scanned are
-  // always different halves.
-  logic  [NUM_BUFS-1:0][ NUM_RX-1:0][ NUM_CODES-1:0][COUNT_W-1:0] hist_r;
-  logic  [NUM_BUFS-1:0][ NUM_RX-1:0][NUM_GROUPS-1:0][COUNT_W-1:0] group_r;
-  logic  [NUM_BUFS-1:0][COUNT_W-1:0]                              total_r;
+  // One count per code and per group of eight codes. A CHIRP_END takes the
+  // eight counts of each RX's median group and clears the histogram in the
+  // same cycle, so the next chirp is counted from its first beat.
+  logic  [  NUM_RX-1:0][ NUM_CODES-1:0][COUNT_W-1:0] hist_r;
+  logic  [  NUM_RX-1:0][NUM_GROUPS-1:0][COUNT_W-1:0] group_r;
+  logic  [ COUNT_W-1:0]                              total_r;
+  logic  [  NUM_RX-1:0][COUNT_W-1:0]                 write_bin;
+  logic  [  NUM_RX-1:0][COUNT_W-1:0]                 write_group;
 
-  scan_e                                                          state_r;
-  logic  [   BUF_W-1:0]                                           scan_bank_r;
-  logic  [ GROUP_W-1:0]                                           step_r;
-  logic  [ COUNT_W-1:0]                                           scan_total_r;
-  logic  [  NUM_RX-1:0][COUNT_W-1:0]                              cum_r;
-  logic  [  NUM_RX-1:0]                                           found_r;
-  logic  [  NUM_RX-1:0][ CODE_W-1:0]                              median_r;
-  logic                                                           enable_r;
-  logic  [FACTOR_W-1:0]                                           factor_r;
-  logic  [   GAP_W-1:0]                                           gap_r;
+  logic  [  NUM_RX-1:0][     SUM_W-1:0]              group_sum;
+  logic  [  NUM_RX-1:0]                              group_found;
+  logic  [  NUM_RX-1:0][   COUNT_W-1:0]              group_below;
+  logic  [  NUM_RX-1:0][   GROUP_W-1:0]              median_group;
+  logic  [  NUM_RX-1:0][NUM_GROUPS-1:0][COUNT_W-1:0] group_bins;
 
-  logic  [  NUM_RX-1:0][COUNT_W-1:0]                              write_bin;
-  logic  [  NUM_RX-1:0][COUNT_W-1:0]                              write_group;
-  logic  [  NUM_RX-1:0][COUNT_W-1:0]                              scan_count;
-  logic  [  NUM_RX-1:0][  COUNT_W:0]                              cum_next;
+  scan_e                                             state_r;
+  logic  [   BUF_W-1:0]                              scan_bank_r;
+  logic  [ COUNT_W-1:0]                              scan_total_r;
+  logic  [  NUM_RX-1:0][   GROUP_W-1:0]              group_idx_r;
+  logic  [  NUM_RX-1:0][NUM_GROUPS-1:0][COUNT_W-1:0] bins_r;
+  logic  [  NUM_RX-1:0][   COUNT_W-1:0]              below_r;
+  logic                                              zero_r;
+  logic                                              enable_r;
+  logic  [FACTOR_W-1:0]                              factor_r;
+  logic  [   GAP_W-1:0]                              gap_r;
 
+  // the median group is the first at which twice the running sum reaches the total
   always_comb begin
     for (int r = 0; r < NUM_RX; r++) begin
-      write_bin[r]   = hist_r[i_bank][r][i_code[r]];
-      write_group[r] = group_r[i_bank][r][i_code[r][CODE_W-1-:GROUP_W]];
-      if (state_r == SCAN_GROUPS) begin
-        scan_count[r] = group_r[scan_bank_r][r][step_r];
-      end else begin
-        scan_count[r] = hist_r[scan_bank_r][r][{median_r[r][CODE_W-1-:GROUP_W], step_r}];
+      write_bin[r]    = hist_r[r][i_code[r]];
+      write_group[r]  = group_r[r][i_code[r][CODE_W-1-:GROUP_W]];
+
+      group_sum[r]    = '0;
+      group_found[r]  = 1'b0;
+      median_group[r] = '1;
+      group_below[r]  = '0;
+      for (int k = 0; k < NUM_GROUPS; k++) begin
+        if (!group_found[r] && {group_sum[r] + SUM_W'(group_r[r][k]), 1'b0} >=
+            (SUM_W + 1)'(total_r)) begin
+          group_found[r]  = 1'b1;
+          median_group[r] = GROUP_W'(k);
+          group_below[r]  = COUNT_W'(group_sum[r]);
+        end
+        group_sum[r] = group_sum[r] + SUM_W'(group_r[r][k]);
       end
-      cum_next[r] = {1'b0, cum_r[r]} + {1'b0, scan_count[r]};
+
+      for (int b = 0; b < GROUP_SIZE; b++) begin
+        group_bins[r][b] = hist_r[r][{median_group[r], GROUP_W'(b)}];
+      end
     end
   end
 
@@ -90,28 +109,31 @@ module tdbs_itfm_track #(
       hist_r  <= '0;
       group_r <= '0;
       total_r <= '0;
-    end else begin
-      if (i_sample) begin
-        total_r[i_bank] <= total_r[i_bank] + 1'b1;
-        for (int r = 0; r < NUM_RX; r++) begin
-          hist_r[i_bank][r][i_code[r]] <= write_bin[r] + 1'b1;
-          group_r[i_bank][r][i_code[r][CODE_W-1-:GROUP_W]] <= write_group[r] + 1'b1;
-        end
+    end else if (i_chirp_end || i_frame_end) begin
+      hist_r  <= '0;
+      group_r <= '0;
+      total_r <= '0;
+    end else if (i_sample) begin
+      total_r <= total_r + 1'b1;
+      for (int r = 0; r < NUM_RX; r++) begin
+        hist_r[r][i_code[r]] <= write_bin[r] + 1'b1;
+        group_r[r][i_code[r][CODE_W-1-:GROUP_W]] <= write_group[r] + 1'b1;
       end
+    end
+  end
 
-      // beats of a chirp cut short by FRAME_END are dropped
-      if (i_frame_end) begin
-        hist_r[i_bank]  <= '0;
-        group_r[i_bank] <= '0;
-        total_r[i_bank] <= '0;
-      end
-      if (i_chirp_end) begin
-        total_r[i_bank] <= '0;
-      end
-
-      if (state_r == SCAN_STORE) begin
-        hist_r[scan_bank_r]  <= '0;
-        group_r[scan_bank_r] <= '0;
+  always_ff @(posedge i_clk) begin
+    if (state_r == SCAN_IDLE && i_chirp_end) begin
+      scan_bank_r  <= i_bank;
+      scan_total_r <= total_r;
+      zero_r       <= i_zero;
+      enable_r     <= i_enable;
+      factor_r     <= i_factor;
+      gap_r        <= i_gap;
+      for (int r = 0; r < NUM_RX; r++) begin
+        group_idx_r[r] <= median_group[r];
+        bins_r[r]      <= group_bins[r];
+        below_r[r]     <= group_below[r];
       end
     end
   end
@@ -119,76 +141,34 @@ module tdbs_itfm_track #(
   // ===========================================================================
   // Median scan
   // ===========================================================================
-  // Eight cycles find the group of eight codes that holds the median and
-  // eight more the code within it, while the next chirp is written.
-  logic  [NUM_RX-1:0][ PROD_W-1:0] prod_r;
-  logic  [CODE_W-1:0]              floor_r;
-  logic  [CODE_W-1:0]              floor_code;
-  logic  [NUM_RX-1:0][ CODE_W-1:0] median_nxt;
-  logic  [NUM_RX-1:0]              found_nxt;
-  logic  [NUM_RX-1:0][COUNT_W-1:0] cum_nxt;
-  logic  [NUM_RX-1:0]              crossed;
-  scan_e                           state_nxt;
+  logic  [  NUM_RX-1:0][ CODE_W-1:0] median_r;
+  logic  [  NUM_RX-1:0][ PROD_W-1:0] prod_r;
+  logic  [  CODE_W-1:0]              floor_r;
+  logic  [  CODE_W-1:0]              floor_code;
+  logic  [  NUM_RX-1:0]              rise_r;
+  logic  [  NUM_RX-1:0]              rise;
+  logic  [  NUM_RX-1:0]              whole;
+  scan_e                             state_nxt;
+
+  // running level per RX, in quarter codes
+  logic  [  NUM_RX-1:0][LEVEL_W-1:0] level_r;
+  logic  [  NUM_RX-1:0]              level_set_r;
+  logic  [  NUM_RX-1:0][LEVEL_W-1:0] level_nxt;
+  logic  [  NUM_RX-1:0]              level_set_nxt;
+  logic  [  NUM_RX-1:0][ RISE_W-1:0] level_step;
+  logic                              frame_seen_r;
+  logic                              level_clear;
+
+  logic  [  NUM_RX-1:0][  SUM_W-1:0] bin_sum;
+  logic  [  NUM_RX-1:0]              bin_found;
+  logic  [  NUM_RX-1:0][GROUP_W-1:0] median_bin;
 
   always_comb begin
-    state_nxt  = state_r;
-    median_nxt = median_r;
-    found_nxt  = found_r;
-    cum_nxt    = cum_r;
-    for (int r = 0; r < NUM_RX; r++) begin
-      crossed[r] = {cum_next[r], 1'b0} >= (COUNT_W + 2)'(scan_total_r);
-    end
-
     case (state_r)
-      SCAN_IDLE: begin
-        if (i_chirp_end) begin
-          state_nxt  = SCAN_GROUPS;
-          median_nxt = '0;
-          found_nxt  = '0;
-          cum_nxt    = '0;
-        end
-      end
-
-      // the count below the median's group is kept for the second pass
-      SCAN_GROUPS: begin
-        for (int r = 0; r < NUM_RX; r++) begin
-          if (!found_r[r]) begin
-            if (crossed[r]) begin
-              found_nxt[r]  = 1'b1;
-              median_nxt[r] = {step_r, GROUP_W'(0)};
-            end else begin
-              cum_nxt[r] = cum_next[r][COUNT_W-1:0];
-            end
-          end
-        end
-        if (step_r == LAST_STEP) begin
-          state_nxt = SCAN_BINS;
-          found_nxt = '0;
-        end
-      end
-
-      SCAN_BINS: begin
-        for (int r = 0; r < NUM_RX; r++) begin
-          if (!found_r[r]) begin
-            cum_nxt[r] = cum_next[r][COUNT_W-1:0];
-            if (crossed[r]) begin
-              found_nxt[r]  = 1'b1;
-              median_nxt[r] = {median_r[r][CODE_W-1-:GROUP_W], step_r};
-            end
-          end
-        end
-        if (step_r == LAST_STEP) begin
-          state_nxt = SCAN_LEVELS;
-        end
-      end
-
-      SCAN_LEVELS: begin
-        state_nxt = SCAN_STORE;
-      end
-
-      default: begin
-        state_nxt = SCAN_IDLE;
-      end
+      SCAN_IDLE:   state_nxt = i_chirp_end ? SCAN_BINS : SCAN_IDLE;
+      SCAN_BINS:   state_nxt = SCAN_LEVELS;
+      SCAN_LEVELS: state_nxt = SCAN_STORE;
+      default:     state_nxt = SCAN_IDLE;
     endcase
 
     // quietest RX of the chirp
@@ -198,33 +178,86 @@ module tdbs_itfm_track #(
         floor_code = median_r[r];
       end
     end
+
+    for (int r = 0; r < NUM_RX; r++) begin
+      rise[r] = level_set_r[r] && (RISE_W'({median_r[r], 2'b0}) >
+                                   RISE_W'(level_r[r]) + RISE_W'({gap_r, 2'b0}));
+      whole[r] = enable_r && ((CODE_W + 1)'(median_r[r]) >
+                              (CODE_W + 1)'(floor_r) + (CODE_W + 1)'(gap_r) || rise_r[r]);
+    end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r <= SCAN_IDLE;
-      step_r  <= '0;
-      found_r <= '0;
     end else begin
       state_r <= state_nxt;
-      found_r <= found_nxt;
-      if (state_r == SCAN_GROUPS || state_r == SCAN_BINS) begin
-        step_r <= step_r + 1'b1;
-      end else begin
-        step_r <= '0;
+    end
+  end
+
+  // the median code within its group, from the counts below the group
+  always_comb begin
+    for (int r = 0; r < NUM_RX; r++) begin
+      bin_sum[r]    = SUM_W'(below_r[r]);
+      bin_found[r]  = 1'b0;
+      median_bin[r] = '1;
+      for (int b = 0; b < GROUP_SIZE; b++) begin
+        bin_sum[r] = bin_sum[r] + SUM_W'(bins_r[r][b]);
+        if (!bin_found[r] && {bin_sum[r], 1'b0} >= (SUM_W + 1)'(scan_total_r)) begin
+          bin_found[r]  = 1'b1;
+          median_bin[r] = GROUP_W'(b);
+        end
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    median_r <= median_nxt;
-    cum_r    <= cum_nxt;
-    if (state_r == SCAN_IDLE && i_chirp_end) begin
-      scan_bank_r  <= i_bank;
-      scan_total_r <= total_r[i_bank];
-      enable_r     <= i_enable;
-      factor_r     <= i_factor;
-      gap_r        <= i_gap;
+    if (state_r == SCAN_BINS) begin
+      for (int r = 0; r < NUM_RX; r++) begin
+        median_r[r] <= {group_idx_r[r], median_bin[r]};
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Running level
+  // ===========================================================================
+  // A FRAME_END that overtakes the scan of the frame's last chirp clears the
+  // levels only after that chirp's update.
+  always_comb begin
+    level_nxt     = level_r;
+    level_set_nxt = level_set_r;
+    for (int r = 0; r < NUM_RX; r++) begin
+      level_step[r] = RISE_W'($signed(RISE_W'({median_r[r], 2'b0}) - RISE_W'(level_r[r])) >>> 2);
+      if (state_r == SCAN_STORE && !zero_r && !whole[r]) begin
+        level_set_nxt[r] = 1'b1;
+        if (level_set_r[r]) begin
+          level_nxt[r] = level_r[r] + LEVEL_W'(level_step[r]);
+        end else begin
+          level_nxt[r] = {median_r[r], 2'b0};
+        end
+      end
+    end
+    level_clear = i_frame_end && (state_r == SCAN_IDLE || state_r == SCAN_STORE) ||
+        frame_seen_r && state_r == SCAN_STORE;
+    if (level_clear) begin
+      level_set_nxt = '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      level_r      <= '0;
+      level_set_r  <= '0;
+      frame_seen_r <= 1'b0;
+    end else begin
+      level_r     <= level_nxt;
+      level_set_r <= level_set_nxt;
+      if (i_frame_end && (state_r == SCAN_BINS || state_r == SCAN_LEVELS)) begin
+        frame_seen_r <= 1'b1;
+      end else if (state_r == SCAN_STORE) begin
+        frame_seen_r <= 1'b0;
+      end
     end
   end
 
@@ -235,6 +268,7 @@ module tdbs_itfm_track #(
   always_ff @(posedge i_clk) begin
     if (state_r == SCAN_LEVELS) begin
       floor_r <= floor_code;
+      rise_r  <= rise;
       for (int r = 0; r < NUM_RX; r++) begin
         prod_r[r] <= factor_r * PROD_W'({median_r[r][1:0], 1'b1} + 4'd8);
       end
@@ -258,8 +292,7 @@ module tdbs_itfm_track #(
     if (state_r == SCAN_STORE) begin
       o_enable[scan_bank_r] <= enable_r;
       for (int r = 0; r < NUM_RX; r++) begin
-        o_whole[scan_bank_r][r] <= enable_r &&
-            (CODE_W + 1)'(median_r[r]) > (CODE_W + 1)'(floor_r) + (CODE_W + 1)'(gap_r);
+        o_whole[scan_bank_r][r]  <= whole[r];
         o_thresh[scan_bank_r][r] <= THRESH_W'(prod_r[r]) << median_r[r][CODE_W-1:2];
       end
     end
@@ -280,20 +313,16 @@ module tdbs_itfm_track #(
   a_scan_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_chirp_end |-> state_r == SCAN_IDLE);
 
-  a_banks_apart :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   state_r != SCAN_IDLE && (i_sample || i_frame_end) |-> i_bank != scan_bank_r);
-
-  a_median_found :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   state_r == SCAN_BINS && step_r == LAST_STEP |=> &found_r);
-
   a_release_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_release |-> o_ready[i_release_bank]);
 
   a_total_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   i_sample |-> total_r[i_bank] < COUNT_W'((1 << COUNT_W) - 1));
+                   i_sample |-> total_r < COUNT_W'((1 << COUNT_W) - 1));
+
+  a_level_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   level_set_r[0] |-> level_r[0] <= LEVEL_W'(4 * (NUM_CODES - 1)));
 `endif
 
 endmodule
