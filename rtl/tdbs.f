@@ -1,4 +1,5 @@
 rtl/pkg/tdbs_pkg.sv
+rtl/pkg/tdbs_itfm_pkg.sv
 rtl/common/tdbs_skid.sv
 rtl/common/tdbs_fifo.sv
 rtl/common/tdbs_ram_sp_tile.sv
@@ -77,6 +78,7 @@ rtl/tdbs_grid_rot.sv
 rtl/tdbs_grid_store.sv
 rtl/tdbs_ingest.sv
 rtl/tdbs_itfm.sv
+rtl/tdbs_itfm_read.sv
 rtl/tdbs_itfm_taper.sv
 rtl/tdbs_itfm_track.sv
 rtl/tdbs_rfft.sv

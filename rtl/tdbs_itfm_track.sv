@@ -58,8 +58,8 @@ module tdbs_itfm_track #(
   logic  [  NUM_RX-1:0][ NUM_CODES-1:0][COUNT_W-1:0] hist_r;
   logic  [  NUM_RX-1:0][NUM_GROUPS-1:0][COUNT_W-1:0] group_r;
   logic  [ COUNT_W-1:0]                              total_r;
-  logic  [  NUM_RX-1:0][COUNT_W-1:0]                 write_bin;
-  logic  [  NUM_RX-1:0][COUNT_W-1:0]                 write_group;
+  logic  [  NUM_RX-1:0][   COUNT_W-1:0]              write_bin;
+  logic  [  NUM_RX-1:0][   COUNT_W-1:0]              write_group;
 
   logic  [  NUM_RX-1:0][     SUM_W-1:0]              group_sum;
   logic  [  NUM_RX-1:0]                              group_found;
@@ -141,27 +141,27 @@ module tdbs_itfm_track #(
   // ===========================================================================
   // Median scan
   // ===========================================================================
-  logic  [  NUM_RX-1:0][ CODE_W-1:0] median_r;
-  logic  [  NUM_RX-1:0][ PROD_W-1:0] prod_r;
-  logic  [  CODE_W-1:0]              floor_r;
-  logic  [  CODE_W-1:0]              floor_code;
-  logic  [  NUM_RX-1:0]              rise_r;
-  logic  [  NUM_RX-1:0]              rise;
-  logic  [  NUM_RX-1:0]              whole;
-  scan_e                             state_nxt;
+  logic  [NUM_RX-1:0][ CODE_W-1:0] median_r;
+  logic  [NUM_RX-1:0][ PROD_W-1:0] prod_r;
+  logic  [CODE_W-1:0]              floor_r;
+  logic  [CODE_W-1:0]              floor_code;
+  logic  [NUM_RX-1:0]              rise_r;
+  logic  [NUM_RX-1:0]              rise;
+  logic  [NUM_RX-1:0]              whole;
+  scan_e                           state_nxt;
 
   // running level per RX, in quarter codes
-  logic  [  NUM_RX-1:0][LEVEL_W-1:0] level_r;
-  logic  [  NUM_RX-1:0]              level_set_r;
-  logic  [  NUM_RX-1:0][LEVEL_W-1:0] level_nxt;
-  logic  [  NUM_RX-1:0]              level_set_nxt;
-  logic  [  NUM_RX-1:0][ RISE_W-1:0] level_step;
-  logic                              frame_seen_r;
-  logic                              level_clear;
+  logic  [NUM_RX-1:0][LEVEL_W-1:0] level_r;
+  logic  [NUM_RX-1:0]              level_set_r;
+  logic  [NUM_RX-1:0][LEVEL_W-1:0] level_nxt;
+  logic  [NUM_RX-1:0]              level_set_nxt;
+  logic  [NUM_RX-1:0][ RISE_W-1:0] level_step;
+  logic                            frame_seen_r;
+  logic                            level_clear;
 
-  logic  [  NUM_RX-1:0][  SUM_W-1:0] bin_sum;
-  logic  [  NUM_RX-1:0]              bin_found;
-  logic  [  NUM_RX-1:0][GROUP_W-1:0] median_bin;
+  logic  [NUM_RX-1:0][  SUM_W-1:0] bin_sum;
+  logic  [NUM_RX-1:0]              bin_found;
+  logic  [NUM_RX-1:0][GROUP_W-1:0] median_bin;
 
   always_comb begin
     case (state_r)

@@ -202,7 +202,7 @@ async def test_read_rate(dut):
 ROOT = Path(__file__).resolve().parents[3]
 BUILD = ROOT / "build" / "acq" / "itfm"
 SEED = 7521
-ITFM_FILES = ("tdbs_itfm_track.sv", "tdbs_itfm_taper.sv", "tdbs_itfm.sv")
+ITFM_FILES = ("tdbs_itfm_track.sv", "tdbs_itfm_taper.sv", "tdbs_itfm_read.sv", "tdbs_itfm.sv")
 
 
 def test_itfm():

@@ -363,7 +363,7 @@ async def test_road_chirps(dut):
 ROOT = Path(__file__).resolve().parents[3]
 BUILD = ROOT / "build" / "itfm" / "mitig"
 SEED = 7523
-ITFM_FILES = ("tdbs_itfm_track.sv", "tdbs_itfm_taper.sv", "tdbs_itfm.sv")
+ITFM_FILES = ("tdbs_itfm_track.sv", "tdbs_itfm_taper.sv", "tdbs_itfm_read.sv", "tdbs_itfm.sv")
 
 
 def test_itfm_mitig():
