@@ -588,7 +588,7 @@ module tdbs_ctl_regs
       staged_r.range_bin     <= 16'h199A;
       staged_r.itfm_enable   <= 1'b1;
       staged_r.itfm_dilate   <= 2'd2;
-      staged_r.itfm_factor   <= 8'h60;
+      staged_r.itfm_factor   <= 8'h70;
       staged_r.itfm_whole    <= 4'd11;
       staged_r.wdog_acq      <= 24'h10_0000;
       staged_r.wdog_ego      <= 24'h01_0000;
