@@ -16,9 +16,9 @@ from dv.model.fixed import SatCounter
 from dv.scene.impair import interference_every_chirp
 from dv.scene.scene import field_scene, road_scene
 from dv.scene.scene import quantize as quantize_scene
-from dv.units.itfm.itfm_model import (NUM_CODES, ON_CTRL, RESET_CTRL, ItfmCtrl, chirp_flags,
-                                      flag_threshold, level_code, magnitude, median_code,
-                                      mitigate_frame, sample_weights)
+from dv.units.itfm.itfm_model import (NUM_CODES, NUM_RX, ON_CTRL, RESET_CTRL, ItfmCtrl,
+                                      chirp_flags, flag_threshold, level_code, magnitude,
+                                      median_code, mitigate_frame, next_levels, sample_weights)
 from dv.units.itfm.itfm_scene import quantize, scene_frame, target_bins
 
 N_S = 512
@@ -156,6 +156,69 @@ def test_first_samples_of_frame(start):
     assert count >= 4, f"burst at sample {start}: {count} bursts counted"
     inner = np.arange(start + 2, start + 14)
     assert not out_re[0][:, inner].any() and not out_im[0][:, inner].any()
+
+
+# =============================================================================
+# Noise-only false alarms
+# =============================================================================
+FULL_CHIRPS = 768
+NOISE_FRAMES = 150
+FALSE_ALARM_LIMIT = 0.01
+
+
+def noise_frame_flagged(rng, sigma, ctrl):
+    """Whether a full-size frame of Gaussian noise gets a non-zero burst count.
+
+    The count is not zero exactly when some sample is flagged or some RX is
+    zeroed whole, so the taper itself is not run.
+    """
+    re = np.round(rng.normal(0, sigma, (FULL_CHIRPS, NUM_RX, N_S))).astype(np.int64)
+    im = np.round(rng.normal(0, sigma, (FULL_CHIRPS, NUM_RX, N_S))).astype(np.int64)
+    mags = magnitude(re, im)
+    codes = level_code(mags)
+    levels = [None] * NUM_RX
+    for c in range(FULL_CHIRPS):
+        medians = [median_code(np.bincount(codes[c, rx], minlength=NUM_CODES))
+                   for rx in range(NUM_RX)]
+        flags, whole = chirp_flags(mags[c], medians, ctrl, levels)
+        if flags.any() or any(whole):
+            return True
+        levels = next_levels(levels, medians, whole)
+    return False
+
+
+# 2.2 LSB and 240 LSB RMS put the noise median near the top of a level bin,
+# where the threshold stands lowest over the noise.
+@pytest.mark.parametrize("sigma, seed", [(2.2, 41), (240.0, 42)])
+def test_noise_frames_false_alarm(sigma, seed):
+    """Fewer than 1 % of noise-only full-size frames are flagged at the reset settings."""
+    rng = np.random.default_rng(seed)
+    flagged = sum(noise_frame_flagged(rng, sigma, RESET_CTRL) for _ in range(NOISE_FRAMES))
+    print(f"noise {sigma} LSB RMS: {flagged} of {NOISE_FRAMES} full-size frames flagged")
+    assert flagged / NOISE_FRAMES < FALSE_ALARM_LIMIT
+
+
+# =============================================================================
+# Whole-chirp bursts
+# =============================================================================
+@pytest.mark.parametrize("rx_hit", [(0, 1, 2, 3), (2,)])
+def test_whole_chirp_burst(rx_hit):
+    """A 20 dB burst over a whole chirp is zeroed, on all four RX or on one."""
+    rng = np.random.default_rng(51)
+    clean, _, _ = scene_frame(rng, 8, N_S)
+    scene_rms = math.sqrt(np.mean(np.abs(clean) ** 2))
+    n = np.arange(N_S)
+    hit = clean.copy()
+    for rx in rx_hit:
+        hit[5, rx] += 10 * scene_rms * np.exp(1j * (0.3 * n * n / N_S + rx))
+    re, im = quantize(hit)
+    out_re, out_im, count = mitigate_frame(re, im, RESET_CTRL)
+    for rx in range(NUM_RX):
+        zeroed = not out_re[5, rx].any() and not out_im[5, rx].any()
+        assert zeroed == (rx in rx_hit), f"RX {rx} of the burst chirp"
+    others = [c for c in range(8) if c != 5]
+    assert np.array_equal(out_re[others], re[others])
+    assert count == len(rx_hit)
 
 
 # =============================================================================
