@@ -7,7 +7,7 @@ from pathlib import Path
 
 import cocotb
 import numpy as np
-from cocotb.triggers import FallingEdge
+from cocotb.triggers import FallingEdge, ReadOnly
 
 from dv.units.itfm.itfm_model import (NUM_RX, ON_CTRL, TOK_CHIRP_END, TOK_DATA,
                                       TOK_FRAME_END, TOK_MISSING, ItfmCtrl, ItfmModel)
@@ -175,6 +175,37 @@ async def test_whole_chirp(dut):
 
 
 @cocotb.test()
+async def test_whole_chirp_all_rx(dut):
+    """A burst over a whole chirp on all four RX is zeroed against the running level."""
+    bench = MitigBench(dut, 43)
+    await bench.start()
+    ns = 256
+    bench.set_ctx(0, ns, 1, 0x8000)
+    bench.set_mitig(0, ON_CTRL)
+
+    def quiet_then_burst(chirp):
+        if chirp == 3:
+            return [(rx, 0, ns, 10 * NOISE) for rx in range(NUM_RX)]
+        return []
+
+    # the next frame is loud from its first chirp, which only a cleared level lets pass
+    def loud(_chirp):
+        return [(rx, 0, ns, 10 * NOISE) for rx in range(NUM_RX)]
+
+    items = bench.frame_items(0, 6, quiet_then_burst, p_missing=0.0, p_zero=0.0)
+    items += bench.frame_items(0, 3, loud, p_missing=0.0, p_zero=0.0)
+    expected = bench.model().run(items)
+    await bench.run(items, expected, 1.0, 0.9)
+
+    # independent of the model: every RX of chirp 3 is zero, and nothing of the loud frame
+    burst = [e for e in expected if e[0] == TOK_DATA and e[2] == 3]
+    assert len(burst) == NUM_RX * ns
+    assert all(e[7] == 0 for e in burst), "whole-chirp burst on all RX not zeroed"
+    counts = [count for _, count in frame_end_counts(expected)]
+    assert counts == [4, 0], f"burst counts {counts}"
+
+
+@cocotb.test()
 async def test_enable_off(dut):
     """With ENABLE = 0 strong bursts pass unchanged and nothing is counted."""
     bench = MitigBench(dut, 41)
@@ -270,6 +301,46 @@ async def test_soft_reset(dut):
     await FallingEdge(dut.i_clk)
     assert not int(dut.o_smp_valid.value), "output valid after soft reset"
     items = bench.frame_items(3, 4, plan, p_missing=0.1, p_zero=0.1)
+    expected = bench.model().run(items)
+    await bench.run(items, expected, 1.0, 0.7)
+
+
+@cocotb.test()
+async def test_soft_reset_ready(dut):
+    """o_beat_ready comes from a register through a soft reset of a stalled input."""
+    bench = MitigBench(dut, 59)
+    await bench.start()
+    ns = 128
+    bench.set_ctx(2, ns, 1, 0x8000)
+    bench.set_mitig(2, ON_CTRL)
+    items = bench.frame_items(2, 3, lambda _chirp: [], p_missing=0.0, p_zero=0.0)
+
+    # with the output held, both store halves fill and the input stalls
+    dut.i_smp_ready.value = 0
+    index, stalled = 0, 0
+    while stalled < 3:
+        assert index < len(items), "the input never stalled"
+        bench.drive(items[index])
+        ready = int(dut.o_beat_ready.value)
+        await FallingEdge(dut.i_clk)
+        index += ready
+        stalled = 0 if ready else stalled + 1
+
+    dut.i_soft_reset.value = 1
+    await ReadOnly()
+    assert int(dut.o_beat_ready.value) == 0, "ready follows the soft reset in its first cycle"
+    for _ in range(3):
+        await FallingEdge(dut.i_clk)
+        assert int(dut.o_beat_ready.value) == 0, "ready high during a soft reset"
+    bench.drive(None)
+    dut.i_soft_reset.value = 0
+    await ReadOnly()
+    assert int(dut.o_beat_ready.value) == 0, "ready high in the first cycle after a soft reset"
+    await FallingEdge(dut.i_clk)
+    assert int(dut.o_beat_ready.value) == 1, "ready low two cycles after a soft reset"
+
+    dut.i_smp_ready.value = 1
+    items = bench.frame_items(2, 3, random_plan(bench.rng, ns, 12 * NOISE))
     expected = bench.model().run(items)
     await bench.run(items, expected, 1.0, 0.7)
 
