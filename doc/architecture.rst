@@ -59,7 +59,8 @@ Unit         Function                                        Rate               
 tdbs_ingest  tuser decode, frame delimiting, sequence        1 beat/cycle in bursts     none
              check, DC removal, clipping counts, tokens
 tdbs_itfm    double-buffered chirp store, level histograms,  1 beat/cycle in,           2 × 2,048 × 32 b, histograms
-             burst flags, zeroing and weighting on read      1 sample/cycle out         2 × 4 × 72 × 10 b
+             running levels, burst flags, zeroing and        1 sample/cycle out         4 × 72 × 10 b
+             weighting on read
 tdbs_rfft    range window, 512-point radix-2² SDF FFT,       1 sample/cycle             window 2 × 512 × 16 b, delays
              sizes 128 to 512 by stage bypass
 tdbs_cube    writer: eight chirp slots, pair write-out;      1 beat/cycle write,        staging 8 × 2,048 × 32 b,
@@ -155,6 +156,11 @@ holds at most 8 Kbit and so multiplies the macro count of a large store.
 
 The itfm chirp store has one RAM per buffer, and each word holds one sample
 index of all four RX. The buffer being filled is never the one being read.
+The level histogram is not doubled with the store. In the CHIRP_END cycle
+each RX's median group of eight codes is found from the group counts, its
+eight code counts are copied out and the histogram is cleared, so the next
+chirp is counted from its first beat while the median code is found from the
+copy.
 
 The range window has one RAM per bank. A bank is written only while it is
 neither the window in use nor the refresh source.
