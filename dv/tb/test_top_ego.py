@@ -6,7 +6,6 @@ import math
 
 import cocotb
 import numpy as np
-import pytest
 
 from dv.model import pass2 as p2
 from dv.scene.objects import vehicle
@@ -256,22 +255,16 @@ async def turn_yaw_stale(dut):
 # =============================================================================
 # pytest entries
 # =============================================================================
-NEEDS_EGO = pytest.mark.xfail(reason="needs the ego change", strict=False)
-
-
-@NEEDS_EGO
 @needs(FULL)
 def test_ego_stale_can():
     harness.run("dv.tb.test_top_ego", "stale_can", name="ego_stale_can")
 
 
-@NEEDS_EGO
 @needs(FULL)
 def test_ego_jam_stale():
     harness.run("dv.tb.test_top_ego", "jam_stale", name="ego_jam_stale")
 
 
-@NEEDS_EGO
 @needs(FULL)
 def test_ego_turn_yaw_stale():
     harness.run("dv.tb.test_top_ego", "turn_yaw_stale", name="ego_turn_yaw_stale")

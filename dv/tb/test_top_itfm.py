@@ -4,7 +4,6 @@
 
 import cocotb
 import numpy as np
-import pytest
 
 from dv.model import ingest as ing
 from dv.model.cube import cube_addr
@@ -111,13 +110,11 @@ async def whole_chirp_one_rx(dut):
     await run_case(dut, CASES["one_rx"])
 
 
-@pytest.mark.xfail(reason="needs the itfm change", strict=False)
 @needs(FULL)
 def test_itfm_whole_chirp_all_rx():
     harness.run("dv.tb.test_top_itfm", "whole_chirp_all_rx", name="itfm_whole_chirp_all_rx")
 
 
-@pytest.mark.xfail(reason="needs the fft change", strict=False)
 @needs(FULL)
 def test_itfm_whole_chirp_one_rx():
     harness.run("dv.tb.test_top_itfm", "whole_chirp_one_rx", name="itfm_whole_chirp_one_rx")
