@@ -223,7 +223,7 @@ Bit  Name              Condition
 9    LIST_CAPPED       More targets than the list capacity
 10   EGO_NOT_GOOD      Ego health not good, no DBS azimuths
 11   SPEED_RANGE       Speed outside 1.5 to 40 m/s, no DBS azimuths
-12   CAN_STALE         CAN speed or yaw rate older than CAN_MAX_AGE
+12   CAN_STALE         CAN speed or yaw rate not fresh (section 9.4)
 13   GRID_RESTART      The grid was cleared after a drop
 ===  ================  ============================================================
 

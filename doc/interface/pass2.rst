@@ -98,9 +98,18 @@ The CORDIC registers are 30 bits wide.
 9.4 Ego health
 --------------
 
-A CAN value is fresh when its timestamp TS satisfies TS ≤ T and
-T − TS ≤ ``CAN_MAX_AGE`` (64-bit unsigned arithmetic). GOOD is decided with
-the radar fit (section 9.5.6). The result is in range when
+A CAN value is fresh when its timestamp TS lies within ``CAN_MAX_AGE`` of T
+on either side:
+
+   d = T − TS when TS ≤ T, otherwise TS − T     (64-bit unsigned, ns)
+   fresh when d ≤ ``CAN_MAX_AGE``
+
+A value received after the frame end and written before the ego start
+must count as fresh, because pass 1 takes a few milliseconds and the
+network processor keeps writing CAN meanwhile. Its error is bounded by the
+acceleration over the time between TS and T, as for an older value, so the
+same bound applies on both sides. GOOD is decided with the radar fit
+(section 9.5.6). The result is in range when
 
    98,304 ≤ SPEED ≤ 2,621,440  (1.5 m/s to 40 m/s)
 
@@ -174,19 +183,30 @@ MOUNT_X_MIN   256        Smallest |m_x| for a radar yaw rate, Q8.8 m (1 m)
 
 The unit keeps the last result it delivered with GOOD = 1, its v_x^P and
 v_y^P and the time T^P of that frame. A hardware or soft reset clears it, and
-a flushed frame leaves it unchanged. H = 1 when a result is kept. The
-previous result is usable for prediction (P = 1) when H = 1, T^P ≤ T and
-T − T^P ≤ ``CAN_MAX_AGE``. CAN is fresh (C = 1) when SPEED_FRESH and
-YAW_FRESH are both 1.
+a flushed frame leaves it unchanged. H = 1 when a result is kept. CAN is
+fresh (C = 1) when SPEED_FRESH and YAW_FRESH are both 1.
+
+The age of the kept result, its count of age units and its jump gate are
+
+   a = T − T^P when T^P ≤ T, otherwise 0     (64-bit unsigned, ns)
+   n = min(a >> AGE_SHIFT, AGE_MAX)
+   J = JUMP_GATE + ACC_STEP·n     (Q8.16 m/s)
+
+J bounds the change of the velocity since the kept result at the
+acceleration limit. J is below 2^26. The kept result is usable for
+prediction (P = 1) when
+
+   H = 1  and  4·J < ``VEL_SPAN``
+
+so the prediction lasts as long as the change it allows stays within a
+quarter of the velocity span. The fit-list band of section 9.5.2 is not
+widened, because the stationary detections of a vehicle within the
+acceleration limit lie within J of the prediction, which is inside the
+band.
 
 The predicted velocity is (v_x, v_y) of section 9.3 when C = 1, otherwise
 (v_x^P, v_y^P) when P = 1. Neither gives no prediction. With a prediction,
 vx10 and vy10 are rnd_6 of its two components.
-
-The age of the kept result and its count of age units are
-
-   a = T − T^P when T^P ≤ T, otherwise 0     (64-bit unsigned, ns)
-   n = min(a >> AGE_SHIFT, AGE_MAX)
 
 The consensus is held to a reference velocity (v_x^R, v_y^R) (Q8.16 m/s)
 within a gate G_R (Q8.8 m/s). The table gives both. A reference exists (R = 1)
@@ -201,9 +221,8 @@ C      H      (v_x^R, v_y^R)        G_R
 =====  =====  ====================  ================================================
 
 (v_x^C, v_y^C) is the CAN velocity of section 9.3. The kept result serves as
-the reference at any age, unlike the prediction, because its gate grows at
-the acceleration limit of section 9.5.6. The reference enters the consensus
-as (Q8.8 m/s)
+the reference at any age, because its gate grows at the acceleration limit.
+The reference enters the consensus as (Q8.8 m/s)
 
    r_x = clamp(rnd_8(v_x^R), −32,767, 32,767),  r_y = clamp(rnd_8(v_y^R), −32,767, 32,767)
 
@@ -344,27 +363,30 @@ With (v_x^C, v_y^C) the CAN velocity of section 9.3, the result velocity and
 the gates are
 
    (v_x, v_y) = (v_x^F, v_y^F) when F = 1, otherwise (v_x^C, v_y^C)
-   DISAGREE = F ∧ R ∧ (|v_x^F − v_x^R| + |v_y^F − v_y^R| > 256·G_R)
+   DIS_R = R ∧ (|v_x^F − v_x^R| + |v_y^F − v_y^R| > 256·G_R)
+   DIS_S = SPEED_FRESH ∧ (|f^F − v_c| > 256·``EGO_GATE``)
+   DISAGREE = F ∧ (DIS_R ∨ DIS_S)
    JUMP = ¬C ∧ H ∧ (|v_x − v_x^P| + |v_y − v_y^P| > J)
-   GOOD = (F ∨ C) ∧ ¬DISAGREE ∧ ¬JUMP
+   GOOD = (F ∨ C) ∧ (SPEED_FRESH ∨ H) ∧ ¬DISAGREE ∧ ¬JUMP
 
-with the reference and G_R of section 9.5.1. The jump gate J grows with the
-age of the kept result:
-
-   J = JUMP_GATE + ACC_STEP·n     (Q8.16 m/s)
-
-With stale CAN a result is good only when the fit lies within G_R of the last
-good result, so a jam that wins the consensus far from the stationary band
-is never reported good. J never lapses either, and it bounds the change
+with the reference, G_R and J of section 9.5.1, v_c of section 9.3 and the
+forward speed f^F of the fit at the vehicle reference point of section
+9.5.7. A fresh CAN speed gates the fit whatever YAW_FRESH is, so a jam that
+wins the consensus while CAN yaw is stale is never reported good. With a
+stale CAN speed a result is good only when the fit lies within G_R of the
+last good result and within J of it. With neither a fresh CAN speed nor a
+kept result there is nothing to check the fit against, and the result is
+not good. A result is therefore kept only after it has passed a gate, or
+when it is the CAN velocity itself. J never lapses, and it bounds the change
 when ``EGO_GATE`` exceeds JUMP_GATE. With fresh CAN the jump gate does not
-apply, because the disagreement gate already holds the result to CAN. J is
-below 2^26.
+apply, because the disagreement gate already holds the result to CAN.
 
 The sum of the component differences is never below the difference of the
 two speeds, so with fresh CAN GOOD is 0 whenever both sources are valid and
-their speeds differ by more than ``EGO_GATE``. SPEED and HEADING follow from
-(v_x, v_y) by
-the vectoring of section 9.3, IN_RANGE is defined in section 9.4, and the
+their speeds differ by more than ``EGO_GATE``. With a fresh CAN speed alone,
+GOOD is 0 whenever the fit's forward speed at the reference point differs
+from v_c by more than ``EGO_GATE``. SPEED and HEADING follow from (v_x, v_y)
+by the vectoring of section 9.3, IN_RANGE is defined in section 9.4, and the
 yaw rate is given in section 9.4. A result with GOOD = 1 becomes the kept
 previous result, with T^P = T.
 
@@ -374,7 +396,8 @@ The table gives the FIT field, bits 15:8 of the health word.
 Bit    Name        Meaning
 =====  ==========  ===============================================================
 8      FIT_VALID   F, the radar fit is valid
-9      DISAGREE    The fit and the reference differ beyond G_R
+9      DISAGREE    The fit differs from the reference beyond G_R, or from a
+                   fresh CAN speed beyond ``EGO_GATE`` (DIS_R ∨ DIS_S)
 10     JUMP        The result differs from the previous good result beyond J
 11     PRED_CAN    The unwrap was predicted from CAN (C)
 12     PRED_PREV   The unwrap was predicted from the previous good result (¬C ∧ P)
@@ -391,13 +414,22 @@ vehicle frame by γ with 4 guard bits, and its lateral component gives the
 yaw rate:
 
    (x_Y, y_Y, z_Y) = ROT(16·v_x^F, 16·v_y^F, 256·γ, 20)
-   u_y^F = sat_24(comp_22(y_Y))                              (Q8.16 m/s)
+   u_x^F = sat_24(comp_22(x_Y)),  u_y^F = sat_24(comp_22(y_Y))   (Q8.16 m/s)
    |ω^F| = min(2^23 − 1, floor(256·|u_y^F| / |m_x|))         (Q8.16 rad/s)
 
 ω^F is negative when u_y^F and m_x have opposite signs (m_x is the signed
 Q8.8 field of ``MOUNT_POS``). The radar yaw rate exists when F = 1 and
 |m_x| ≥ MOUNT_X_MIN, and it is computed whether or not it is used. The
 CORDIC registers are 30 bits wide.
+
+The forward speed of the fit at the vehicle reference point removes the
+lever arm of section 9.3 with the yaw rate ω_R of the result (section 9.4),
+which is ω, ω^F or 0:
+
+   f^F = u_x^F + rnd_8(ω_R·m_y)     (Q8.16 m/s, exact)
+
+It is compared with v_c by the gate DIS_S of section 9.5.6 and is computed
+when F = 1.
 
 The grid heading is bounded on the ego unit testbench in a turn of constant
 radius, 14 m/s at 0.2 rad/s (70 m), with the mount of 3.6 m, 0.8 m and 45°,
@@ -411,7 +443,7 @@ advanced from the result's yaw rate over each stale frame, must stay within
 ~~~~~~~~~~~~~~
 
 The result is delivered at most 40,000 cycles after the ego start with 1,024
-detections, the radar yaw rate included. The fit list is built at one
+detections, the radar yaw rate and f^F included. The fit list is built at one
 detection a cycle. Each hypothesis
 is solved by iterative division and then tested against two fit entries a
 cycle, so the consensus at M = 1,024 takes 64 × 512 = 32,768 cycles plus

@@ -155,7 +155,7 @@ ALIAS_MARGIN                15:0    Hypothesis margin, unsigned Q8.8 of log2 pow
 MOUNT_POS.X                 15:0    Mount x in the vehicle frame, Q8.8 m
 MOUNT_POS.Y                 31:16   Mount y in the vehicle frame, Q8.8 m
 MOUNT_YAW                   15:0    Mount yaw, binary angle (65,536 units a turn)
-CAN_MAX_AGE                 31:0    Largest age of a CAN value in ns that counts as fresh
+CAN_MAX_AGE                 31:0    Largest distance in ns of a CAN timestamp from T_LAST that counts as fresh
 EGO_GATE                    15:0    Gate of the radar fit around its reference velocity, unsigned Q8.8 m/s
 DBS_TOL.VTOL                15:0    Mover velocity tolerance, unsigned Q8.8 m/s
 DBS_TOL.ATOL                31:16   Angle tolerance, binary angle
