@@ -193,6 +193,7 @@ class FitResult:
     first: object = None           # first refit pass
     second: object = None          # second refit pass
     yaw: int = None                # radar yaw rate, None when it does not exist
+    forward: int = None            # f^F, forward speed at the reference point
 
 
 @dataclass
@@ -206,7 +207,8 @@ class RefitPass:
 def fresh(ts, t, max_age):
     ts &= (1 << 64) - 1
     t &= (1 << 64) - 1
-    return ts <= t and (t - ts) <= max_age
+    distance = t - ts if ts <= t else ts - t
+    return distance <= max_age
 
 
 def can_velocity(cfg, can):
@@ -396,25 +398,42 @@ def reference_gate(ego_gate, t_last, t_prev):
     return min(GATE_MAX, ego_gate + ((ACC_STEP * age_units(t_last, t_prev)) >> 8))
 
 
+def predicts(t_last, previous, vel_span):
+    """P of section 9.5.1: the kept result predicts while 4·J < VEL_SPAN."""
+    return previous is not None and 4 * jump_gate(t_last, previous.time) < vel_span
+
+
+def fit_vehicle(cfg, v_x, v_y):
+    """(u_x^F, u_y^F) of section 9.5.7: the fit velocity in the vehicle frame."""
+    x_y, y_y, _ = cordic_rot(16 * v_x, 16 * v_y, 256 * cfg.mount_yaw, 20)
+    return int(sat(comp(x_y, 22), 24)), int(sat(comp(y_y, 22), 24))
+
+
 def radar_yaw(cfg, v_x, v_y):
     """Section 9.5.7: yaw rate (Q8.16 rad/s) from the fit velocity, None without one."""
     if abs(cfg.mount_x) < MOUNT_X_MIN:
         return None
-    _, y_y, _ = cordic_rot(16 * v_x, 16 * v_y, 256 * cfg.mount_yaw, 20)
-    u_y = int(sat(comp(y_y, 22), 24))
+    _, u_y = fit_vehicle(cfg, v_x, v_y)
     mag = min(YAW_MAX, (256 * abs(u_y)) // abs(cfg.mount_x))
     return -mag if (u_y < 0) != (cfg.mount_x < 0) else mag
+
+
+def forward_speed(cfg, v_x, v_y, yaw):
+    """f^F of section 9.5.7 with the result's yaw rate ω_R, exact."""
+    u_x, _ = fit_vehicle(cfg, v_x, v_y)
+    return u_x + int(rnd(yaw * cfg.mount_y, 8))
 
 
 def ego(cfg, can, t_last, detections=(), seq=0, previous=None):
     """can: dict speed, speed_ts, yaw, yaw_ts (register values); t_last: frame T_LAST;
     detections: (r, d, word) in arrival order; previous: Previous or None."""
     vx_can, vy_can, omega = can_velocity(cfg, can)
+    v_c = int(sat(signed(can["speed"], 32), 24))
     speed_fresh = fresh(can["speed_ts"], t_last, cfg.can_max_age)
     yaw_fresh = fresh(can["yaw_ts"], t_last, cfg.can_max_age)
     can_ok = speed_fresh and yaw_fresh
     kept = previous is not None
-    prev_ok = kept and fresh(previous.time, t_last, cfg.can_max_age)
+    prev_ok = predicts(t_last, previous, cfg.vel_span)
 
     # prediction for the unwrap, reference and gate for the consensus
     if can_ok:
@@ -434,20 +453,24 @@ def ego(cfg, can, t_last, detections=(), seq=0, previous=None):
     if fit.valid:
         fit.yaw = radar_yaw(cfg, fit.vx, fit.vy)
 
-    # fusion and gates
-    v_x, v_y = (fit.vx, fit.vy) if fit.valid else (vx_can, vy_can)
-    disagree = (fit.valid and ref_v is not None
-                and abs(fit.vx - ref_v[0]) + abs(fit.vy - ref_v[1]) > 256 * gate)
-    jump = (not can_ok and kept
-            and abs(v_x - previous.vx) + abs(v_y - previous.vy) > jump_gate(t_last, previous.time))
-    good = (fit.valid or can_ok) and not disagree and not jump
-    speed, heading = speed_heading(v_x, v_y)
-    in_range = SPEED_MIN <= speed <= SPEED_MAX
-
     # yaw rate: CAN, then radar, then held
     yaw_radar = not yaw_fresh and fit.yaw is not None
     yaw_held = not yaw_fresh and fit.yaw is None
     yaw = omega if yaw_fresh else (fit.yaw if yaw_radar else 0)
+    if fit.valid:
+        fit.forward = forward_speed(cfg, fit.vx, fit.vy, yaw)
+
+    # fusion and gates
+    v_x, v_y = (fit.vx, fit.vy) if fit.valid else (vx_can, vy_can)
+    disagree_ref = (fit.valid and ref_v is not None
+                    and abs(fit.vx - ref_v[0]) + abs(fit.vy - ref_v[1]) > 256 * gate)
+    disagree_speed = fit.valid and speed_fresh and abs(fit.forward - v_c) > 256 * cfg.ego_gate
+    disagree = disagree_ref or disagree_speed
+    jump = (not can_ok and kept
+            and abs(v_x - previous.vx) + abs(v_y - previous.vy) > jump_gate(t_last, previous.time))
+    good = (fit.valid or can_ok) and (speed_fresh or kept) and not disagree and not jump
+    speed, heading = speed_heading(v_x, v_y)
+    in_range = SPEED_MIN <= speed <= SPEED_MAX
 
     health = ((H_GOOD * good) | (H_IN_RANGE * in_range) | (H_SPEED_FRESH * speed_fresh)
               | (H_YAW_FRESH * yaw_fresh) | (H_SRC_CAN * (not fit.valid)) | (H_SRC_RADAR * fit.valid)

@@ -379,7 +379,7 @@ def test_ego_first_form_bound():
 
 def test_ego_health_and_staleness():
     cfg = Config(can_max_age=1000)
-    can = {"speed": 10 << 16, "yaw": 0, "speed_ts": 700, "yaw_ts": 2000}
+    can = {"speed": 10 << 16, "yaw": 0, "speed_ts": 700, "yaw_ts": 2700}
     res = pass2.ego(cfg, can, 1600)
     assert not res.good and res.health & pass2.H_SPEED_FRESH and not res.health & pass2.H_YAW_FRESH
     assert res.in_range

@@ -11,6 +11,7 @@ from dv.model import pass2
 from dv.model.config import Config
 
 RNG_SEED = 20
+FRAME_NS = 50_000_000
 
 
 def cell_word(d_natural, sine, k, power=3000):
@@ -148,9 +149,9 @@ def test_jump_gate_and_previous_prediction():
     res = pass2.ego(cfg, stale, 2000, dets, seq=4, previous=previous)
     assert res.health & pass2.H_JUMP and not res.good
     assert pass2.next_previous(res, 2000, previous) is previous
-    # a previous result older than CAN_MAX_AGE gives no prediction, but the jump gate holds
+    # a kept result older than CAN_MAX_AGE still predicts, and the jump gate holds
     res = pass2.ego(cfg, stale, 5000, dets, seq=4, previous=previous)
-    assert not res.health & (pass2.H_PRED_PREV | pass2.H_PRED_CAN)
+    assert res.health & pass2.H_PRED_PREV and not res.health & pass2.H_PRED_CAN
     assert res.health & pass2.H_JUMP and not res.good
 
 
@@ -159,7 +160,7 @@ def test_no_detections_uses_can():
     res = pass2.ego(cfg, can_of(10.0, ts=900), 1000, [], seq=0)
     assert not res.fit.valid and res.good
     assert res.health & pass2.H_SRC_CAN and not res.health & (pass2.H_SRC_RADAR | pass2.H_FIT_VALID)
-    res = pass2.ego(cfg, can_of(10.0, ts=2000), 1000, [], seq=0)
+    res = pass2.ego(cfg, can_of(10.0, ts=1000 + cfg.can_max_age + 1), 1000, [], seq=0)
     assert not res.good
 
 
@@ -276,13 +277,14 @@ def test_stale_can_consensus_held_to_kept_result(age_ms):
     cfg = Config(n_s=512, n_l=256, n_tx=3, mount_yaw=0, ego_gate=0x80)
     t = 10_000_000_000
     previous = pass2.Previous(10 << 16, 0, t - age_ms * 1_000_000)
-    stale = can_of(3.0, ts=t + 1)
+    stale = can_of(3.0, ts=t + cfg.can_max_age + 1)
+    predicted = 4 * (131_072 + 825 * ((age_ms * 1_000_000) >> 20)) < cfg.vel_span
     for seq in range(10):
         dets = jam_detections(rng, cfg, 10.0, 4.0)
         res = pass2.ego(cfg, stale, t, dets, seq=seq, previous=previous)
         assert res.fit.best == 0, res.fit.counts
         assert res.good and res.health & pass2.H_FIT_VALID
-        assert bool(res.health & pass2.H_PRED_PREV) == (age_ms * 1_000_000 <= cfg.can_max_age)
+        assert bool(res.health & pass2.H_PRED_PREV) == predicted
         assert abs(res.vx / 65536 - 10.0) < 0.3 and abs(res.vy / 65536) < 0.3
 
 
@@ -291,7 +293,7 @@ def test_stale_can_fit_beyond_widened_gate_not_good():
     rng = np.random.default_rng(RNG_SEED + 10)
     cfg = Config(n_s=512, n_l=256, n_tx=3, mount_yaw=0, ego_gate=0x80)
     t = 10_000_000_000
-    stale = can_of(3.0, ts=t + 1)
+    stale = can_of(3.0, ts=t + cfg.can_max_age + 1)
     dets = fit_frame(rng, cfg, 11.5, 0.0)
     for age_ms, good in ((50, False), (1000, True)):
         previous = pass2.Previous(10 << 16, 0, t - age_ms * 1_000_000)
@@ -314,7 +316,7 @@ def test_radar_yaw_rate_while_can_yaw_stale():
         vx, vy = ux * math.cos(g) + uy * math.sin(g), -ux * math.sin(g) + uy * math.cos(g)
         dets = fit_frame(rng, cfg, vx, vy)
         can = can_of(12.0, yaw=omega, ts=t)
-        can["yaw_ts"] = t + 1
+        can["yaw_ts"] = t + cfg.can_max_age + 1
         res = pass2.ego(cfg, can, t, dets, seq=2)
         assert res.fit.valid and res.health & pass2.H_YAW_RADAR and not res.health & pass2.H_YAW_HELD
         assert res.yaw == res.fit.yaw == pass2.radar_yaw(cfg, res.fit.vx, res.fit.vy)
@@ -354,3 +356,186 @@ def test_turn_heading_bound(seed):
         assert abs(error) <= 0.5, (k, error, hex(res.health))
         if k >= 3:
             assert res.health & pass2.H_YAW_RADAR
+
+
+# =============================================================================
+# CAN speed gate, freshness after T and the held prediction
+# =============================================================================
+def test_fresh_can_speed_gates_jam_with_stale_yaw():
+    """With CAN yaw stale and nothing kept, a jam that wins the consensus is never good."""
+    rng = np.random.default_rng(RNG_SEED + 12)
+    cfg = Config(n_s=512, n_l=256, n_tx=3, mount_yaw=0, ego_gate=0x80)
+    t = 10_000_000_000
+    can = can_of(10.0, ts=t)
+    can["yaw_ts"] = t - cfg.can_max_age - 1
+    jammed = 0
+    for seq in range(10):
+        dets = jam_detections(rng, cfg, 10.0, 5.0)
+        res = pass2.ego(cfg, can, t, dets, seq=seq)
+        assert res.health & pass2.H_SPEED_FRESH and not res.health & pass2.H_YAW_FRESH
+        assert not res.health & (pass2.H_PRED_CAN | pass2.H_PRED_PREV | pass2.H_JUMP)
+        if not res.fit.valid:
+            continue
+        beyond = abs(res.fit.forward - (10 << 16)) > 256 * cfg.ego_gate
+        assert bool(res.health & pass2.H_DISAGREE) == beyond and res.good == (not beyond)
+        if abs(res.fit.vx / 65536 - 5.0) < 0.5:
+            jammed += 1
+            assert not res.good
+    assert jammed, "the jam must win the consensus in some frame"
+
+
+def test_fit_good_against_fresh_can_speed_alone():
+    """A fit on the stationary world passes the CAN speed gate with CAN yaw stale."""
+    rng = np.random.default_rng(RNG_SEED + 13)
+    cfg = Config(n_s=512, n_l=256, n_tx=3, mount_x=922, mount_y=205, mount_yaw=8192, ego_gate=0x80)
+    t = 10_000_000_000
+    omega = 0.2
+    mx, my = cfg.mount_x / 256, cfg.mount_y / 256
+    g = cfg.mount_yaw * 2 * math.pi / 65536
+    ux, uy = 12.0 - omega * my, omega * mx
+    vx, vy = ux * math.cos(g) + uy * math.sin(g), -ux * math.sin(g) + uy * math.cos(g)
+    for seq in range(5):
+        dets = fit_frame(rng, cfg, vx, vy)
+        for offset in (12.0, 13.0):
+            can = can_of(offset, ts=t)
+            can["yaw_ts"] = t - cfg.can_max_age - 1
+            res = pass2.ego(cfg, can, t, dets, seq=seq)
+            assert res.fit.valid and res.health & pass2.H_YAW_RADAR
+            u_x, _ = pass2.fit_vehicle(cfg, res.fit.vx, res.fit.vy)
+            assert res.fit.forward == u_x + int(pass2.rnd(res.yaw * cfg.mount_y, 8))
+            assert abs(res.fit.forward / 65536 - 12.0) < 0.1
+            assert res.good == (offset == 12.0)
+            assert bool(res.health & pass2.H_DISAGREE) == (offset != 12.0)
+
+
+def test_no_good_without_can_speed_or_kept_result():
+    rng = np.random.default_rng(RNG_SEED + 14)
+    cfg = Config(n_s=512, n_l=256, n_tx=3, mount_yaw=0, ego_gate=0x80)
+    t = 10_000_000_000
+    dets = fit_frame(rng, cfg, 9.0, 0.5)
+    stale = can_of(9.0, ts=t - cfg.can_max_age - 1)
+    res = pass2.ego(cfg, stale, t, dets, seq=6)
+    assert res.fit.valid and not res.good
+    assert not res.health & (pass2.H_DISAGREE | pass2.H_JUMP)
+    previous = pass2.Previous(res.fit.vx, res.fit.vy, t - FRAME_NS)
+    res = pass2.ego(cfg, stale, t, dets, seq=6, previous=previous)
+    assert res.fit.valid and res.good
+    # a fresh CAN yaw rate alone is no check of the fit either
+    stale["yaw_ts"] = t
+    res = pass2.ego(cfg, stale, t, dets, seq=6)
+    assert res.fit.valid and not res.good
+
+
+@pytest.mark.parametrize("offset", [1, 1000, 100_000_000])
+def test_can_timestamp_after_frame_end_fresh(offset):
+    cfg = Config()
+    t = 10_000_000_000
+    can = can_of(10.0, ts=t + offset)
+    res = pass2.ego(cfg, can, t, [], seq=0)
+    assert res.health & pass2.H_SPEED_FRESH and res.health & pass2.H_YAW_FRESH
+    assert res.good and res.health & pass2.H_PRED_CAN
+    assert not res.quality() & (1 << 12)
+
+
+def test_can_freshness_both_sides():
+    assert pass2.fresh(1000, 1000, 0)
+    assert pass2.fresh(1500, 1000, 500) and not pass2.fresh(1501, 1000, 500)
+    assert pass2.fresh(500, 1000, 500) and not pass2.fresh(499, 1000, 500)
+    # 64-bit distance, no wrap around the counter
+    assert not pass2.fresh((1 << 64) - 5, 5, (1 << 32) - 1)
+    assert not pass2.fresh(5, (1 << 64) - 5, (1 << 32) - 1)
+    assert pass2.fresh((1 << 64) - 5, (1 << 64) - 10, 5)
+
+
+def test_prediction_held_while_jump_gate_under_quarter_span():
+    vel_span = 0x20_7230
+    units = (vel_span // 4 - 131_072) // 825
+    limit = (units + 1) << 20
+    previous = pass2.Previous(0, 0, 1000)
+    assert 4 * pass2.jump_gate(1000 + limit - 1, 1000) < vel_span
+    assert pass2.predicts(1000 + limit - 1, previous, vel_span)
+    assert not pass2.predicts(1000 + limit, previous, vel_span)
+    assert pass2.predicts(500, previous, vel_span)
+    assert not pass2.predicts(1000, None, vel_span)
+    # a span too small for the jump gate at age 0 never predicts
+    assert not pass2.predicts(1000, previous, 4 * 131_072)
+
+
+def wrapped_detections(rng, cfg, speed, n_static=40, limit=math.radians(30)):
+    """Stationary detections seen at N_tx 1, no wrap count in the cell words."""
+    n_d = cfg.n_d
+    span = cfg.vel_span / 65536
+    out = []
+    for r in range(n_static):
+        theta = rng.uniform(-limit, limit)
+        v_r = -speed * math.cos(theta)
+        d = int(round(v_r / span * n_d)) % n_d
+        sine = int(round(1024 * math.sin(theta) + rng.normal(0, 2.0)))
+        word, d = cell_word(d, sine, 0)
+        out.append((r, d, word))
+    return out
+
+
+def test_prediction_held_through_frames_not_good():
+    """Above half the span at N_tx 1 the fit recovers after two frames not good with CAN stale."""
+    rng = np.random.default_rng(RNG_SEED + 15)
+    cfg = Config(n_s=512, n_l=256, n_tx=1, mount_yaw=0, ego_gate=0x80)
+    speed = 20.0
+    assert speed > cfg.vel_span / 65536 / 2
+    t0 = 10_000_000_000
+    fresh_can = can_of(speed, ts=t0)
+    res = pass2.ego(cfg, fresh_can, t0, wrapped_detections(rng, cfg, speed), seq=0)
+    assert res.good and res.fit.valid and abs(res.vx / 65536 - speed) < 0.2
+    previous = pass2.next_previous(res, t0, None)
+
+    # sensor blind for two frames, CAN stale
+    for k in (1, 2):
+        t = t0 + k * FRAME_NS
+        stale = can_of(speed, ts=t - cfg.can_max_age - 1)
+        res = pass2.ego(cfg, stale, t, [], seq=k, previous=previous)
+        assert not res.good and res.health & pass2.H_PRED_PREV
+        previous = pass2.next_previous(res, t, previous)
+    assert previous.time == t0
+
+    t = t0 + 3 * FRAME_NS
+    assert t - t0 > cfg.can_max_age
+    stale = can_of(speed, ts=t - cfg.can_max_age - 1)
+    res = pass2.ego(cfg, stale, t, wrapped_detections(rng, cfg, speed), seq=3, previous=previous)
+    assert res.health & pass2.H_PRED_PREV and not res.health & pass2.H_PRED_CAN
+    assert res.fit.valid and res.good
+    assert abs(res.vx / 65536 - speed) < 0.2 and abs(res.vy / 65536) < 0.2
+
+
+def test_both_models_agree():
+    """The unit model and the block model give the same result frame by frame."""
+    from dv.units.ego import ego_fit_model
+    rng = np.random.default_rng(RNG_SEED + 16)
+    cfg = Config(n_s=512, n_l=256, n_tx=3, mount_x=922, mount_y=205, mount_yaw=8192, ego_gate=0x80)
+    cfg.log2_nd = cfg.n_d.bit_length() - 1
+    unit = ego_fit_model.EgoModel()
+    previous = None
+    seen = set()
+    t0 = 10_000_000_000
+    omega = 0.05
+    mx, my = cfg.mount_x / 256, cfg.mount_y / 256
+    g = cfg.mount_yaw * 2 * math.pi / 65536
+    ux, uy = 9.0 - omega * my, omega * mx
+    vx, vy = ux * math.cos(g) + uy * math.sin(g), -ux * math.sin(g) + uy * math.cos(g)
+    plan = [(0, 0), (0, 300), (300, 300), (-60, 0), (300, 0), (300, 300), (300, 300), (0, -300),
+            (-300, -300), (0, 0), (300, 300), (300, 300)]
+    for k, (speed_age, yaw_age) in enumerate(plan):
+        t = t0 + k * FRAME_NS
+        if k % 3 == 2:
+            dets = jam_detections(rng, cfg, 9.0, 4.0)
+        else:
+            dets = synthetic_detections(rng, cfg, vx, vy, n_static=40)
+        can = can_of(9.0 + 0.8 * (k % 2), yaw=omega)
+        can["speed_ts"] = (t - speed_age * 1_000_000) % (1 << 64)
+        can["yaw_ts"] = (t - yaw_age * 1_000_000) % (1 << 64)
+        block = pass2.ego(cfg, can, t, dets, seq=k, previous=previous)
+        previous = pass2.next_previous(block, t, previous)
+        got, _ = unit.frame(cfg, k, can, t, dets)
+        seen.add((block.good, bool(block.health & pass2.H_DISAGREE), bool(block.health & pass2.H_PRED_PREV)))
+        assert (got.vx, got.vy, got.speed, got.heading, got.health, got.good, got.yaw) == \
+            (block.vx, block.vy, block.speed, block.heading, block.health, block.good, block.yaw), k
+    assert {(True, False, False), (False, True, False)} <= seen and any(p for _, _, p in seen), seen

@@ -195,6 +195,7 @@ class Fit:
     near: list = None
     passes: list = None        # (K, solvable, vx, vy) of each refit pass run
     yaw: int = None            # radar yaw rate (Q8.16 rad/s) when it exists
+    forward: int = None        # f^F (Q8.16 m/s) when the fit is valid
 
 
 def least_squares(c, s, w, mask):
@@ -289,14 +290,26 @@ def can_velocity(cfg, can):
                            vy=int(sat(pass2.comp(y_r, 22), 24)), yaw=omega)
 
 
+def vehicle_frame(cfg, vx, vy):
+    """Fit velocity of the mount point turned into the vehicle frame (section 9.5.7)."""
+    x_veh, y_veh, _ = pass2.cordic_rot(16 * vx, 16 * vy, 256 * cfg.mount_yaw, 20)
+    return int(sat(pass2.comp(x_veh, 22), 24)), int(sat(pass2.comp(y_veh, 22), 24))
+
+
 def radar_yaw(cfg, vx, vy):
     """Yaw rate from the lateral fit velocity of the mount point, no side slip (section 9.5.7)."""
     if abs(cfg.mount_x) < MOUNT_X_MIN:
         return None
-    _, y_veh, _ = pass2.cordic_rot(16 * vx, 16 * vy, 256 * cfg.mount_yaw, 20)
-    lateral = int(sat(pass2.comp(y_veh, 22), 24))
+    _, lateral = vehicle_frame(cfg, vx, vy)
     mag = min(YAW_MAX, (abs(lateral) << 8) // abs(cfg.mount_x))
     return mag if (lateral >= 0) == (cfg.mount_x >= 0) or mag == 0 else -mag
+
+
+def can_fresh(ts, t_last, max_age):
+    """A CAN timestamp within max_age of T on either side."""
+    ts &= 2 ** 64 - 1
+    t_last &= 2 ** 64 - 1
+    return abs(t_last - ts) <= max_age
 
 
 def age_count(t_last, t_prev):
@@ -317,12 +330,14 @@ class EgoModel:
 
     def frame(self, cfg, seq, can, t_last, dets):
         can_res = can_velocity(cfg, can)
-        speed_fresh = pass2.fresh(can["speed_ts"], t_last, cfg.can_max_age)
-        yaw_fresh = pass2.fresh(can["yaw_ts"], t_last, cfg.can_max_age)
+        speed_fresh = can_fresh(can["speed_ts"], t_last, cfg.can_max_age)
+        yaw_fresh = can_fresh(can["yaw_ts"], t_last, cfg.can_max_age)
         can_ok = speed_fresh and yaw_fresh
+        v_c = int(sat(pass2.signed(can["speed"], 32), 24))
         prev_ok = False
         if self.prev is not None:
-            prev_ok = pass2.fresh(self.prev["t"], t_last, cfg.can_max_age)
+            jump_gate = JUMP_GATE + ACC_STEP * age_count(t_last, self.prev["t"])
+            prev_ok = 4 * jump_gate < cfg.vel_span
 
         if can_ok:
             pred = (int(rnd(can_res.vx, 6)), int(rnd(can_res.vy, 6)))
@@ -346,18 +361,6 @@ class EgoModel:
         if fit.valid:
             fit.yaw = radar_yaw(cfg, fit.vx, fit.vy)
 
-        if fit.valid:
-            vx, vy = fit.vx, fit.vy
-        else:
-            vx, vy = can_res.vx, can_res.vy
-        disagree = fit.valid and ref_v is not None and \
-            abs(fit.vx - ref_v[0]) + abs(fit.vy - ref_v[1]) > 256 * gate
-        jump = False
-        if self.prev is not None and not can_ok:
-            jump_gate = JUMP_GATE + ACC_STEP * age_count(t_last, self.prev["t"])
-            jump = abs(vx - self.prev["vx"]) + abs(vy - self.prev["vy"]) > jump_gate
-        good = (fit.valid or can_ok) and not disagree and not jump
-
         if yaw_fresh:
             yaw = can_res.yaw
         elif fit.yaw is not None:
@@ -365,6 +368,26 @@ class EgoModel:
         else:
             yaw = 0
         yaw_radar = not yaw_fresh and fit.yaw is not None
+
+        # forward speed at the reference point, lever arm removed with the result's yaw rate
+        if fit.valid:
+            forward_x, _ = vehicle_frame(cfg, fit.vx, fit.vy)
+            fit.forward = forward_x + int(rnd(yaw * cfg.mount_y, 8))
+
+        if fit.valid:
+            vx, vy = fit.vx, fit.vy
+        else:
+            vx, vy = can_res.vx, can_res.vy
+        disagree = fit.valid and ref_v is not None and \
+            abs(fit.vx - ref_v[0]) + abs(fit.vy - ref_v[1]) > 256 * gate
+        if fit.valid and speed_fresh and abs(fit.forward - v_c) > 256 * cfg.ego_gate:
+            disagree = True
+        jump = False
+        if self.prev is not None and not can_ok:
+            jump_gate = JUMP_GATE + ACC_STEP * age_count(t_last, self.prev["t"])
+            jump = abs(vx - self.prev["vx"]) + abs(vy - self.prev["vy"]) > jump_gate
+        good = (fit.valid or can_ok) and (speed_fresh or self.prev is not None) \
+            and not disagree and not jump
 
         x_v, z_v = pass2.cordic_vec(16 * vx, 16 * vy, 20)
         speed = min((1 << 24) - 1, int(pass2.comp(x_v, 22)))
