@@ -63,6 +63,8 @@ module tdbs_ego
     ST_GATE,
     ST_JUDGE,
     ST_RESULT,
+    ST_FORWARD,
+    ST_SPEED_GATE,
     ST_DONE
   } state_e;
 
@@ -138,6 +140,8 @@ module tdbs_ego
   logic        [           15:0] mount_yaw_r;
   logic        [      AGE_W-1:0] speed_age_r;
   logic        [      AGE_W-1:0] yaw_age_r;
+  logic        [     TIME_W-1:0] speed_lead_r;
+  logic        [     TIME_W-1:0] yaw_lead_r;
   logic                          speed_fresh_r;
   logic                          yaw_fresh_r;
   logic signed [      VEL_W-1:0] vx_r;
@@ -164,9 +168,13 @@ module tdbs_ego
   logic signed [        U_W-1:0] ref_x_r;
   logic signed [        U_W-1:0] ref_y_r;
   logic        [           15:0] ref_gate_r;
+  logic        [      FWD_W-1:0] forward_diff_r;
+  logic                          speed_disagree_r;
 
   // radar fit
   logic                          can_fresh;
+  logic                          radar_yaw_ok;
+  logic                          prev_usable;
   logic                          ref_valid;
   logic signed [      VEL_W-1:0] ref_vx;
   logic signed [      VEL_W-1:0] ref_vy;
@@ -192,6 +200,7 @@ module tdbs_ego
   logic        [      VEL_W-1:0] speed;
   logic        [           15:0] heading;
   logic signed [      VEL_W-1:0] radar_yaw;
+  logic signed [      FWD_W-1:0] forward;
   logic                          kinematics_idle;
 
   // last good result
@@ -240,9 +249,12 @@ module tdbs_ego
 
       ST_RESULT: begin
         if (result_done) begin
-          state_nxt = ST_DONE;
+          state_nxt = ST_FORWARD;
         end
       end
+
+      ST_FORWARD:    state_nxt = ST_SPEED_GATE;
+      ST_SPEED_GATE: state_nxt = ST_DONE;
 
       default: begin
         state_nxt = ST_IDLE;
@@ -296,17 +308,19 @@ module tdbs_ego
     end
 
     if (state_r == ST_AGE) begin
-      speed_age_r <= AGE_W'(time_r) - AGE_W'(speed_ts_r);
-      yaw_age_r   <= AGE_W'(time_r) - AGE_W'(yaw_ts_r);
-      prev_age_r  <= AGE_W'(time_r) - AGE_W'(prev_time_r);
+      speed_age_r  <= AGE_W'(time_r) - AGE_W'(speed_ts_r);
+      yaw_age_r    <= AGE_W'(time_r) - AGE_W'(yaw_ts_r);
+      speed_lead_r <= speed_ts_r - time_r;
+      yaw_lead_r   <= yaw_ts_r - time_r;
+      prev_age_r   <= AGE_W'(time_r) - AGE_W'(prev_time_r);
     end
 
-    // a borrow out of the age means a timestamp in the future
+    // a CAN value written after the frame end is fresh within the same bound
     if (state_r == ST_FRESH) begin
-      speed_fresh_r <= !speed_age_r[AGE_W-1] && speed_age_r[TIME_W-1:0] <= TIME_W'(max_age_r);
-      yaw_fresh_r <= !yaw_age_r[AGE_W-1] && yaw_age_r[TIME_W-1:0] <= TIME_W'(max_age_r);
-      prev_ok_r     <= prev_valid_r && !prev_age_r[AGE_W-1] &&
-          prev_age_r[TIME_W-1:0] <= TIME_W'(max_age_r);
+      speed_fresh_r <= speed_age_r[AGE_W-1] ? speed_lead_r <= TIME_W'(max_age_r) :
+          speed_age_r[TIME_W-1:0] <= TIME_W'(max_age_r);
+      yaw_fresh_r <= yaw_age_r[AGE_W-1] ? yaw_lead_r <= TIME_W'(max_age_r) :
+          yaw_age_r[TIME_W-1:0] <= TIME_W'(max_age_r);
     end
 
     // age of the kept result in 2^20 ns units, 0 when it lies in the future
@@ -320,14 +334,16 @@ module tdbs_ego
       end
     end
 
-    // allowance grows at the acceleration limit
+    // allowance grows at the acceleration limit, settled within ST_CAN
+    if (state_r == ST_CAN) begin
+      jump_step_r  <= STEP_W'(age_units_r) * STEP_W'(ACC_STEP);
+      jump_limit_r <= LIMIT_W'(JUMP_GATE) + LIMIT_W'(jump_step_r);
+    end
     if (state_r == ST_PREDICT) begin
-      jump_step_r <= STEP_W'(age_units_r) * STEP_W'(ACC_STEP);
-      ref_x_r     <= round_to_q8(ref_vx);
-      ref_y_r     <= round_to_q8(ref_vy);
+      ref_x_r <= round_to_q8(ref_vx);
+      ref_y_r <= round_to_q8(ref_vy);
     end
     if (state_r == ST_FIT_START) begin
-      jump_limit_r <= LIMIT_W'(JUMP_GATE) + LIMIT_W'(jump_step_r);
       if (can_fresh) begin
         ref_gate_r <= gate_r;
       end else begin
@@ -335,9 +351,11 @@ module tdbs_ego
       end
     end
 
-    // prediction from CAN, else from the last good result
+    // prediction from CAN, else from the last good result while a quarter
+    // span still covers its jump gate
     if (state_r == ST_PREDICT) begin
-      pred_r <= can_fresh || prev_ok_r;
+      prev_ok_r <= prev_usable;
+      pred_r    <= can_fresh || prev_usable;
       if (can_fresh) begin
         vx10_r <= round6(can_vx);
         vy10_r <= round6(can_vy);
@@ -365,6 +383,15 @@ module tdbs_ego
     if (state_r == ST_JUDGE) begin
       jump_r <= !can_fresh && prev_valid_r && prev_diff_x_r + prev_diff_y_r > jump_limit_r;
     end
+
+    // forward speed of the fit at the reference point against the CAN speed
+    if (state_r == ST_FORWARD) begin
+      forward_diff_r <= forward >= FWD_W'(can_speed_r) ? forward - FWD_W'(can_speed_r) :
+          FWD_W'(can_speed_r) - forward;
+    end
+    if (state_r == ST_SPEED_GATE) begin
+      speed_disagree_r <= fit_valid && speed_fresh_r && forward_diff_r > FWD_W'({gate_r, 8'b0});
+    end
   end
 
   // ===========================================================================
@@ -386,10 +413,13 @@ module tdbs_ego
       .i_result_start(state_r == ST_JUDGE && !flush),
       .i_vx          (vx_r),
       .i_vy          (vy_r),
+      .i_yaw_fresh   (yaw_fresh_r),
+      .i_radar_yaw_ok(radar_yaw_ok),
       .o_result_done (result_done),
       .o_speed       (speed),
       .o_heading     (heading),
       .o_radar_yaw   (radar_yaw),
+      .o_forward     (forward),
       .o_idle        (kinematics_idle)
   );
 
@@ -400,10 +430,13 @@ module tdbs_ego
   // widened by the allowance of the jump gate.
   assign can_fresh = speed_fresh_r && yaw_fresh_r;
   assign ref_valid = can_fresh || prev_valid_r;
-  assign ref_vx    = can_fresh ? can_vx : prev_vx_r;
-  assign ref_vy    = can_fresh ? can_vy : prev_vy_r;
+  assign prev_usable = prev_valid_r && {jump_limit_r, 2'b00} < (LIMIT_W + 2)'(span_r);
+  assign ref_vx = can_fresh ? can_vx : prev_vx_r;
+  assign ref_vy = can_fresh ? can_vy : prev_vy_r;
   assign wide_gate = WIDE_GATE_W'(gate_r) + WIDE_GATE_W'(jump_step_r >> 8);
   assign fit_start = state_r == ST_FIT_START && !flush;
+  assign radar_yaw_ok = fit_valid &&
+      (mount_x_r >= 16'(MOUNT_X_MIN) || mount_x_r <= -16'(MOUNT_X_MIN));
 
   tdbs_ego_prep u_prep (
       .i_clk    (i_clk),
@@ -454,15 +487,16 @@ module tdbs_ego
   // ===========================================================================
   ego_t       ego_r;
   logic       ego_valid_r;
+  logic       disagree;
   logic       good;
   logic       in_range;
-  logic       radar_yaw_ok;
   logic [2:0] inlier_bucket;
 
+  // with neither a fresh CAN speed nor a kept result nothing checks the fit
   always_comb begin
-    good          = (fit_valid || can_fresh) && !disagree_r && !jump_r;
-    in_range      = speed >= VEL_W'(SPEED_MIN) && speed <= VEL_W'(SPEED_MAX);
-    radar_yaw_ok  = fit_valid && (mount_x_r >= 16'(MOUNT_X_MIN) || mount_x_r <= -16'(MOUNT_X_MIN));
+    disagree = disagree_r || speed_disagree_r;
+    good = (fit_valid || can_fresh) && (speed_fresh_r || prev_valid_r) && !disagree && !jump_r;
+    in_range = speed >= VEL_W'(SPEED_MIN) && speed <= VEL_W'(SPEED_MAX);
     inlier_bucket = (fit_inliers >= CNT_W'(112)) ? 3'd7 : fit_inliers[6:4];
   end
 
@@ -495,7 +529,7 @@ module tdbs_ego
         ego_r.health[H_YAW_HELD]    <= !yaw_fresh_r && !radar_yaw_ok;
         ego_r.health[H_YAW_RADAR]   <= !yaw_fresh_r && radar_yaw_ok;
         ego_r.health[H_FIT_VALID]   <= fit_valid;
-        ego_r.health[H_DISAGREE]    <= disagree_r;
+        ego_r.health[H_DISAGREE]    <= disagree;
         ego_r.health[H_JUMP]        <= jump_r;
         ego_r.health[H_PRED_CAN]    <= can_fresh;
         ego_r.health[H_PRED_PREV]   <= !can_fresh && prev_ok_r;
@@ -575,6 +609,22 @@ module tdbs_ego
   ) + abs_diff(
       vy_r, prev_vy_r
   ) <= jump_limit_r);
+
+  // a fresh CAN speed holds the fit's forward speed whatever the yaw freshness
+  a_good_speed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   state_r == ST_DONE && good && fit_valid && speed_fresh_r |->
+                   forward_diff_r <= FWD_W'({gate_r, 8'b0}));
+
+  a_good_checked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   state_r == ST_DONE && good |-> speed_fresh_r || prev_valid_r);
+
+  // the jump gate needs two cycles of ST_CAN to settle
+  a_can_settles :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == ST_CAN && $past(
+      state_r == ST_FRESH
+  ) |-> !can_done);
 
   a_yaw_source :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

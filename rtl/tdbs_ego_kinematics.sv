@@ -20,10 +20,13 @@ module tdbs_ego_kinematics
     input  logic                    i_result_start,
     input  logic signed [VEL_W-1:0] i_vx,
     input  logic signed [VEL_W-1:0] i_vy,
+    input  logic                    i_yaw_fresh,
+    input  logic                    i_radar_yaw_ok,
     output logic                    o_result_done,
     output logic        [VEL_W-1:0] o_speed,
     output logic        [     15:0] o_heading,
     output logic signed [VEL_W-1:0] o_radar_yaw,
+    output logic signed [FWD_W-1:0] o_forward,
     output logic                    o_idle
 );
 
@@ -54,10 +57,13 @@ module tdbs_ego_kinematics
     ST_YAW_COMP,
     ST_YAW_COMP_WAIT,
     ST_YAW_DIVIDE,
+    ST_FWD_COMP_WAIT,
     ST_VECTOR,
     ST_COMP_S,
     ST_COMP_S_WAIT,
-    ST_YAW_WAIT
+    ST_YAW_WAIT,
+    ST_FWD_LEVER,
+    ST_FWD_LEVER_WAIT
   } state_e;
 
   function automatic logic signed [VEL_W-1:0] sat_vel(input logic signed [PROD_W-1:0] value);
@@ -195,8 +201,10 @@ module tdbs_ego_kinematics
   logic signed [PROD_W-1:0] rounded8;
   logic signed [PROD_W-1:0] rounded22;
   logic signed [PROD_W-1:0] lever_y_r;
-  logic signed [ VEL_W-1:0] mount_vx_r;
-  logic signed [ VEL_W-1:0] mount_vy_r;
+  logic signed [VEL_W-1:0] mount_vx_r;
+  logic signed [VEL_W-1:0] mount_vy_r;
+  logic signed [VEL_W-1:0] result_yaw;
+  logic signed [CORDIC_W-1:0] forward_raw_r;
 
   always_comb begin
     rounded8      = (product + PROD_W'(128)) >>> 8;
@@ -300,12 +308,20 @@ module tdbs_ego_kinematics
 
       ST_YAW_COMP_WAIT: begin
         if (mul_done) begin
+          mul_start = 1'b1;
+          mul_a     = forward_raw_r;
           state_nxt = ST_YAW_DIVIDE;
         end
       end
 
       ST_YAW_DIVIDE: begin
-        state_nxt = ST_VECTOR;
+        state_nxt = ST_FWD_COMP_WAIT;
+      end
+
+      ST_FWD_COMP_WAIT: begin
+        if (mul_done) begin
+          state_nxt = ST_VECTOR;
+        end
       end
 
       // the vectoring may have ended while the multiplier finished
@@ -329,6 +345,21 @@ module tdbs_ego_kinematics
 
       ST_YAW_WAIT: begin
         if (yaw_seen_r) begin
+          state_nxt = ST_FWD_LEVER;
+        end
+      end
+
+      // forward speed back at the reference point with the result's yaw rate
+      ST_FWD_LEVER: begin
+        mul_start = 1'b1;
+        mul_a     = MUL_A_W'(result_yaw);
+        mul_b     = magnitude(i_mount_y);
+        mul_neg   = i_mount_y[MOUNT_W-1];
+        state_nxt = ST_FWD_LEVER_WAIT;
+      end
+
+      ST_FWD_LEVER_WAIT: begin
+        if (mul_done) begin
           state_nxt = ST_IDLE;
         end
       end
@@ -364,6 +395,8 @@ module tdbs_ego_kinematics
   logic        [ VEL_W-1:0] speed_r;
   logic        [      15:0] heading_r;
   logic signed [ VEL_W-1:0] radar_yaw;
+  logic signed [ VEL_W-1:0] forward_x_r;
+  logic signed [ FWD_W-1:0] forward_r;
 
   always_comb begin
     lever_sum = PROD_W'(i_can_speed) - lever_y_r;
@@ -371,6 +404,13 @@ module tdbs_ego_kinematics
     heading_rounded = (cordic_z + Z_W'(128)) >>> 8;
     radar_yaw       = (lateral_r[VEL_W-1] != i_mount_x[MOUNT_W-1]) ? -VEL_W'(yaw_mag_r) :
         VEL_W'(yaw_mag_r);
+    if (i_yaw_fresh) begin
+      result_yaw = i_can_yaw;
+    end else if (i_radar_yaw_ok) begin
+      result_yaw = radar_yaw;
+    end else begin
+      result_yaw = '0;
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -395,6 +435,17 @@ module tdbs_ego_kinematics
       lateral_r <= sat_vel(rounded22);
     end
 
+    // x of the turn is kept before the vectoring reuses the CORDIC
+    if (state_r == ST_YAW_COMP) begin
+      forward_raw_r <= cordic_x;
+    end
+    if (state_r == ST_FWD_COMP_WAIT && mul_done) begin
+      forward_x_r <= sat_vel(rounded22);
+    end
+    if (state_r == ST_FWD_LEVER_WAIT && mul_done) begin
+      forward_r <= FWD_W'(forward_x_r) + FWD_W'(rounded8);
+    end
+
     if (state_r == ST_COMP_S_WAIT && mul_done) begin
       speed_r   <= speed_raw >= PROD_W'(2 ** VEL_W - 1) ? '1 : VEL_W'(speed_raw);
       heading_r <= heading_rounded[15:0];
@@ -404,10 +455,11 @@ module tdbs_ego_kinematics
   assign o_can_done    = state_r == ST_COMP_Y_WAIT && mul_done && !i_flush;
   assign o_can_vx      = can_vx_r;
   assign o_can_vy      = can_vy_r;
-  assign o_result_done = state_r == ST_YAW_WAIT && yaw_seen_r && !i_flush;
+  assign o_result_done = state_r == ST_FWD_LEVER_WAIT && mul_done && !i_flush;
   assign o_speed       = speed_r;
   assign o_heading     = heading_r;
   assign o_radar_yaw   = radar_yaw;
+  assign o_forward     = forward_r;
   assign o_idle        = state_r == ST_IDLE && !mul_busy && !cordic_busy && div_ready;
 
   logic unused;

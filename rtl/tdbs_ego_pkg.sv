@@ -16,6 +16,7 @@ package tdbs_ego_pkg;
   localparam int CNT_W = 11;
   localparam int HYP_IDX_W = 6;
   localparam int TAU_W = 11;
+  localparam int FWD_W = VEL_W + 9;
 
   // Refit sums, wide enough for 1,024 entries
   localparam int SCC_W = 41;

@@ -270,7 +270,7 @@ async def test_alias_crossing(dut):
         for step in range(24):
             speed = 13.0 + 0.3 * step
             dets, truth = scene.frame(rng, cfg, speed, 0.05, int(rng.integers(40, 100)))
-            age = 3 * MAX_AGE if stale else 0
+            age = 3 * MAX_AGE if stale and step > 0 else 0
             got, info = await bench.frame(cfg, step, scene.can_values(speed, 0.05, t_last, age),
                                           t_last, dets, ("crossing", stale, step))
             speed_err, head_err = scene.errors(as_result(got), truth)
@@ -282,7 +282,7 @@ async def test_alias_crossing(dut):
 
 @cocotb.test()
 async def test_stale_can_radar_good(dut):
-    """Stale CAN with a good radar fit gives a good radar result."""
+    """Stale CAN with a good radar fit gives a good radar result once a result is kept."""
     await setup(dut)
     bench = Bench(dut)
     rng = np.random.default_rng(45)
@@ -291,10 +291,14 @@ async def test_stale_can_radar_good(dut):
     for step in range(10):
         speed = 22.0 - 0.2 * step
         dets, truth = scene.frame(rng, cfg, speed, -0.1, 60)
-        can = scene.can_values(3.0, 0.4, t_last, age=2 * MAX_AGE, yaw_age=MAX_AGE + 1)
+        if step == 0:
+            can = scene.can_values(speed, -0.1, t_last)
+        else:
+            can = scene.can_values(3.0, 0.4, t_last, age=2 * MAX_AGE, yaw_age=MAX_AGE + 1)
         got, _ = await bench.frame(cfg, step, can, t_last, dets, ("stale", step))
         assert got["good"] and got["health"] & fitmodel.H_SRC_RADAR
-        assert not got["health"] & (fitmodel.H_SPEED_FRESH | fitmodel.H_YAW_FRESH)
+        if step > 0:
+            assert not got["health"] & (fitmodel.H_SPEED_FRESH | fitmodel.H_YAW_FRESH)
         assert bool(got["health"] & fitmodel.H_PRED_PREV) == (step > 0)
         speed_err, head_err = scene.errors(as_result(got), truth)
         assert abs(speed_err) < 0.3 and abs(head_err) < 1.0, (step, speed_err, head_err)
@@ -321,7 +325,7 @@ async def test_traffic_jam(dut):
             share = 0.6 if step >= 3 else 0.3
             dets, truth = scene.frame(rng, cfg, 20.0, 0.0, int(rng.integers(40, 80)),
                                       mover_share=share, jam=jam)
-            age = 3 * MAX_AGE if stale else 0
+            age = 3 * MAX_AGE if stale and step > 0 else 0
             got, info = await bench.frame(cfg, step, scene.can_values(20.0, 0.0, t_last, age),
                                           t_last, dets, ("jam", stale, step))
             speed_err, _ = scene.errors(as_result(got), truth)
@@ -403,6 +407,11 @@ def jump_bound(t_last, t_prev):
     return (131_072 + 825 * age_units(t_last, t_prev)) / 65536
 
 
+def predicts(cfg, t_last, t_prev):
+    """The kept result predicts while a quarter span covers its jump gate."""
+    return 4 * (131_072 + 825 * age_units(t_last, t_prev)) < cfg.vel_span
+
+
 def reference_gate(ego_gate, t_last, t_prev):
     """Gate around the last good result with stale CAN, m/s."""
     return min(65_535, ego_gate + ((825 * age_units(t_last, t_prev)) >> 8)) / 256
@@ -430,7 +439,8 @@ async def test_jam_stale_can(dut):
         got, _ = await bench.frame(cfg, step, can, t_last, dets, ("jam stale", step))
         speed_err, _ = scene.errors(as_result(got), truth)
         if jam:
-            assert not got["health"] & fitmodel.H_PRED_PREV or t_last - last_good[2] <= MAX_AGE
+            assert bool(got["health"] & fitmodel.H_PRED_PREV) == predicts(cfg, t_last,
+                                                                          last_good[2])
             if got["good"]:
                 moved = (abs(got["vx"] - last_good[0]) + abs(got["vy"] - last_good[1])) / 65536
                 assert moved <= jump_bound(t_last, last_good[2]), (step, moved)
@@ -559,6 +569,140 @@ async def test_turn_stale_yaw(dut):
     dut._log.info("turn with stale CAN yaw, %d frames: grid heading error at most %.3f deg "
                   "(bound %.1f)", TURN_FRAMES, worst, TURN_HEADING_BOUND)
     assert worst <= TURN_HEADING_BOUND, worst
+
+
+async def soft_reset(dut):
+    await FallingEdge(dut.i_clk)
+    dut.i_soft_reset.value = 1
+    await FallingEdge(dut.i_clk)
+    dut.i_soft_reset.value = 0
+
+
+@cocotb.test()
+async def test_jam_stale_yaw_no_kept(dut):
+    """No kept result, fresh CAN speed, stale CAN yaw, beside a queue at 3 m/s with 60%
+    movers: a fit on the queue is never good, because the CAN speed gates the fit's
+    forward speed. With both CAN values stale and no kept result nothing is good."""
+    await setup(dut)
+    rng = np.random.default_rng(55)
+    cfg = scene.config()
+    gate = cfg.ego_gate / 256
+    t_last = T_LAST
+    for speed_fresh in (True, False):
+        bench = Bench(dut)
+        await soft_reset(dut)
+        queue_fits, good = 0, 0
+        for step in range(12):
+            dets, truth = scene.frame(rng, cfg, 10.0, 0.0, int(rng.integers(30, 50)),
+                                      mover_share=0.60, outlier_share=0.05, jam=3.0)
+            can = scene.can_values(10.0, 0.0, t_last, age=0 if speed_fresh else 3 * MAX_AGE,
+                                   yaw_age=3 * MAX_AGE)
+            got, info = await bench.frame(cfg, step, can, t_last, dets,
+                                          ("queue", speed_fresh, step))
+            speed_err, _ = scene.errors(as_result(got), truth)
+            on_queue = info.fit.valid and abs(speed_err) > 1.0
+            queue_fits += on_queue
+            good += got["good"]
+            if not speed_fresh:
+                assert not got["good"], (step, hex(got["health"]))
+            elif on_queue:
+                assert not got["good"] and got["health"] & fitmodel.H_DISAGREE, \
+                    (step, speed_err, hex(got["health"]))
+            if got["good"]:
+                assert abs(speed_err) <= gate + 0.05, (step, speed_err)
+            t_last += scene.FRAME_NS
+        dut._log.info("queue, CAN speed fresh %s: %d fits on the queue, %d good of 12",
+                      speed_fresh, queue_fits, good)
+        assert queue_fits > 0, "the queue never won the consensus"
+
+
+@cocotb.test()
+async def test_stale_yaw_no_kept(dut):
+    """No kept result, fresh CAN speed and stale CAN yaw in a turn: the fit is gated on
+    its forward speed at the reference point and is good from the first frame."""
+    await setup(dut)
+    bench = Bench(dut)
+    rng = np.random.default_rng(56)
+    cfg = scene.config()
+    t_last = T_LAST
+    for step in range(6):
+        dets, truth = scene.frame(rng, cfg, 14.0, 0.2, 60)
+        can = scene.can_values(14.0, 0.0, t_last, yaw_age=3 * MAX_AGE)
+        got, _ = await bench.frame(cfg, step, can, t_last, dets, ("yaw stale", step))
+        assert got["good"] and got["health"] & fitmodel.H_YAW_RADAR, (step, hex(got["health"]))
+        speed_err, head_err = scene.errors(as_result(got), truth)
+        assert abs(speed_err) < 0.3 and abs(head_err) < 1.0, (step, speed_err, head_err)
+        t_last += scene.FRAME_NS
+
+
+@cocotb.test()
+async def test_can_after_frame_end(dut):
+    """CAN values received after the frame end and before the ego start are fresh, within
+    CAN_MAX_AGE on either side of T_LAST."""
+    await setup(dut)
+    bench = Bench(dut)
+    rng = np.random.default_rng(57)
+    cfg = scene.config()
+    t_last = T_LAST
+    cases = [(-1_000_000, True), (-2_400_000, True), (-MAX_AGE, True), (-MAX_AGE - 1, False),
+             (MAX_AGE, True), (MAX_AGE + 1, False)]
+    for step, (age, fresh) in enumerate(cases):
+        dets, truth = scene.frame(rng, cfg, 18.0, 0.05, 60)
+        can = scene.can_values(18.0, 0.05, t_last, age=age)
+        got, _ = await bench.frame(cfg, step, can, t_last, dets, ("after end", age))
+        flags = fitmodel.H_SPEED_FRESH | fitmodel.H_YAW_FRESH
+        assert got["health"] & flags == (flags if fresh else 0), (age, hex(got["health"]))
+        assert bool(got["health"] & fitmodel.H_PRED_CAN) == fresh, (age, hex(got["health"]))
+        if fresh:
+            assert got["good"], (age, hex(got["health"]))
+            speed_err, head_err = scene.errors(as_result(got), truth)
+            assert abs(speed_err) < 0.3 and abs(head_err) < 1.0, (age, speed_err, head_err)
+        t_last += scene.FRAME_NS
+
+
+@cocotb.test()
+async def test_stale_can_alias_recovery(dut):
+    """One TX, front mount, 25 m/s, CAN stale after a good result, then two frames missed
+    or not good: the kept result still predicts the unwrap and the fit is good again. A
+    gap whose jump gate exceeds a quarter span ends the prediction."""
+    await setup(dut)
+    rng = np.random.default_rng(58)
+    cfg = scene.config(n_tx=1, mount_x=921, mount_y=0, mount_yaw=0)
+    speed = 25.0
+    for missed in ("dropped", "not good"):
+        bench = Bench(dut)
+        await soft_reset(dut)
+        t_last = T_LAST
+        last_good = None
+        for step in range(10):
+            stale = step >= 2
+            if step in (3, 4):
+                if missed == "dropped":
+                    t_last += scene.FRAME_NS
+                    continue
+                dets = scene.frame(rng, cfg, speed, 0.0, 4)[0]
+            else:
+                dets, truth = scene.frame(rng, cfg, speed, 0.0, 60)
+            can = scene.can_values(speed, 0.0, t_last, age=3 * MAX_AGE if stale else 0)
+            got, _ = await bench.frame(cfg, step, can, t_last, dets, ("alias", missed, step))
+            if step in (3, 4):
+                assert not got["good"], (step, hex(got["health"]))
+            else:
+                if stale:
+                    assert predicts(cfg, t_last, last_good)
+                assert got["good"], (missed, step, hex(got["health"]))
+                assert bool(got["health"] & fitmodel.H_PRED_PREV) == stale, hex(got["health"])
+                speed_err, head_err = scene.errors(as_result(got), truth)
+                assert abs(speed_err) < 0.3 and abs(head_err) < 1.0, (step, speed_err, head_err)
+                last_good = t_last
+            t_last += scene.FRAME_NS
+
+    t_last += 600_000_000 - scene.FRAME_NS
+    assert not predicts(cfg, t_last, last_good)
+    dets, _ = scene.frame(rng, cfg, speed, 0.0, 60)
+    can = scene.can_values(speed, 0.0, t_last, age=3 * MAX_AGE)
+    got, _ = await bench.frame(cfg, 10, can, t_last, dets, ("alias", "lapsed"))
+    assert not got["health"] & fitmodel.H_PRED_PREV, hex(got["health"])
 
 
 # =============================================================================
