@@ -115,12 +115,15 @@ need about 33,000 cycles.
 ==========  ===========  ==================  ========
 Register    Reset        Measured            Margin
 ==========  ===========  ==================  ========
-WDOG_ACQ    1,048,576    5,871               179×
+WDOG_ACQ    65,536       5,871               11×
 WDOG_PASS1  4,194,304    802,310             5.2×
-WDOG_EGO    65,536       995 (20,712 at 653  66× (3.2×)
-                         detections)
-WDOG_PASS2  4,194,304    282,362             15×
+WDOG_EGO    131,072      995 (20,712 at 653  4× at 1,024
+                         detections)         detections
+WDOG_PASS2  2,097,152    282,362             7.4×
 ==========  ===========  ==================  ========
+
+The reset limits were set from these times (interface specification,
+section 5.8).
 
 4. Lost responses
 =================

@@ -349,15 +349,16 @@ module tdbs_ctl_regs
     wr_staged = wr_reg && (wr_word >= A_FRAME_SIZE) && (wr_word <= A_WDOG_PASS2) &&
         (wr_word != WORD_W'('h07C >> 2));
 
-    ring_setup_ok = !i_ring_busy && !soft_active_r && !hard_reset_r && (ring_size_r <= RING_MAX) &&
-        (ring_base_lo_r[6:0] == '0);
+    ring_setup_ok = !i_ring_busy && !soft_active_r && !hard_reset_r && (ring_size_r != '0) &&
+        (ring_size_r <= RING_MAX) && (ring_base_lo_r[6:0] == '0);
 
     staged_refused = wr_staged && commit_r;
     table_refused = wr_tbl_hit && (commit_r || i_tbl_refuse[wr_tbl_sel]);
     ctrl_refused = wr_reg && (wr_word == A_CTRL) && wd[C_RING_SETUP] && !ring_setup_ok;
-    // A doorbell during a soft reset would land after the ring is cleared
+    // A doorbell during a soft reset or before RING_SETUP would be wiped by
+    // the next ring clear without an error
     doorbell_refused = wr_reg && (wr_word == A_RING_DOORBELL) &&
-        ((wd[RING_CNT_W-1:0] > i_ring_room) || soft_active_r || hard_reset_r);
+        ((wd[RING_CNT_W-1:0] > i_ring_room) || soft_active_r || hard_reset_r || !ring_ready_r);
 
     wr_refuse = staged_refused || table_refused || ctrl_refused || doorbell_refused;
   end
@@ -507,8 +508,9 @@ module tdbs_ctl_regs
   end
 
   always_comb begin
-    // A dma fatal level is ignored while its own soft reset clears it
-    fatal_nxt = fatal_r || (i_fatal && !soft_active_r);
+    // A dma fatal level is ignored while its own soft reset clears it, and
+    // after an expired drain, whose lost response keeps the timer expired
+    fatal_nxt = fatal_r || (i_fatal && !soft_active_r && !hard_reset_r);
     ring_error_nxt = ring_error_r;
     ring_error_info_nxt = ring_error_info_r;
     if (i_ring_err_valid && !ring_error_r && !soft_active_r) begin
@@ -590,9 +592,9 @@ module tdbs_ctl_regs
       staged_r.itfm_dilate   <= 2'd2;
       staged_r.itfm_factor   <= 8'h60;
       staged_r.itfm_whole    <= 4'd11;
-      staged_r.wdog_acq      <= 24'h10_0000;
-      staged_r.wdog_ego      <= 24'h01_0000;
-      staged_r.wdog_pass2    <= 24'h40_0000;
+      staged_r.wdog_acq      <= 24'h01_0000;
+      staged_r.wdog_ego      <= 24'h02_0000;
+      staged_r.wdog_pass2    <= 24'h20_0000;
       enable_r               <= 1'b0;
       commit_r               <= 1'b0;
       irq_status_r           <= '0;

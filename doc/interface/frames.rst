@@ -270,17 +270,19 @@ cube writer completes them into the frame's own buffer, and the buffer is
 released and the drop record becomes ready at the last B response, as for any
 drop during acquisition. A frame that was already dropped is not timed.
 
-The reset values fit the largest frame (512 × 256 × 12) with 200-cycle memory
-latency and 30 % stalls with the margins below.
+The reset values are at least four times the stage times of the largest
+frame (512 × 256 × 12) with 200-cycle memory latency and 30 % stalls. The
+table gives the times measured by the full-size acquisition case of
+``make test-long``, except the ego time, which is scaled to 1,024 detections
+from a 653-detection frame (about 32 cycles a detection).
 
 ==========  =========  ====================================================  ======
-Register    Reset      Estimated need at 512 × 256 × 12                      Margin
+Register    Reset      Stage time at 512 × 256 × 12 (cycles)                 Margin
 ==========  =========  ====================================================  ======
-WDOG_ACQ    1,048,576  about 12,000 (rfft backlog and the last loop pair,    80×
-                       192 bursts at 70 % write acceptance)
-WDOG_PASS1  4,194,304  about 800,000 (1,572,864 samples at two a cycle)      5×
-WDOG_EGO    65,536     at most 40,000 (1,024 detections)                     1.6×
-WDOG_PASS2  4,194,304  about 200,000 (131,072 cells, image, grid and list)   20×
+WDOG_ACQ    65,536     5,871                                                 11×
+WDOG_PASS1  4,194,304  802,310                                               5.2×
+WDOG_EGO    131,072    about 33,000 at 1,024 detections (40,000 budget)      4×
+WDOG_PASS2  2,097,152  282,362                                               7.4×
 ==========  =========  ====================================================  ======
 
 5.9 Response time-out
@@ -303,3 +305,8 @@ in a cycle from v + ``FATAL_TIMEOUT`` + 1 to v + ``FATAL_TIMEOUT`` + 64.
 drains the master, the time-out does not set ``FATAL``; the drain has its own
 bound of ``FATAL_TIMEOUT`` cycles from the ``SOFT_RESET`` write (section 3.2).
 A value of 0 turns off the response and ready time-outs and the drain bound.
+
+``FATAL_TIMEOUT`` is read live. A new value applies from the cycle after its
+write to every burst, request and drain already waiting, each still timed
+from its own start, so a lower value can set ``FATAL`` at once for a burst
+that has already waited longer.

@@ -45,6 +45,9 @@ table, buffer or resource in the same cycle or the same interval.
        0. The frame is dropped with NO_DESCRIPTOR, and its record waits for a
        descriptor of the new ring. A chirp start in an earlier cycle is
        discarded and counted in NO_RING_COUNT when ENABLE is 1.
+   * - RING_DOORBELL before the first RING_SETUP after a reset
+     - Refused with SLVERR, so a later RING_SETUP never wipes accepted
+       descriptors.
    * - Chirp starts before the first RING_SETUP after a reset
      - Discarded without a frame or a record (section 5.1), so RING_SETUP
        is never refused because of them.

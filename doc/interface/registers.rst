@@ -48,9 +48,9 @@ Offset  Name                 Access  Reset       Class
 0x0A0   VEL_SPAN             RW      0020_7230   staged
 0x0A4   RANGE_BIN            RW      0000_199A   staged
 0x0A8   ITFM_CTRL            RW      000B_6021   staged
-0x0AC   WDOG_ACQ             RW      0010_0000   staged
-0x0B0   WDOG_EGO             RW      0001_0000   staged
-0x0B4   WDOG_PASS2           RW      0040_0000   staged
+0x0AC   WDOG_ACQ             RW      0001_0000   staged
+0x0B0   WDOG_EGO             RW      0002_0000   staged
+0x0B4   WDOG_PASS2           RW      0020_0000   staged
 0x100   CAN_SPEED_TS_LO      RW      0000_0000   live
 0x104   CAN_SPEED_TS_HI      RW      0000_0000   live
 0x108   CAN_SPEED            RW      0000_0000   live
@@ -83,8 +83,8 @@ CTRL.RING_SETUP    3       W1S     Take RING_BASE and RING_SIZE, clear head, tai
                                    RING_ERROR, and set RING_READY. Self-clearing. Refused (SLVERR,
                                    the whole CTRL write changes nothing) while a frame is live or
                                    queued, in the cycle of a frame start, during a soft reset, with
-                                   HARD_RESET_REQUIRED set, when RING_SIZE exceeds 256 or when
-                                   RING_BASE is not 128-byte aligned.
+                                   HARD_RESET_REQUIRED set, when RING_SIZE is 0 or exceeds 256, or
+                                   when RING_BASE is not 128-byte aligned.
 STATUS.FATAL       0       RO      A burst waited FATAL_TIMEOUT cycles for its response, or a request
                                    for its ready (section 5.9).
 STATUS.RING_ERROR  1       RO      An AXI error hit a descriptor read or record write.
@@ -107,9 +107,10 @@ RING_STATUS.HEAD   7:0     RO      Index of the next descriptor to be claimed.
 RING_STATUS.TAIL   15:8    RO      Index of the next descriptor whose ownership returns to the host.
 RING_STATUS.COUNT  24:16   RO      Descriptors given by the host and not yet claimed (0 to 256).
 RING_DOORBELL.N    8:0     WO      Add N descriptors. A write that would make COUNT plus the
-                                   descriptors claimed and not yet returned exceed RING_SIZE, or
-                                   that comes during a soft reset or with HARD_RESET_REQUIRED set,
-                                   is refused with SLVERR and changes nothing.
+                                   descriptors claimed and not yet returned exceed the RING_SIZE
+                                   taken at RING_SETUP, that comes while RING_READY is 0, during a
+                                   soft reset or with HARD_RESET_REQUIRED set, is refused with
+                                   SLVERR and changes nothing.
 RING_ERROR_INFO    7:0     RO      Descriptor index of the failing access; bit 8: 1 record write,
                                    0 descriptor read.
 FATAL_TIMEOUT      23:0    RW      Cycles a burst may wait for its response, or a request for its
@@ -117,7 +118,7 @@ FATAL_TIMEOUT      23:0    RW      Cycles a burst may wait for its response, or 
                                    (section 5.9). 0 turns all three off.
 NO_RING_COUNT      15:0    RO      Chirp starts discarded while ENABLE was 1 and RING_READY was 0,
                                    saturating at FFFF. Cleared by a hardware or soft reset only.
-RING_SIZE          8:0     RW      Descriptors in the ring, 0 to 256.
+RING_SIZE          8:0     RW      Descriptors in the ring, 1 to 256 when RING_SETUP takes it.
 =================  ======  ======  ===================================================================
 
 The interrupt output is ``o_irq = |(IRQ_STATUS[5:0] & IRQ_ENABLE[5:0])``,

@@ -285,6 +285,8 @@ class TopModel:
             if data & CTRL_RING_SETUP:
                 if not self.quiet:
                     return None
+                if self.regs["RING_SIZE"] == 0:
+                    return SLVERR
                 self.ring_base = (self.regs["RING_BASE_HI"] << 32) | self.regs["RING_BASE_LO"]
                 self.ring_size = self.regs["RING_SIZE"]
                 self.count = 0
@@ -305,6 +307,8 @@ class TopModel:
             return OKAY
         if name == "RING_DOORBELL":
             n = data & 0x1FF
+            if not self.ring_ready:
+                return SLVERR
             # a descriptor stays owned until the B response of its word 0, which
             # comes a DRAM latency after the host can see DONE
             claimed = self.claims

@@ -453,12 +453,8 @@ async def acq_drop_lost_write(dut):
     finish(env, report)
 
 
-FATAL_KEPT = pytest.mark.xfail(reason="STATUS.FATAL stays set after a soft reset whose drain expired, where the "
-                               "expired drain clears frame state, FATAL included", strict=False)
-
-
 @needs(FULL)
-@pytest.mark.parametrize("case", ["recovery", pytest.param("cleared", marks=FATAL_KEPT)])
+@pytest.mark.parametrize("case", ["recovery", "cleared"])
 def test_acq_drop_lost_write(case):
     harness.run("dv.tb.test_top_ctl", "acq_drop_lost_write", extra_env={"TDBS_CASE": case},
                 name=f"acq_drop_lost_write_{case}")

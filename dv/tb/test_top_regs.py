@@ -129,6 +129,11 @@ async def registers(dut):
     for name in STAGED_MASK:
         await write_checked(env, model, REG[name], RESET[name])
 
+    # a doorbell before RING_SETUP and a set-up with RING_SIZE 0 are refused
+    await write_checked(env, model, REG["RING_DOORBELL"], 1)
+    await write_checked(env, model, REG["CTRL"], CTRL_RING_SETUP)
+    await check_reads(env, model, ["RING_STATUS", "CTRL", "STATUS"], "refused ring set-up")
+
     # live registers
     await write_checked(env, model, REG["FATAL_TIMEOUT"], 0x00AB_CDEF)
     await write_checked(env, model, REG["IRQ_ENABLE"], IRQ_ALL)

@@ -69,9 +69,9 @@ SPEC_REGS = [
     ("VEL_SPAN", 0x0A0, "RW", 0x0020_7230, 0x00FF_FFFF),
     ("RANGE_BIN", 0x0A4, "RW", 0x0000_199A, 0x0000_FFFF),
     ("ITFM_CTRL", 0x0A8, "RW", 0x000B_6021, 0x000F_FF31),
-    ("WDOG_ACQ", 0x0AC, "RW", 0x0010_0000, 0x00FF_FFFF),
-    ("WDOG_EGO", 0x0B0, "RW", 0x0001_0000, 0x00FF_FFFF),
-    ("WDOG_PASS2", 0x0B4, "RW", 0x0040_0000, 0x00FF_FFFF),
+    ("WDOG_ACQ", 0x0AC, "RW", 0x0001_0000, 0x00FF_FFFF),
+    ("WDOG_EGO", 0x0B0, "RW", 0x0002_0000, 0x00FF_FFFF),
+    ("WDOG_PASS2", 0x0B4, "RW", 0x0020_0000, 0x00FF_FFFF),
     ("CAN_SPEED_TS_LO", 0x100, "CAN", 0, 0),
     ("CAN_SPEED_TS_HI", 0x104, "CAN", 0, 0),
     ("CAN_SPEED", 0x108, "RW", 0, 0xFFFF_FFFF),
@@ -945,3 +945,34 @@ async def test_doorbell_room(dut):
     assert await bench.write(reg("RING_DOORBELL"), 4) == SLVERR, "COUNT 5 + 4 over RING_SIZE 8"
     assert await bench.write(reg("RING_DOORBELL"), 3) == OKAY
     assert (await bench.read(reg("RING_STATUS")) >> 16) & 0x1FF == 8
+
+
+@cocotb.test()
+async def test_ring_setup_refusals(dut):
+    """RING_SETUP with RING_SIZE 0 and a doorbell before RING_SETUP are refused."""
+    bench = await make_bench(dut)
+
+    # Reset RING_SIZE is 0, so the set-up is refused and ENABLE is not taken
+    assert await bench.write(reg("RING_SIZE"), 0) == OKAY
+    assert await bench.write(reg("CTRL"), 0x9) == SLVERR, "RING_SETUP taken with RING_SIZE 0"
+    assert not await bench.read(reg("STATUS")) & STATUS_RING_READY
+    assert not await bench.read(reg("CTRL")) & 0x1, "ENABLE taken from a refused CTRL write"
+
+    # A doorbell before any accepted set-up changes nothing
+    assert await bench.write(reg("RING_DOORBELL"), 1) == SLVERR, "doorbell taken before RING_SETUP"
+    assert (await bench.read(reg("RING_STATUS")) >> 16) & 0x1FF == 0
+
+    # The set-up with a legal size is taken and the first frame completes
+    await bench.setup_ring(4, doorbell=2)
+    assert (await bench.read(reg("RING_STATUS")) >> 16) & 0x1FF == 2
+    await bench.enable()
+    start = bench.frame_start(acq_cycles=20)
+    start["expect_reason"] = 0
+    await drain(bench)
+    check_records(bench)
+    assert len(bench.dma.records) == 1
+
+    # After a soft reset the ring must be set up again before a doorbell
+    assert await bench.write(reg("CTRL"), 0x5) == OKAY
+    await bench.wait_for(lambda: not bench.out["o_soft_reset"], 500, "soft reset end")
+    assert await bench.write(reg("RING_DOORBELL"), 1) == SLVERR, "doorbell taken after a soft reset"
