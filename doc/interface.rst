@@ -64,7 +64,8 @@ width and the value it takes while ``i_rst_n`` is low.
      - out
      - 1
      - 0
-     - High whenever the block is out of reset and no soft reset is draining
+     - High whenever the block is out of reset and no soft reset is draining,
+       and in the first cycle of a soft reset (section 11.4)
    * - ``i_s_axis_tdata``
      - in
      - 128
@@ -194,7 +195,9 @@ accept transfers from the first cycle after ``i_rst_n`` rises.
 
 Writing 1 to ``CTRL.SOFT_RESET`` recovers from ``FATAL`` or ``RING_ERROR``
 without resetting the shared interconnect. The block stops starting frames
-and issuing requests, holds ``o_s_axis_tready`` low, and drains the AXI4
+and issuing requests, holds ``o_s_axis_tready`` low from the cycle after the
+write takes effect (a beat taken in the first cycle is discarded, section
+11.4), and drains the AXI4
 master: granted bursts send their remaining W beats with all strobes off, and
 every outstanding R and B response is received and discarded. When the master
 is idle, all frame state (contexts, record queue, ring indices, descriptor
