@@ -198,3 +198,121 @@ plan as it then stood.
        HARD_RESET_REQUIRED, the master idle and stream beats discarded
        (section 3.2).
      - ctl unit testbench.
+
+4. Review of the changed architecture
+=====================================
+
+The architecture changes made after the plan review were reviewed by a
+reviewer who had no part in them and read only the requirements, the
+architecture and the interface specification. The changes were the grid
+merge rate of one cell every other cycle, the interference detector on each
+chirp's own level with a running level per RX, the ego consensus held to a
+reference velocity, the radar yaw rate, the per-stage watchdogs, the ring
+lock-out, the per-burst response timer, the lone radix-2 stage first in both
+FFTs and the registered ready outputs around a flush. No fault could be shown
+in the FFT stage order, the response timer or the grid merge rate and its
+budget. The table lists the findings.
+
+.. list-table:: Findings on the changed architecture
+   :header-rows: 1
+   :widths: 6 34 8 27 25
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - AR-1
+     - CAN speed fresh, CAN yaw stale and no kept result after a reset: the
+       consensus had no reference, a queue of 60 % movers at 3 m/s won the
+       fit, no gate applied, and the result was reported good 3 m/s off the
+       CAN speed. It then became the reference of later frames.
+     - critical
+     - A fresh CAN speed gates the fit's forward speed at the vehicle
+       reference point whatever the yaw freshness, and a result with neither
+       a fresh CAN speed nor a kept result is not good (section 9.5.6).
+     - Ego unit testbench (queue beside the sensor with the CAN speed fresh
+       or stale and no kept result); model self-tests.
+   * - AR-2
+     - A CAN value written between the frame end and the ego start carried
+       a timestamp later than T_LAST and counted as stale, so about a
+       quarter of full-size frames at a 10 ms CAN period lost the CAN gate.
+     - major
+     - A CAN value is fresh when its timestamp lies within CAN_MAX_AGE of
+       T_LAST on either side (section 9.4).
+     - Ego unit testbench (timestamps 1 ms and 2.4 ms after T_LAST, and the
+       bound on both sides); model self-tests.
+   * - AR-3
+     - One TX, 25 m/s, CAN stale: after two frames that were not good the
+       unwrap prediction lapsed at CAN_MAX_AGE, aliased stationary points
+       entered the fit 32.4 m/s off, and no frame was good again while the
+       speed stayed above 16.2 m/s.
+     - major
+     - The kept result predicts at any age while four times its jump gate
+       stays below the velocity span (section 9.5.1).
+     - Ego unit testbench (two frames not good, then recovery); model
+       self-tests.
+   * - AR-4
+     - A 20 dB burst over 45 % of every chirp on all four RX lifted the
+       chirp medians so far that the flag threshold lay above the burst, and
+       a burst over 60 % of a frame's first chirp set the running level at
+       the burst level. The noise floor rose 17 to 18 dB.
+     - major
+     - The flag threshold is the lesser of the median and first-quartile
+       thresholds, the running level follows the first quartile and is kept
+       across frames, and the whole-chirp rule compares the median with it
+       (section 7.5).
+     - itfm unit testbench (45 % and 60 % bursts on all four RX); model
+       self-tests.
+   * - AR-5
+     - RING_SETUP with the reset RING_SIZE of 0 was accepted. The first
+       frame was dropped with NO_DESCRIPTOR and queued its record, after
+       which every RING_SETUP and doorbell was refused and only a soft reset,
+       which abandons started frames, got out.
+     - major
+     - RING_SETUP is refused with SLVERR while RING_SIZE is 0 (section 4.2).
+     - ctl unit testbench (ring set-up refusals); top-level register test.
+   * - AR-6
+     - The WDOG_PASS2 estimate did not count the grid merge at one cell
+       every other cycle (about 280,000 cycles at full size, not 200,000).
+     - minor
+     - The reset limits are now set from measured stage times (section 5.8).
+     - Top-level watchdog boundary case; full-size acquisition case under
+       ``make test-long``.
+   * - AR-7
+     - The port table and the soft-reset section held the stream ready low
+       during a soft reset, while the flush table had it high in the first
+       cycle.
+     - minor
+     - The port table and section 3.2 state the first-cycle acceptance.
+     - Document change.
+   * - AR-8
+     - The specification did not say which FATAL_TIMEOUT value applies to a
+       burst already waiting when the register is rewritten.
+     - minor
+     - The register is read live and applies at once to every waiting burst,
+       request and drain (section 5.9).
+     - Document change, matching the design.
+   * - AR-9
+     - With DC removal off after reset, an RX with a large DC offset beside
+       quiet RX has a much higher level and could be zeroed whole.
+     - minor
+     - None. The whole-chirp rule now compares each RX with its own running
+       level, not with the quietest RX, so a steady DC offset raises that
+       level instead. A DC offset that appears suddenly is zeroed until the
+       level follows it.
+     - itfm unit testbench (level after a step, 4 zeroed chirps per
+       quarter-octave).
+   * - AR-10
+     - A frame whose ego health is not good leaves the grid pose unmoved, so
+       the grid shifts against the world by the distance travelled.
+     - minor
+     - None in this release. Listed as a known issue.
+     - None.
+   * - AR-11
+     - A doorbell accepted before RING_SETUP was wiped by the set-up
+       without an error.
+     - minor
+     - A doorbell is refused with SLVERR while RING_READY is 0 (section
+       4.2).
+     - ctl unit testbench (ring set-up refusals); top-level register test.
