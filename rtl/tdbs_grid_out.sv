@@ -178,6 +178,7 @@ module tdbs_grid_out
   logic       pop;
   grid_beat_t head;
   logic       done_r;
+  logic       abort_r;
 
   tdbs_fifo #(
       .WIDTH(BEAT_W),
@@ -189,21 +190,25 @@ module tdbs_grid_out
       .o_ready(fifo_ready),
       .i_data (beat),
       .o_valid(fifo_valid),
-      .i_ready(i_grid_ready || i_abort),
+      .i_ready(i_grid_ready || abort_r),
       .o_data (head),
       .o_count(fifo_count)
   );
 
-  // Beats left in the queue at a flush are dropped, not sent.
-  assign pop          = fifo_valid && i_grid_ready && !i_abort;
-  assign o_grid_valid = fifo_valid && !i_abort;
+  // Beats left in the queue at a flush are dropped, not sent. The output
+  // sees the abort a cycle late, so no input reaches o_grid_valid without a
+  // register.
+  assign pop          = fifo_valid && i_grid_ready && !abort_r;
+  assign o_grid_valid = fifo_valid && !abort_r;
   assign o_grid       = head;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      done_r <= 1'b0;
+      done_r  <= 1'b0;
+      abort_r <= 1'b0;
     end else begin
-      done_r <= pop && head.last;
+      done_r  <= pop && head.last;
+      abort_r <= i_abort;
     end
   end
 
@@ -222,7 +227,7 @@ module tdbs_grid_out
 
   a_beat_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_grid_valid && !i_grid_ready && !i_abort |=> i_abort || o_grid_valid && $stable(
+                   o_grid_valid && !i_grid_ready && !abort_r |=> abort_r || o_grid_valid && $stable(
       o_grid
   ));
 `endif
