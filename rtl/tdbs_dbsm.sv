@@ -49,8 +49,19 @@ module tdbs_dbsm
   } state_e;
 
   logic flush;
+  logic flush_r;
 
   assign flush = i_flush || i_soft_reset;
+
+  // The output streams and the done report see a flush a cycle late, so no
+  // input reaches an output without a register
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      flush_r <= 1'b0;
+    end else begin
+      flush_r <= flush;
+    end
+  end
 
   // ===========================================================================
   // Frame capture
@@ -273,12 +284,12 @@ module tdbs_dbsm
       .o_ready(pt_in_ready),
       .i_data (pt_in),
       .o_valid(pt_out_valid),
-      .i_ready(i_pt_ready || flush),
+      .i_ready(i_pt_ready || flush_r),
       .o_data (o_pt),
       .o_count(pt_count)
   );
 
-  assign o_pt_valid = pt_out_valid && !flush;
+  assign o_pt_valid = pt_out_valid && !flush_r;
 
   // ===========================================================================
   // Target list
@@ -326,13 +337,13 @@ module tdbs_dbsm
       .o_ready(item_in_ready),
       .i_data (item_in),
       .o_valid(item_out_valid),
-      .i_ready(i_list_ready || flush),
+      .i_ready(i_list_ready || flush_r),
       .o_data (item_out),
       .o_count(item_count)
   );
 
   always_comb begin
-    o_list_valid = item_out_valid && !flush;
+    o_list_valid = item_out_valid && !flush_r;
     o_list.tag   = tag_r;
     o_list.entry = item_out.entry;
     o_list.last  = !item_out.entry;
@@ -362,6 +373,7 @@ module tdbs_dbsm
   logic              list_pop;
   logic              list_release;
   logic              frame_done;
+  logic              done_r;
 
   always_comb begin
     pt_pop = o_pt_valid && i_pt_ready;
@@ -414,8 +426,10 @@ module tdbs_dbsm
       img_last_done_r  <= 1'b0;
       list_cells_r     <= '0;
       dbs_cells_r      <= '0;
+      done_r           <= 1'b0;
     end else begin
       state_r         <= state_nxt;
+      done_r          <= frame_done && !flush;
       div_issued_r    <= div_issued_nxt;
       pt_reserved_r   <= pt_reserved_nxt;
       list_reserved_r <= list_reserved_nxt;
@@ -490,7 +504,7 @@ module tdbs_dbsm
   // ===========================================================================
   // Outputs
   // ===========================================================================
-  assign o_p2_done_valid = frame_done && !flush;
+  assign o_p2_done_valid = done_r;
   assign o_p2_done_tag = tag_r;
   assign o_p2_done_err = reader_err;
   assign o_p2_stat.tag = tag_r;
@@ -522,19 +536,19 @@ module tdbs_dbsm
 
   a_pt_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_pt_valid && !i_pt_ready && !flush |=> flush || (o_pt_valid && $stable(
+                   o_pt_valid && !i_pt_ready && !flush_r |=> flush_r || (o_pt_valid && $stable(
       o_pt
   )));
 
   a_list_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_list_valid && !i_list_ready && !flush |=> flush || (o_list_valid && $stable(
+                   o_list_valid && !i_list_ready && !flush_r |=> flush_r || (o_list_valid && $stable(
       o_list
   )));
 
   a_img_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_img_valid && !i_img_ready && !flush |=> flush || (o_img_valid && $stable(
+                   o_img_valid && !i_img_ready && !flush_r |=> flush_r || (o_img_valid && $stable(
       o_img
   )));
 

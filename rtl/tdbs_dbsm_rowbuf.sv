@@ -315,6 +315,7 @@ module tdbs_dbsm_rowbuf
   img_beat_t img_in;
   logic      img_in_ready;
   logic      img_out_valid;
+  logic      flush_r;
 
   always_comb begin
     img_in.tag  = tag_r;
@@ -333,7 +334,7 @@ module tdbs_dbsm_rowbuf
       .o_ready(img_in_ready),
       .i_data (img_in),
       .o_valid(img_out_valid),
-      .i_ready(i_img_ready || i_flush),
+      .i_ready(i_img_ready || flush_r),
       .o_data (o_img),
       .o_count(img_count)
   );
@@ -445,7 +446,17 @@ module tdbs_dbsm_rowbuf
     drain_clear_buffer_r <= drain_buffer;
   end
 
-  assign o_img_valid = img_out_valid && !i_flush;
+  // The output sees a flush a cycle late, so no input reaches o_img_valid
+  // without a register
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      flush_r <= 1'b0;
+    end else begin
+      flush_r <= i_flush;
+    end
+  end
+
+  assign o_img_valid = img_out_valid && !flush_r;
 
   assign o_free = ~in_use_r & {2{!clearing_r}};
   assign o_busy = clearing_r || draining_r || in_use_r != '0 || drain_pipe_r != '0 ||
