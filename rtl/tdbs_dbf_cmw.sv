@@ -166,19 +166,23 @@ module tdbs_dbf_cmw
   // Outputs
   // ===========================================================================
   // Strobes are fixed when a beat is first offered, so a flush that begins
-  // while the beat waits leaves it unchanged
+  // while the beat waits leaves it unchanged. They see the flush a cycle late,
+  // so no input reaches o_w without a register.
   logic w_wait_r;
+  logic flush_r;
   logic strb_off;
   logic strb_off_r;
 
-  assign strb_off = w_wait_r ? strb_off_r : i_flush;
+  assign strb_off = w_wait_r ? strb_off_r : flush_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       w_wait_r   <= 1'b0;
+      flush_r    <= 1'b0;
       strb_off_r <= 1'b0;
     end else begin
       w_wait_r   <= o_w_valid && !i_w_ready;
+      flush_r    <= i_flush;
       strb_off_r <= strb_off;
     end
   end

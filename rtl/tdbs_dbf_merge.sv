@@ -124,13 +124,25 @@ module tdbs_dbf_merge
   logic                      det_room;
   logic      [DET_CNT_W-1:0] det_count;
   logic                      done;
+  logic                      flush_r;
 
   assign last_dop    = DOP_W'((1 << i_ctx[i_dec.tag].log2_nd) - 1);
   assign row_end     = i_dec.dop == last_dop;
   assign block_end   = row_end && i_dec.range_bin[2:0] == 3'd7;
 
-  assign o_dec_ready = i_flush || (state_r != ST_CLOSE && i_block_avail && cmw_room && det_room);
-  assign accept      = i_dec_valid && o_dec_ready && !i_flush;
+  // Ready sees a flush a cycle late, so no input reaches o_dec_ready without a
+  // register. A decision taken from the flush cycle to the cycle after the
+  // flush ends is discarded.
+  assign o_dec_ready = flush_r || (state_r != ST_CLOSE && i_block_avail && cmw_room && det_room);
+  assign accept      = i_dec_valid && o_dec_ready && !i_flush && !flush_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      flush_r <= 1'b0;
+    end else begin
+      flush_r <= i_flush;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin

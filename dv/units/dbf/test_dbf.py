@@ -142,6 +142,36 @@ async def test_flush(dut):
 
 
 @cocotb.test()
+async def test_flush_cycle_decision(dut):
+    """A decision taken in the flush cycle is discarded. Ready is high from the next cycle
+    until the cycle after the flush ends, and a clean frame follows."""
+    bench = await start(dut, 19)
+    rng = bench.rng
+    dropped = Frame(rng, tag=1, n_tx=2, n_l=32, cal_bank=0)
+    bench.load_frame(dropped)
+    await bench.run_until(lambda: bench.dec_fire and bench.dec_pos >= 40, FRAME_LIMIT,
+                          "a decision taken")
+    # the decision of this cycle is taken in the flush's first cycle
+    bench.flush = 1
+    dut.i_flush.value = 1
+    await bench.tick()
+    for _ in range(20):
+        assert int(dut.o_dec_ready.value), "ready low during the flush"
+        await bench.tick()
+    await bench.run_until(lambda: bench.idle and not bench.b_pending and not bench.aw_fifo
+                          and bench.w_burst is None, 20_000, "idle under flush")
+    bench.flush = 0
+    await bench.tick()
+    assert int(dut.o_dec_ready.value), "ready low in the cycle after the flush"
+    assert not bench.done, "p1_done for a flushed frame"
+    bench.drop_traffic()
+    bench.mem = {}
+    clean = Frame(rng, tag=2, n_tx=3, n_l=32, cal_bank=1)
+    await run_frames(bench, [clean])
+    check(bench, [clean], dut._log)
+
+
+@cocotb.test()
 async def test_soft_reset_sizes(dut):
     """Soft reset in mid-frame, then the largest Doppler size and the most rows."""
     bench = await start(dut, 16)
