@@ -34,6 +34,14 @@ module tdbs_dbf_beam
     return (wide <<< 15) - (wide <<< 12) - (wide <<< 8) - (wide <<< 5) - (wide <<< 3) + (wide <<< 1);
   endfunction
 
+  // rnd_15(p) = (p >>> 15) + p[14] = (p + 2^14) >>> 15, so the rounding is
+  // one more term of the constant multiply
+  function automatic logic signed [BEAM_W-1:0] round_s3(input logic signed [SUM_W-1:0] value);
+    logic signed [PROD_W-1:0] prod;
+    prod = times_s3(value) + PROD_W'(1 << 14);
+    return BEAM_W'(prod >>> 15);
+  endfunction
+
   // x^2 = y^2 + s (2y + 1) with y the one's complement magnitude and s the
   // sign. Each cross product of y is added once, which halves the partial
   // products of a signed multiply.
@@ -253,8 +261,8 @@ module tdbs_dbf_beam
     logic signed [     SUM_W-1:0] d_im_i            [  GROUP_BINS];
     logic signed [    BEAM_W-1:0] base_re_j         [  GROUP_BINS];
     logic signed [    BEAM_W-1:0] base_im_j         [  GROUP_BINS];
-    logic signed [    PROD_W-1:0] s3_re_prod_j      [  GROUP_BINS];
-    logic signed [    PROD_W-1:0] s3_im_prod_j      [  GROUP_BINS];
+    logic signed [    BEAM_W-1:0] s3_re_j           [  GROUP_BINS];
+    logic signed [    BEAM_W-1:0] s3_im_j           [  GROUP_BINS];
     logic signed [    BEAM_W-1:0] beam_re_k         [  GROUP_BINS];
     logic signed [    BEAM_W-1:0] beam_im_k         [  GROUP_BINS];
     logic        [      SQ_W-1:0] sq_re_l           [  GROUP_BINS];
@@ -313,7 +321,7 @@ module tdbs_dbf_beam
       end
     end
 
-    // stage J: sqrt(3)/2 products and the part of the sum without them
+    // stage J: rounded sqrt(3)/2 products and the part of the sum without them
     always_ff @(posedge i_clk) begin
       for (int i = 0; i < GROUP_BINS; i++) begin
         logic signed [BEAM_W-1:0] s0_re;
@@ -324,8 +332,8 @@ module tdbs_dbf_beam
         s0_im = BEAM_W'(s0_im_i[i]);
         a_re  = BEAM_W'(a_re_i[i]);
         a_im  = BEAM_W'(a_im_i[i]);
-        s3_re_prod_j[i] <= times_s3(d_re_i[i]);
-        s3_im_prod_j[i] <= times_s3(d_im_i[i]);
+        s3_re_j[i] <= round_s3(d_re_i[i]);
+        s3_im_j[i] <= round_s3(d_im_i[i]);
         case (ctl_r[ST_I].comb)
           COMB_SUM: begin
             base_re_j[i] <= s0_re + a_re;
@@ -343,32 +351,22 @@ module tdbs_dbf_beam
       end
     end
 
-    // stage K: hypothesis spectrum. rnd_15(p) = (p >>> 15) + p[14], so the
-    // rounding rides on the carry-in of the one add.
+    // stage K: hypothesis spectrum. The +1 and -1 hypotheses share one
+    // product and differ only in its sign.
     always_ff @(posedge i_clk) begin
       for (int i = 0; i < GROUP_BINS; i++) begin
-        logic signed [BEAM_W-1:0] s3_re;
-        logic signed [BEAM_W-1:0] s3_im;
-        logic signed [BEAM_W-1:0] round_re;
-        logic signed [BEAM_W-1:0] round_im;
-        s3_re    = BEAM_W'(s3_re_prod_j[i] >>> 15);
-        s3_im    = BEAM_W'(s3_im_prod_j[i] >>> 15);
-        round_re = BEAM_W'(s3_re_prod_j[i][14]);
-        round_im = BEAM_W'(s3_im_prod_j[i][14]);
-        case (ctl_r[ST_J].comb)
-          COMB_PLUS: begin
-            beam_re_k[i] <= base_re_j[i] + s3_im + round_im;
-            beam_im_k[i] <= base_im_j[i] - s3_re - round_re;
-          end
-          COMB_MINUS: begin
-            beam_re_k[i] <= base_re_j[i] - s3_im - round_im;
-            beam_im_k[i] <= base_im_j[i] + s3_re + round_re;
-          end
-          default: begin
-            beam_re_k[i] <= base_re_j[i];
-            beam_im_k[i] <= base_im_j[i];
-          end
-        endcase
+        logic                     use_product;
+        logic                     negate_re;
+        logic                     negate_im;
+        logic signed [BEAM_W-1:0] term_re;
+        logic signed [BEAM_W-1:0] term_im;
+        use_product = ctl_r[ST_J].comb == COMB_PLUS || ctl_r[ST_J].comb == COMB_MINUS;
+        negate_re = ctl_r[ST_J].comb == COMB_MINUS;
+        negate_im = ctl_r[ST_J].comb == COMB_PLUS;
+        term_re = use_product ? s3_im_j[i] : '0;
+        term_im = use_product ? s3_re_j[i] : '0;
+        beam_re_k[i] <= base_re_j[i] + (term_re ^ {BEAM_W{negate_re}}) + BEAM_W'(negate_re);
+        beam_im_k[i] <= base_im_j[i] + (term_im ^ {BEAM_W{negate_im}}) + BEAM_W'(negate_im);
       end
     end
 
