@@ -116,12 +116,15 @@ ctl flush (level)             Drop the stage's frame: consume and discard inputs
                               outstanding responses. Held until the stage's units are idle.
                               A raised valid or AW is held until taken, even during a flush,
                               except on the image, grid and list streams: their dma skids
-                              clear in the pass-2 flush cycle, so a beat may drop there.
+                              clear in the pass-2 flush cycle, so a beat may drop there. The
+                              cube → dfft and dbsm → grid streams are flushed at both ends
+                              together and drop their queued samples (section 11.4).
 ctl soft_reset (level)        As flush for every unit, then clear all frame state. The cube
                               writer discards its input and queued pairs, raises no new AW,
                               sends the remaining W beats of granted bursts with strobes off,
                               drops complete bursts whose AW was never raised, and reports no
-                              cube_done.
+                              cube_done. Its AW and W side acts on the soft reset from the
+                              cycle after it rises (section 11.4).
 tbl_wr, tbl_refresh           Table word write into a bank; copy the other bank into the
                               named bank, with ``refresh_busy`` high from at most the second
                               cycle after the command until the copy is done (one cycle for
@@ -147,5 +150,31 @@ ingest ``o_axis_tready``               High in cycle 0 and low from cycle 1 unti
 ingest ``o_frame_start``               May pulse in cycle 0 for a start decided before the soft
                                        reset. The top masks it from ctl, and ingest drops the
                                        frame with the rest of its state.
+cube ``o_wr_aw_valid``                 An AW may still rise in cycle 0 and is then held until
+                                       taken. No new AW from cycle 1 until the cycle after the
+                                       soft reset falls. Complete bursts whose AW was never
+                                       raised are dropped over the same cycles.
+cube ``o_wr_w`` (strobes)              A beat first offered in cycle 0 keeps its strobes. Beats
+                                       first offered from cycle 1 until the cycle after the soft
+                                       reset falls have them off.
+cube ``o_col_valid``                   Follows the pair queue in cycle 0, where a sample may be
+                                       taken. Low from cycle 1 until the cycle after the flush
+                                       falls, while the queued pairs are dropped.
+grid ``o_grid_valid``                  Follows the beat queue in cycle 0, where a beat may be
+                                       taken. Low from cycle 1 until the cycle after the grid's
+                                       abort ends (the abort lasts until its units are idle),
+                                       while the queued beats are dropped.
+dbsm stream valids                     ``o_pt_valid``, ``o_list_valid`` and ``o_img_valid`` behave
+                                       as grid ``o_grid_valid``, with the flush in place of the
+                                       abort.
+dbsm ``o_p2_done_valid``               From a register, a cycle after the frame completes. A
+                                       done decided before the flush can still show in cycle 0.
+                                       None is decided in a flush cycle.
+dbf ``o_dec_ready``                    As without a flush in cycle 0. High from cycle 1 until the
+                                       cycle after the flush falls. Every decision taken from
+                                       cycle 0 to that cycle is discarded.
+dbf ``o_cm_w`` (strobes)               A beat first offered in cycle 0 keeps its strobes. Beats
+                                       first offered from cycle 1 until the cycle after the
+                                       flush falls have them off.
 =====================================  ========================================================
 
