@@ -1,5 +1,5 @@
 // =============================================================================
-// tdbs_ingest.sv : tuser decode, sequence check, DC removal
+// tdbs_ingest.sv : tuser decode, sequence check and event records
 // =============================================================================
 
 // Every arriving beat is decided in one cycle and leaves one event record
