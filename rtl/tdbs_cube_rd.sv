@@ -474,11 +474,14 @@ module tdbs_cube_rd
   logic [RX_W-1:0] rx_r;
   logic [RX_W-1:0] rx_nxt;
   logic            col_fire;
+  logic            stop_r;
 
-  assign o_col_valid = pf_valid && !stop;
+  // The output sees a flush or soft reset a cycle late, so no input reaches
+  // o_col_valid without a register
+  assign o_col_valid = pf_valid && !stop_r;
   always_comb begin
     col_fire      = o_col_valid && i_col_ready;
-    pf_pop        = pf_valid && (stop || (i_col_ready && rx_r == RX_W'(NUM_RX - 1)));
+    pf_pop        = pf_valid && (stop_r || (i_col_ready && rx_r == RX_W'(NUM_RX - 1)));
 
     o_col.tag     = tag_r;
     o_col.col     = pf_out.meta.col;
@@ -491,7 +494,7 @@ module tdbs_cube_rd
     o_col.lane[1] = pf_out.lane1[rx_r*CPLX_W+:CPLX_W];
 
     rx_nxt        = rx_r;
-    if (stop) begin
+    if (stop_r) begin
       rx_nxt = '0;
     end else if (col_fire) begin
       rx_nxt = rx_r + 1'b1;
@@ -500,9 +503,11 @@ module tdbs_cube_rd
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      rx_r <= '0;
+      rx_r   <= '0;
+      stop_r <= 1'b0;
     end else begin
-      rx_r <= rx_nxt;
+      rx_r   <= rx_nxt;
+      stop_r <= stop;
     end
   end
 
@@ -567,7 +572,7 @@ module tdbs_cube_rd
 
   a_col_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_col_valid && !i_col_ready && !stop |=> stop || (o_col_valid && $stable(
+                   o_col_valid && !i_col_ready && !stop_r |=> stop_r || (o_col_valid && $stable(
       o_col
   )));
 

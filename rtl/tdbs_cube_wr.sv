@@ -1,9 +1,10 @@
 // =============================================================================
-// tdbs_cube_wr.sv : cube writer, chirp staging and pair write-out
+// tdbs_cube_wr.sv : cube writer input, chirp staging and jobs
 // =============================================================================
 
 module tdbs_cube_wr
   import tdbs_pkg::*;
+  import tdbs_cube_pkg::*;
 (
     input  logic                            i_clk,
     input  logic                            i_rst_n,
@@ -28,56 +29,10 @@ module tdbs_cube_wr
     output logic    [           MAX_TX-1:0] o_map_written
 );
 
-  localparam int unsigned SLOTS = 8;
-  localparam int unsigned SLOT_W = $clog2(SLOTS);
-  localparam int unsigned LANES = 8;
-  localparam int unsigned LANE_W = $clog2(LANES);
   localparam int unsigned STAGE_WORD_W = LANES * CPLX_W;
-  localparam int unsigned SLOT_WORDS = MAX_NR / LANES;
-  localparam int unsigned WORD_ADDR_W = $clog2(SLOT_WORDS);
-  localparam int unsigned GROUP_SLOTS = 4;
-  localparam int unsigned GROUPS = SLOTS / GROUP_SLOTS;
-  localparam int unsigned GROUP_W = $clog2(GROUPS);
   localparam int unsigned STAGE_DEPTH = GROUP_SLOTS * SLOT_WORDS;
   localparam int unsigned STAGE_ADDR_W = $clog2(STAGE_DEPTH);
-  localparam int unsigned PAIR_W = $clog2(MAX_PAIRS);
   localparam int unsigned JOB_DEPTH = 16;
-  localparam int unsigned WQ_DEPTH = 32;
-  localparam int unsigned WQ_CNT_W = $clog2(WQ_DEPTH + 1);
-  localparam int unsigned AQ_DEPTH = 4;
-  localparam int unsigned DQ_DEPTH = 4;
-  localparam int unsigned SEQ_CNT_W = 16;
-  localparam int unsigned STRIDE_W = 17;
-  localparam int unsigned OFFSET_W = 17;
-  localparam logic [WQ_CNT_W-1:0] WQ_BURST = WQ_CNT_W'(BURST_BEATS);
-  localparam logic [BEAT_LEN_W-1:0] LAST_BEAT = BEAT_LEN_W'(BURST_BEATS - 1);
-
-  typedef struct packed {
-    logic              marker;
-    logic [TAG_W-1:0]  tag;
-    logic [PAIR_W-1:0] pair;
-    logic [TX_W-1:0]   tx;
-    logic              even_valid;
-    logic [SLOT_W-1:0] even_slot;
-    logic              odd_valid;
-    logic [SLOT_W-1:0] odd_slot;
-  } job_t;
-
-  typedef struct packed {
-    logic [TAG_W-1:0]     tag;
-    logic [SEQ_CNT_W-1:0] seq;
-  } done_t;
-
-  typedef struct packed {
-    logic [WORD_ADDR_W-1:0] word;
-    logic [LANE_W-1:0]      lane;
-  } stage_pos_t;
-
-  typedef enum logic [1:0] {
-    ST_IDLE,
-    ST_SETUP,
-    ST_RUN
-  } state_e;
 
   // ===========================================================================
   // Input skid
@@ -187,29 +142,6 @@ module tdbs_cube_wr
       end
     end
   end
-
-  // Bin b of an N_r-point chirp sits in lane b / (N_r / 8) of word
-  // b mod (N_r / 8). The bit-reversed bin order fills one word from eight
-  // consecutive bins, so a word is written once, whole.
-  function automatic stage_pos_t stage_pos(input logic [BIN_W-1:0] bin,
-                                           input logic [LOG2N_W-1:0] log2_nr);
-    stage_pos_t pos;
-    case (log2_nr)
-      LOG2N_W'(7): begin
-        pos.word = WORD_ADDR_W'(bin[3:0]);
-        pos.lane = bin[6:4];
-      end
-      LOG2N_W'(8): begin
-        pos.word = WORD_ADDR_W'(bin[4:0]);
-        pos.lane = bin[7:5];
-      end
-      default: begin
-        pos.word = bin[5:0];
-        pos.lane = bin[8:6];
-      end
-    endcase
-    return pos;
-  endfunction
 
   // ===========================================================================
   // Input decode
@@ -390,7 +322,6 @@ module tdbs_cube_wr
   logic       [WORD_ADDR_W-1:0]                               wr_word_r;
 
   logic                                                       stage_ren;
-  logic                                                       stage_stall;
   logic       [     SLOT_W-1:0]                               stage_rslot;
   stage_pos_t                                                 stage_rpos;
   logic       [    GROUP_W-1:0]                               rd_group_r;
@@ -465,414 +396,45 @@ module tdbs_cube_wr
   );
 
   // ===========================================================================
-  // Write-out engine
+  // Write-out and AXI write port
   // ===========================================================================
-  state_e                          state_r;
-  state_e                          state_nxt;
-  job_t                            cur_r;
-  job_t                            cur_nxt;
-  logic   [        AXI_ADDR_W-1:0] addr_r;
-  logic   [        AXI_ADDR_W-1:0] addr_nxt;
-  logic   [          STRIDE_W-1:0] stride_r;
-  logic   [          STRIDE_W-1:0] stride_nxt;
-  logic   [             COL_W-1:0] col_r;
-  logic   [             COL_W-1:0] col_nxt;
-  logic   [             COL_W-1:0] col_last_r;
-  logic   [             COL_W-1:0] col_last_nxt;
-  logic   [        BEAT_LEN_W-1:0] beat_r;
-  logic   [        BEAT_LEN_W-1:0] beat_nxt;
-  logic   [         SEQ_CNT_W-1:0] burst_seq_r;
-  logic   [         SEQ_CNT_W-1:0] burst_seq_nxt;
-  logic   [          WQ_CNT_W-1:0] wq_space_r;
-  logic   [          WQ_CNT_W-1:0] wq_space_nxt;
-  logic   [           LOG2N_W-1:0] log2_nr_r;
-  logic   [           LOG2N_W-1:0] log2_nr_nxt;
-
-  // setup arithmetic
-  logic   [              NL_W-1:0] job_loops;
-  logic   [             NTX_W-1:0] job_ntx;
-  logic   [           LOG2N_W-1:0] job_log2_nr;
-  logic   [        AXI_ADDR_W-1:0] job_base;
-  logic   [                   4:0] groups;
-  logic   [                   5:0] tiles;
-  logic   [                   4:0] tile_group;
-  logic   [                   5:0] tile_pair;
-  logic   [          OFFSET_W-1:0] pair_offset;
-
-  // issue
-  logic                            burst_start;
-  logic                            issue;
-  logic                            issue_zero;
-  logic                            issue_last;
-  logic                            rd_valid_r;
-  logic                            rd_zero_r;
-  logic                            rd_last_r;
-
-  // done queue
-  logic                            done_push;
-  logic                            done_in_ready;
-  done_t                           done_in;
-  logic                            done_valid;
-  logic                            done_pop;
-  done_t                           done_out;
-
-  // address queue
-  logic   [$clog2(AQ_DEPTH+1)-1:0] aq_count;
-  logic   [$clog2(WQ_DEPTH+1)-1:0] wq_count;
-  logic   [$clog2(DQ_DEPTH+1)-1:0] dq_count;
-  logic                            aq_push;
-  logic                            aq_in_ready;
-  logic                            aq_valid;
-  logic                            aq_pop;
-  logic   [        AXI_ADDR_W-1:0] aq_out;
-
-  // write queue
-  logic                            wq_pop;
-  logic                            wq_valid;
-  logic                            wq_in_ready;
-  logic   [        AXI_DATA_W-1:0] wq_in;
-  logic   [        AXI_DATA_W-1:0] wq_out;
-
-  function automatic logic [5:0] times_ntx(input logic [4:0] value, input logic [NTX_W-1:0] n_tx);
-    logic [5:0] result;
-    case (n_tx)
-      2'd2:    result = {value, 1'b0};
-      2'd3:    result = {value, 1'b0} + 6'(value);
-      default: result = 6'(value);
-    endcase
-    return result;
-  endfunction
-
-  always_comb begin
-    job_loops = i_ctx[cur_r.tag].cfg.n_loops;
-    job_ntx = i_ctx[cur_r.tag].cfg.n_tx;
-    job_log2_nr = i_ctx[cur_r.tag].log2_nr;
-    job_base    = i_ctx[cur_r.tag].cube_buf ? i_ctx[cur_r.tag].cfg.cube_base1 :
-        i_ctx[cur_r.tag].cfg.cube_base0;
-    groups = 5'((job_loops + NL_W'(15)) >> 4);
-    tiles = times_ntx(groups, job_ntx);
-    tile_group = 5'(cur_r.pair >> 3);
-    tile_pair = times_ntx(tile_group, job_ntx) + 6'(cur_r.tx);
-    pair_offset = OFFSET_W'({tile_pair, cur_r.pair[2:0], 8'h00});
-  end
-
-  always_comb begin
-    stage_rslot = beat_r[3] ? cur_r.odd_slot : cur_r.even_slot;
-    stage_rpos = stage_pos({col_r, beat_r[2:0]}, log2_nr_r);
-    stage_stall = wr_pending_r && !(beat_r[3] ? !cur_r.odd_valid : !cur_r.even_valid) &&
-        wr_slot_r[SLOT_W-1-:GROUP_W] == stage_rslot[SLOT_W-1-:GROUP_W];
-  end
-
-  always_comb begin
-    state_nxt     = state_r;
-    cur_nxt       = cur_r;
-    addr_nxt      = addr_r;
-    stride_nxt    = stride_r;
-    col_nxt       = col_r;
-    col_last_nxt  = col_last_r;
-    beat_nxt      = beat_r;
-    burst_seq_nxt = burst_seq_r;
-    log2_nr_nxt   = log2_nr_r;
-
-    job_pop       = 1'b0;
-    done_push     = 1'b0;
-    done_in.tag   = job_out.tag;
-    done_in.seq   = burst_seq_r;
-    burst_start   = 1'b0;
-    issue         = 1'b0;
-    release_mask  = '0;
-    active_mask   = '0;
-
-    if (state_r != ST_IDLE) begin
-      active_mask[cur_r.even_slot] = cur_r.even_valid;
-      active_mask[cur_r.odd_slot]  = active_mask[cur_r.odd_slot] || cur_r.odd_valid;
-    end
-
-    case (state_r)
-      ST_IDLE: begin
-        if (job_valid) begin
-          if (i_soft_reset) begin
-            job_pop = 1'b1;
-          end else if (job_out.marker) begin
-            job_pop   = done_in_ready;
-            done_push = done_in_ready;
-          end else begin
-            job_pop   = 1'b1;
-            cur_nxt   = job_out;
-            state_nxt = ST_SETUP;
-          end
-        end
-      end
-
-      ST_SETUP: begin
-        addr_nxt     = job_base + AXI_ADDR_W'(pair_offset);
-        stride_nxt   = STRIDE_W'({tiles, 11'h000});
-        col_last_nxt = COL_W'((MAX_NR >> 3) - 1) >> (LOG2N_W'(9) - job_log2_nr);
-        col_nxt      = '0;
-        beat_nxt     = '0;
-        log2_nr_nxt  = job_log2_nr;
-        state_nxt    = ST_RUN;
-      end
-
-      default: begin
-        if (beat_r == '0) begin
-          if (i_soft_reset) begin
-            release_mask = active_mask;
-            state_nxt    = ST_IDLE;
-          end else if (wq_space_r >= WQ_BURST && aq_in_ready && !stage_stall) begin
-            burst_start   = 1'b1;
-            issue         = 1'b1;
-            burst_seq_nxt = burst_seq_r + 1'b1;
-            beat_nxt      = beat_r + 1'b1;
-          end
-        end else if (!stage_stall) begin
-          issue    = 1'b1;
-          beat_nxt = beat_r + 1'b1;
-          if (beat_r == LAST_BEAT) begin
-            col_nxt  = col_r + 1'b1;
-            addr_nxt = addr_r + AXI_ADDR_W'(stride_r);
-            if (col_r == col_last_r) begin
-              release_mask = active_mask;
-              state_nxt    = ST_IDLE;
-            end
-          end
-        end
-      end
-    endcase
-
-    // staging read of the issued beat
-    issue_zero = beat_r[3] ? !cur_r.odd_valid : !cur_r.even_valid;
-    issue_last = beat_r == LAST_BEAT;
-    stage_ren  = issue && !issue_zero;
-    aq_push    = burst_start;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      state_r     <= ST_IDLE;
-      beat_r      <= '0;
-      burst_seq_r <= '0;
-      rd_valid_r  <= 1'b0;
-    end else begin
-      state_r     <= state_nxt;
-      beat_r      <= beat_nxt;
-      burst_seq_r <= burst_seq_nxt;
-      rd_valid_r  <= issue;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    cur_r      <= cur_nxt;
-    addr_r     <= addr_nxt;
-    stride_r   <= stride_nxt;
-    col_r      <= col_nxt;
-    col_last_r <= col_last_nxt;
-    log2_nr_r  <= log2_nr_nxt;
-    rd_zero_r  <= issue_zero;
-    rd_last_r  <= issue_last;
-  end
-
-  // ===========================================================================
-  // Address, write and done queues
-  // ===========================================================================
-  assign wq_in = rd_zero_r ? '0 : stage_rdata;
-
-  tdbs_fifo #(
-      .WIDTH(AXI_ADDR_W),
-      .DEPTH(AQ_DEPTH)
-  ) u_addr_fifo (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(aq_push),
-      .o_ready(aq_in_ready),
-      .i_data (addr_r),
-      .o_valid(aq_valid),
-      .i_ready(aq_pop),
-      .o_data (aq_out),
-      .o_count(aq_count)
+  tdbs_cube_wr_out u_out (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_ctx            (i_ctx),
+      .i_soft_reset     (i_soft_reset),
+      .i_job_valid      (job_valid),
+      .i_job            (job_out),
+      .o_job_pop        (job_pop),
+      .i_wr_pending     (wr_pending_r),
+      .i_wr_group       (wr_slot_r[SLOT_W-1-:GROUP_W]),
+      .o_stage_ren      (stage_ren),
+      .o_stage_rslot    (stage_rslot),
+      .o_stage_rpos     (stage_rpos),
+      .i_stage_rdata    (stage_rdata),
+      .o_release_mask   (release_mask),
+      .o_active_mask    (active_mask),
+      .o_wr_aw_valid    (o_wr_aw_valid),
+      .i_wr_aw_ready    (i_wr_aw_ready),
+      .o_wr_aw          (o_wr_aw),
+      .o_wr_w_valid     (o_wr_w_valid),
+      .i_wr_w_ready     (i_wr_w_ready),
+      .o_wr_w           (o_wr_w),
+      .i_wr_b_valid     (i_wr_b_valid),
+      .i_wr_b_resp      (i_wr_b_resp),
+      .o_cube_done_valid(o_cube_done_valid),
+      .o_cube_done_tag  (o_cube_done_tag),
+      .o_cube_done_err  (o_cube_done_err)
   );
 
-  tdbs_fifo #(
-      .WIDTH(AXI_DATA_W),
-      .DEPTH(WQ_DEPTH)
-  ) u_w_fifo (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(rd_valid_r),
-      .o_ready(wq_in_ready),
-      .i_data (wq_in),
-      .o_valid(wq_valid),
-      .i_ready(wq_pop),
-      .o_data (wq_out),
-      .o_count(wq_count)
-  );
-
-  tdbs_fifo #(
-      .WIDTH($bits(done_t)),
-      .DEPTH(DQ_DEPTH)
-  ) u_done_fifo (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(done_push),
-      .o_ready(done_in_ready),
-      .i_data (done_in),
-      .o_valid(done_valid),
-      .i_ready(done_pop),
-      .o_data (done_out),
-      .o_count(dq_count)
-  );
-
-  // ===========================================================================
-  // AW, W and B
-  // ===========================================================================
-  localparam int unsigned CREDIT_W = 3;
-
-  logic [  CREDIT_W-1:0] ready_bursts_r;
-  logic [  CREDIT_W-1:0] ready_bursts_nxt;
-  logic [  CREDIT_W-1:0] w_credit_r;
-  logic [  CREDIT_W-1:0] w_credit_nxt;
-  logic [BEAT_LEN_W-1:0] w_beat_r;
-  logic [BEAT_LEN_W-1:0] w_beat_nxt;
-  logic                  aw_hold_r;
-  logic                  w_wait_r;
-  logic                  strb_off;
-  logic                  strb_off_r;
-  logic [ SEQ_CNT_W-1:0] retire_r;
-  logic [ SEQ_CNT_W-1:0] retire_nxt;
-  logic                  err_r;
-  logic                  err_nxt;
-  logic                  done_valid_r;
-  logic                  done_valid_nxt;
-  logic [     TAG_W-1:0] done_tag_r;
-  logic                  done_err_r;
-  logic                  done_err_nxt;
-
-  logic                  aw_fire;
-  logic                  w_fire;
-  logic                  w_last;
-  logic                  discard;
-  logic                  discard_last;
-  logic                  b_err;
-  logic                  push_last;
-
-  // Valid and payload stay apart from the ready logic below
-  assign o_wr_aw_valid = aq_valid && ready_bursts_r != '0 && (!i_soft_reset || aw_hold_r);
-  assign o_wr_aw.addr  = aq_out;
-  assign o_wr_aw.len   = LAST_BEAT;
-  assign w_last        = w_beat_r == LAST_BEAT;
-  assign o_wr_w_valid  = wq_valid && w_credit_r != '0;
-  assign o_wr_w.data   = wq_out;
-  assign o_wr_w.strb   = strb_off ? '0 : '1;
-  assign o_wr_w.last   = w_last;
-
-  // Strobes are fixed when a beat is first offered, so a soft reset that
-  // begins while the beat waits leaves it unchanged
-  assign strb_off      = w_wait_r ? strb_off_r : i_soft_reset;
-
-  always_comb begin
-    aw_fire = o_wr_aw_valid && i_wr_aw_ready;
-    w_fire = o_wr_w_valid && i_wr_w_ready;
-
-    // Complete bursts whose AW was never raised are dropped on a soft reset
-    discard = i_soft_reset && w_credit_r == '0 && ready_bursts_r != '0 && !aw_hold_r && wq_valid;
-    discard_last = discard && w_last;
-
-    wq_pop = w_fire || discard;
-    aq_pop = aw_fire || discard_last;
-    push_last = rd_valid_r && rd_last_r;
-
-    ready_bursts_nxt = ready_bursts_r + CREDIT_W'(push_last) - CREDIT_W'(aw_fire) -
-        CREDIT_W'(discard_last);
-    w_credit_nxt = w_credit_r + CREDIT_W'(aw_fire) - CREDIT_W'(w_fire && w_last);
-    w_beat_nxt = wq_pop ? w_beat_r + 1'b1 : w_beat_r;
-    wq_space_nxt = wq_space_r - (burst_start ? WQ_BURST : '0) + WQ_CNT_W'(wq_pop);
-
-    b_err = i_wr_b_valid && i_wr_b_resp != RESP_OKAY;
-    retire_nxt = retire_r + SEQ_CNT_W'(i_wr_b_valid) + SEQ_CNT_W'(discard_last);
-
-    // B responses return in order, so every one after the marker is the next frame's
-    done_pop = done_valid && (i_soft_reset || done_out.seq == retire_r);
-    done_valid_nxt = done_pop && !i_soft_reset;
-    done_err_nxt = err_r;
-    err_nxt = err_r || b_err;
-    if (done_pop) begin
-      err_nxt = b_err && !i_soft_reset;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      ready_bursts_r <= '0;
-      w_credit_r     <= '0;
-      w_beat_r       <= '0;
-      wq_space_r     <= WQ_CNT_W'(WQ_DEPTH);
-      aw_hold_r      <= 1'b0;
-      w_wait_r       <= 1'b0;
-      strb_off_r     <= 1'b0;
-      retire_r       <= '0;
-      err_r          <= 1'b0;
-      done_valid_r   <= 1'b0;
-    end else begin
-      ready_bursts_r <= ready_bursts_nxt;
-      w_credit_r     <= w_credit_nxt;
-      w_beat_r       <= w_beat_nxt;
-      wq_space_r     <= wq_space_nxt;
-      aw_hold_r      <= o_wr_aw_valid && !i_wr_aw_ready;
-      w_wait_r       <= o_wr_w_valid && !i_wr_w_ready;
-      strb_off_r     <= strb_off;
-      retire_r       <= retire_nxt;
-      err_r          <= err_nxt;
-      done_valid_r   <= done_valid_nxt;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (done_pop) begin
-      done_tag_r <= done_out.tag;
-      done_err_r <= done_err_nxt;
-    end
-  end
-
-  // Context fields of other units, the drop flag and queue counts
+  // The drop flag and the job count
   logic unused_inputs;
-  assign unused_inputs = ^{i_ctx, in.drop, job_count, aq_count, wq_count, dq_count, wq_in_ready};
-
-  assign o_cube_done_valid = done_valid_r;
-  assign o_cube_done_tag = done_tag_r;
-  assign o_cube_done_err = done_err_r;
+  assign unused_inputs = ^{in.drop, job_count};
 
   // ===========================================================================
   // Assertions
   // ===========================================================================
 `ifndef SYNTHESIS
-
-  a_aw_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_wr_aw_valid && !i_wr_aw_ready |=> o_wr_aw_valid && $stable(
-      o_wr_aw
-  ));
-
-  a_w_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_wr_w_valid && !i_wr_w_ready |=> o_wr_w_valid && $stable(
-      o_wr_w
-  ));
-
-  a_w_no_bubble :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_wr_w_valid && !(i_wr_w_ready && o_wr_w.last) |=> o_wr_w_valid);
-
-  a_w_after_aw :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wr_w_valid |-> w_credit_r != '0);
-
-  a_aw_full_burst :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wr_aw_valid |-> ready_bursts_r != '0);
-
-  a_wq_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_valid_r |-> wq_in_ready);
-
-  a_wq_space_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) wq_space_r <= WQ_CNT_W'(WQ_DEPTH));
 
   a_slot_alloc_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -914,10 +476,6 @@ module tdbs_cube_wr
 
   a_job_push_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) job_push |-> job_in_ready);
-
-  a_retire_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   (burst_seq_r - retire_r) <= SEQ_CNT_W'(2 * MAX_OUTSTANDING + 4));
 
   a_frame_end_outside_chirp :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -25,6 +25,7 @@ rtl/tdbs_dbf_pkg.sv
 rtl/tdbs_dbsm_pkg.sv
 rtl/tdbs_ego_pkg.sv
 rtl/tdbs_ingest_pkg.sv
+rtl/tdbs_cube_pkg.sv
 rtl/tdbs_cfar.sv
 rtl/tdbs_ctl.sv
 rtl/tdbs_ctl_recq.sv
@@ -35,6 +36,7 @@ rtl/tdbs_cube.sv
 rtl/tdbs_cube_rd.sv
 rtl/tdbs_cube_rob.sv
 rtl/tdbs_cube_wr.sv
+rtl/tdbs_cube_wr_out.sv
 rtl/tdbs_dbf.sv
 rtl/tdbs_dbf_beam.sv
 rtl/tdbs_dbf_cal.sv

@@ -74,6 +74,7 @@ class Bench:
         self.col_first_cycle = None
         self.col_last_cycle = None
         self.flush = 0
+        self.flush_prev = 0
         self.soft_reset = 0
         self.p1_start = None
         self.driven = {}
@@ -242,8 +243,9 @@ class Bench:
                                 "time": self.cycle + rng.randint(*m.latency)}
             m.outstanding_reads += 1
 
-        # column samples
-        if col_ready and status & 16:
+        # column samples; one taken in a flush's first cycle is the consumer's to drop
+        flush_first = self.flush and not self.flush_prev
+        if col_ready and status & 16 and not flush_first:
             word = int(d.o_col_word.value)
             if self.col_first_cycle is None:
                 self.col_first_cycle = self.cycle
@@ -266,6 +268,7 @@ class Bench:
         if self.idle and (m.r_bursts or status & 8 or status & 16):
             m.errors.append(f"reader idle with reads or samples pending at cycle {self.cycle}")
 
+        self.flush_prev = self.flush
         self.cycle += 1
         assert self.cycle < WATCHDOG, "cycle watchdog"
 
@@ -585,7 +588,8 @@ ROOT = Path(__file__).resolve().parents[3]
 # A mutant run points these at a modified copy of the RTL and its own build folder
 RTL_DIR = Path(os.environ.get("CUBE_RTL_DIR", ROOT))
 BUILD = Path(os.environ.get("CUBE_BUILD_DIR", ROOT / "build" / "cube"))
-RTL = ["rtl/tdbs_cube_wr.sv", "rtl/tdbs_cube_rob.sv", "rtl/tdbs_cube_rd.sv", "rtl/tdbs_cube.sv"]
+RTL = ["rtl/tdbs_cube_pkg.sv", "rtl/tdbs_cube_wr_out.sv", "rtl/tdbs_cube_wr.sv",
+       "rtl/tdbs_cube_rob.sv", "rtl/tdbs_cube_rd.sv", "rtl/tdbs_cube.sv"]
 
 
 DMA_RTL = ["rtl/tdbs_dma_age.sv", "rtl/tdbs_dma_wr.sv", "rtl/tdbs_dma_rd.sv", "rtl/tdbs_dma_wbuf.sv",

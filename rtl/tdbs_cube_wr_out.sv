@@ -1,0 +1,479 @@
+// =============================================================================
+// tdbs_cube_wr_out.sv : cube pair write-out and AXI write port
+// =============================================================================
+
+module tdbs_cube_wr_out
+  import tdbs_pkg::*;
+  import tdbs_cube_pkg::*;
+(
+    input  logic                                 i_clk,
+    input  logic                                 i_rst_n,
+    input  ctx_t       [NUM_CTX-1:0]             i_ctx,
+    input  logic                                 i_soft_reset,
+    input  logic                                 i_job_valid,
+    input  job_t                                 i_job,
+    output logic                                 o_job_pop,
+    input  logic                                 i_wr_pending,
+    input  logic       [GROUP_W-1:0]             i_wr_group,
+    output logic                                 o_stage_ren,
+    output logic       [ SLOT_W-1:0]             o_stage_rslot,
+    output stage_pos_t                           o_stage_rpos,
+    input  logic       [ NUM_RX-1:0][CPLX_W-1:0] i_stage_rdata,
+    output logic       [  SLOTS-1:0]             o_release_mask,
+    output logic       [  SLOTS-1:0]             o_active_mask,
+    output logic                                 o_wr_aw_valid,
+    input  logic                                 i_wr_aw_ready,
+    output dma_aw_t                              o_wr_aw,
+    output logic                                 o_wr_w_valid,
+    input  logic                                 i_wr_w_ready,
+    output dma_w_t                               o_wr_w,
+    input  logic                                 i_wr_b_valid,
+    input  logic       [        1:0]             i_wr_b_resp,
+    output logic                                 o_cube_done_valid,
+    output logic       [  TAG_W-1:0]             o_cube_done_tag,
+    output logic                                 o_cube_done_err
+);
+
+  localparam int unsigned WQ_DEPTH = 32;
+  localparam int unsigned WQ_CNT_W = $clog2(WQ_DEPTH + 1);
+  localparam int unsigned AQ_DEPTH = 4;
+  localparam int unsigned DQ_DEPTH = 4;
+  localparam int unsigned SEQ_CNT_W = 16;
+  localparam int unsigned STRIDE_W = 17;
+  localparam int unsigned OFFSET_W = 17;
+  localparam logic [WQ_CNT_W-1:0] WQ_BURST = WQ_CNT_W'(BURST_BEATS);
+  localparam logic [BEAT_LEN_W-1:0] LAST_BEAT = BEAT_LEN_W'(BURST_BEATS - 1);
+
+  typedef struct packed {
+    logic [TAG_W-1:0]     tag;
+    logic [SEQ_CNT_W-1:0] seq;
+  } done_t;
+
+  typedef enum logic [1:0] {
+    ST_IDLE,
+    ST_SETUP,
+    ST_RUN
+  } state_e;
+
+  // ===========================================================================
+  // Write-out engine
+  // ===========================================================================
+  state_e                          state_r;
+  state_e                          state_nxt;
+  job_t                            cur_r;
+  job_t                            cur_nxt;
+  logic   [        AXI_ADDR_W-1:0] addr_r;
+  logic   [        AXI_ADDR_W-1:0] addr_nxt;
+  logic   [          STRIDE_W-1:0] stride_r;
+  logic   [          STRIDE_W-1:0] stride_nxt;
+  logic   [             COL_W-1:0] col_r;
+  logic   [             COL_W-1:0] col_nxt;
+  logic   [             COL_W-1:0] col_last_r;
+  logic   [             COL_W-1:0] col_last_nxt;
+  logic   [        BEAT_LEN_W-1:0] beat_r;
+  logic   [        BEAT_LEN_W-1:0] beat_nxt;
+  logic   [         SEQ_CNT_W-1:0] burst_seq_r;
+  logic   [         SEQ_CNT_W-1:0] burst_seq_nxt;
+  logic   [          WQ_CNT_W-1:0] wq_space_r;
+  logic   [          WQ_CNT_W-1:0] wq_space_nxt;
+  logic                            stage_stall;
+  logic   [           LOG2N_W-1:0] log2_nr_r;
+  logic   [           LOG2N_W-1:0] log2_nr_nxt;
+
+  // setup arithmetic
+  logic   [              NL_W-1:0] job_loops;
+  logic   [             NTX_W-1:0] job_ntx;
+  logic   [           LOG2N_W-1:0] job_log2_nr;
+  logic   [        AXI_ADDR_W-1:0] job_base;
+  logic   [                   4:0] groups;
+  logic   [                   5:0] tiles;
+  logic   [                   4:0] tile_group;
+  logic   [                   5:0] tile_pair;
+  logic   [          OFFSET_W-1:0] pair_offset;
+
+  // issue
+  logic                            burst_start;
+  logic                            issue;
+  logic                            issue_zero;
+  logic                            issue_last;
+  logic                            rd_valid_r;
+  logic                            rd_zero_r;
+  logic                            rd_last_r;
+
+  // done queue
+  logic                            done_push;
+  logic                            done_in_ready;
+  done_t                           done_in;
+  logic                            done_valid;
+  logic                            done_pop;
+  done_t                           done_out;
+
+  // address queue
+  logic   [$clog2(AQ_DEPTH+1)-1:0] aq_count;
+  logic   [$clog2(WQ_DEPTH+1)-1:0] wq_count;
+  logic   [$clog2(DQ_DEPTH+1)-1:0] dq_count;
+  logic                            aq_push;
+  logic                            aq_in_ready;
+  logic                            aq_valid;
+  logic                            aq_pop;
+  logic   [        AXI_ADDR_W-1:0] aq_out;
+
+  // write queue
+  logic                            wq_pop;
+  logic                            wq_valid;
+  logic                            wq_in_ready;
+  logic   [        AXI_DATA_W-1:0] wq_in;
+  logic   [        AXI_DATA_W-1:0] wq_out;
+
+  function automatic logic [5:0] times_ntx(input logic [4:0] value, input logic [NTX_W-1:0] n_tx);
+    logic [5:0] result;
+    case (n_tx)
+      2'd2:    result = {value, 1'b0};
+      2'd3:    result = {value, 1'b0} + 6'(value);
+      default: result = 6'(value);
+    endcase
+    return result;
+  endfunction
+
+  always_comb begin
+    job_loops = i_ctx[cur_r.tag].cfg.n_loops;
+    job_ntx = i_ctx[cur_r.tag].cfg.n_tx;
+    job_log2_nr = i_ctx[cur_r.tag].log2_nr;
+    job_base    = i_ctx[cur_r.tag].cube_buf ? i_ctx[cur_r.tag].cfg.cube_base1 :
+        i_ctx[cur_r.tag].cfg.cube_base0;
+    groups = 5'((job_loops + NL_W'(15)) >> 4);
+    tiles = times_ntx(groups, job_ntx);
+    tile_group = 5'(cur_r.pair >> 3);
+    tile_pair = times_ntx(tile_group, job_ntx) + 6'(cur_r.tx);
+    pair_offset = OFFSET_W'({tile_pair, cur_r.pair[2:0], 8'h00});
+  end
+
+  always_comb begin
+    o_stage_rslot = beat_r[3] ? cur_r.odd_slot : cur_r.even_slot;
+    o_stage_rpos = stage_pos({col_r, beat_r[2:0]}, log2_nr_r);
+    stage_stall = i_wr_pending && !(beat_r[3] ? !cur_r.odd_valid : !cur_r.even_valid) &&
+        i_wr_group == o_stage_rslot[SLOT_W-1-:GROUP_W];
+  end
+
+  always_comb begin
+    state_nxt      = state_r;
+    cur_nxt        = cur_r;
+    addr_nxt       = addr_r;
+    stride_nxt     = stride_r;
+    col_nxt        = col_r;
+    col_last_nxt   = col_last_r;
+    beat_nxt       = beat_r;
+    burst_seq_nxt  = burst_seq_r;
+    log2_nr_nxt    = log2_nr_r;
+
+    o_job_pop      = 1'b0;
+    done_push      = 1'b0;
+    done_in.tag    = i_job.tag;
+    done_in.seq    = burst_seq_r;
+    burst_start    = 1'b0;
+    issue          = 1'b0;
+    o_release_mask = '0;
+    o_active_mask  = '0;
+
+    if (state_r != ST_IDLE) begin
+      o_active_mask[cur_r.even_slot] = cur_r.even_valid;
+      o_active_mask[cur_r.odd_slot]  = o_active_mask[cur_r.odd_slot] || cur_r.odd_valid;
+    end
+
+    case (state_r)
+      ST_IDLE: begin
+        if (i_job_valid) begin
+          if (i_soft_reset) begin
+            o_job_pop = 1'b1;
+          end else if (i_job.marker) begin
+            o_job_pop = done_in_ready;
+            done_push = done_in_ready;
+          end else begin
+            o_job_pop = 1'b1;
+            cur_nxt   = i_job;
+            state_nxt = ST_SETUP;
+          end
+        end
+      end
+
+      ST_SETUP: begin
+        addr_nxt     = job_base + AXI_ADDR_W'(pair_offset);
+        stride_nxt   = STRIDE_W'({tiles, 11'h000});
+        col_last_nxt = COL_W'((MAX_NR >> 3) - 1) >> (LOG2N_W'(9) - job_log2_nr);
+        col_nxt      = '0;
+        beat_nxt     = '0;
+        log2_nr_nxt  = job_log2_nr;
+        state_nxt    = ST_RUN;
+      end
+
+      default: begin
+        if (beat_r == '0) begin
+          if (i_soft_reset) begin
+            o_release_mask = o_active_mask;
+            state_nxt    = ST_IDLE;
+          end else if (wq_space_r >= WQ_BURST && aq_in_ready && !stage_stall) begin
+            burst_start   = 1'b1;
+            issue         = 1'b1;
+            burst_seq_nxt = burst_seq_r + 1'b1;
+            beat_nxt      = beat_r + 1'b1;
+          end
+        end else if (!stage_stall) begin
+          issue    = 1'b1;
+          beat_nxt = beat_r + 1'b1;
+          if (beat_r == LAST_BEAT) begin
+            col_nxt  = col_r + 1'b1;
+            addr_nxt = addr_r + AXI_ADDR_W'(stride_r);
+            if (col_r == col_last_r) begin
+              o_release_mask = o_active_mask;
+              state_nxt    = ST_IDLE;
+            end
+          end
+        end
+      end
+    endcase
+
+    // staging read of the issued beat
+    issue_zero = beat_r[3] ? !cur_r.odd_valid : !cur_r.even_valid;
+    issue_last = beat_r == LAST_BEAT;
+    o_stage_ren  = issue && !issue_zero;
+    aq_push    = burst_start;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r     <= ST_IDLE;
+      beat_r      <= '0;
+      burst_seq_r <= '0;
+      rd_valid_r  <= 1'b0;
+    end else begin
+      state_r     <= state_nxt;
+      beat_r      <= beat_nxt;
+      burst_seq_r <= burst_seq_nxt;
+      rd_valid_r  <= issue;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    cur_r      <= cur_nxt;
+    addr_r     <= addr_nxt;
+    stride_r   <= stride_nxt;
+    col_r      <= col_nxt;
+    col_last_r <= col_last_nxt;
+    log2_nr_r  <= log2_nr_nxt;
+    rd_zero_r  <= issue_zero;
+    rd_last_r  <= issue_last;
+  end
+
+  // ===========================================================================
+  // Address, write and done queues
+  // ===========================================================================
+  assign wq_in = rd_zero_r ? '0 : i_stage_rdata;
+
+  tdbs_fifo #(
+      .WIDTH(AXI_ADDR_W),
+      .DEPTH(AQ_DEPTH)
+  ) u_addr_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(aq_push),
+      .o_ready(aq_in_ready),
+      .i_data (addr_r),
+      .o_valid(aq_valid),
+      .i_ready(aq_pop),
+      .o_data (aq_out),
+      .o_count(aq_count)
+  );
+
+  tdbs_fifo #(
+      .WIDTH(AXI_DATA_W),
+      .DEPTH(WQ_DEPTH)
+  ) u_w_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(rd_valid_r),
+      .o_ready(wq_in_ready),
+      .i_data (wq_in),
+      .o_valid(wq_valid),
+      .i_ready(wq_pop),
+      .o_data (wq_out),
+      .o_count(wq_count)
+  );
+
+  tdbs_fifo #(
+      .WIDTH($bits(done_t)),
+      .DEPTH(DQ_DEPTH)
+  ) u_done_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(done_push),
+      .o_ready(done_in_ready),
+      .i_data (done_in),
+      .o_valid(done_valid),
+      .i_ready(done_pop),
+      .o_data (done_out),
+      .o_count(dq_count)
+  );
+
+  // ===========================================================================
+  // AW, W and B
+  // ===========================================================================
+  localparam int unsigned CREDIT_W = 3;
+
+  logic [  CREDIT_W-1:0] ready_bursts_r;
+  logic [  CREDIT_W-1:0] ready_bursts_nxt;
+  logic [  CREDIT_W-1:0] w_credit_r;
+  logic [  CREDIT_W-1:0] w_credit_nxt;
+  logic [BEAT_LEN_W-1:0] w_beat_r;
+  logic [BEAT_LEN_W-1:0] w_beat_nxt;
+  logic                  aw_hold_r;
+  logic                  w_wait_r;
+  logic                  soft_r;
+  logic                  strb_off;
+  logic                  strb_off_r;
+  logic [ SEQ_CNT_W-1:0] retire_r;
+  logic [ SEQ_CNT_W-1:0] retire_nxt;
+  logic                  err_r;
+  logic                  err_nxt;
+  logic                  done_valid_r;
+  logic                  done_valid_nxt;
+  logic [     TAG_W-1:0] done_tag_r;
+  logic                  done_err_r;
+  logic                  done_err_nxt;
+
+  logic                  aw_fire;
+  logic                  w_fire;
+  logic                  w_last;
+  logic                  discard;
+  logic                  discard_last;
+  logic                  b_err;
+  logic                  push_last;
+
+  // The AW and W side sees the soft reset a cycle late, so no input reaches
+  // these outputs without a register. Valid and payload stay apart from the
+  // ready logic below.
+  assign o_wr_aw_valid = aq_valid && ready_bursts_r != '0 && (!soft_r || aw_hold_r);
+  assign o_wr_aw.addr  = aq_out;
+  assign o_wr_aw.len   = LAST_BEAT;
+  assign w_last        = w_beat_r == LAST_BEAT;
+  assign o_wr_w_valid  = wq_valid && w_credit_r != '0;
+  assign o_wr_w.data   = wq_out;
+  assign o_wr_w.strb   = strb_off ? '0 : '1;
+  assign o_wr_w.last   = w_last;
+
+  // Strobes are fixed when a beat is first offered, so a soft reset that
+  // begins while the beat waits leaves it unchanged
+  assign strb_off      = w_wait_r ? strb_off_r : soft_r;
+
+  always_comb begin
+    aw_fire = o_wr_aw_valid && i_wr_aw_ready;
+    w_fire = o_wr_w_valid && i_wr_w_ready;
+
+    // Complete bursts whose AW was never raised are dropped on a soft reset
+    discard = soft_r && w_credit_r == '0 && ready_bursts_r != '0 && !aw_hold_r && wq_valid;
+    discard_last = discard && w_last;
+
+    wq_pop = w_fire || discard;
+    aq_pop = aw_fire || discard_last;
+    push_last = rd_valid_r && rd_last_r;
+
+    ready_bursts_nxt = ready_bursts_r + CREDIT_W'(push_last) - CREDIT_W'(aw_fire) -
+        CREDIT_W'(discard_last);
+    w_credit_nxt = w_credit_r + CREDIT_W'(aw_fire) - CREDIT_W'(w_fire && w_last);
+    w_beat_nxt = wq_pop ? w_beat_r + 1'b1 : w_beat_r;
+    wq_space_nxt = wq_space_r - (burst_start ? WQ_BURST : '0) + WQ_CNT_W'(wq_pop);
+
+    b_err = i_wr_b_valid && i_wr_b_resp != RESP_OKAY;
+    retire_nxt = retire_r + SEQ_CNT_W'(i_wr_b_valid) + SEQ_CNT_W'(discard_last);
+
+    // B responses return in order, so every one after the marker is the next frame's
+    done_pop = done_valid && (i_soft_reset || done_out.seq == retire_r);
+    done_valid_nxt = done_pop && !i_soft_reset;
+    done_err_nxt = err_r;
+    err_nxt = err_r || b_err;
+    if (done_pop) begin
+      err_nxt = b_err && !i_soft_reset;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ready_bursts_r <= '0;
+      w_credit_r     <= '0;
+      w_beat_r       <= '0;
+      wq_space_r     <= WQ_CNT_W'(WQ_DEPTH);
+      aw_hold_r      <= 1'b0;
+      w_wait_r       <= 1'b0;
+      soft_r         <= 1'b0;
+      strb_off_r     <= 1'b0;
+      retire_r       <= '0;
+      err_r          <= 1'b0;
+      done_valid_r   <= 1'b0;
+    end else begin
+      ready_bursts_r <= ready_bursts_nxt;
+      w_credit_r     <= w_credit_nxt;
+      w_beat_r       <= w_beat_nxt;
+      wq_space_r     <= wq_space_nxt;
+      aw_hold_r      <= o_wr_aw_valid && !i_wr_aw_ready;
+      w_wait_r       <= o_wr_w_valid && !i_wr_w_ready;
+      soft_r         <= i_soft_reset;
+      strb_off_r     <= strb_off;
+      retire_r       <= retire_nxt;
+      err_r          <= err_nxt;
+      done_valid_r   <= done_valid_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (done_pop) begin
+      done_tag_r <= done_out.tag;
+      done_err_r <= done_err_nxt;
+    end
+  end
+
+
+  // Queue counts are covered by the space and credit checks below
+  logic unused_counts;
+  assign unused_counts = ^{aq_count, wq_count, dq_count, wq_in_ready};
+
+  assign o_cube_done_valid = done_valid_r;
+  assign o_cube_done_tag = done_tag_r;
+  assign o_cube_done_err = done_err_r;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+`ifndef SYNTHESIS
+  a_aw_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_wr_aw_valid && !i_wr_aw_ready |=> o_wr_aw_valid && $stable(
+      o_wr_aw
+  ));
+
+  a_w_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_wr_w_valid && !i_wr_w_ready |=> o_wr_w_valid && $stable(
+      o_wr_w
+  ));
+
+  a_w_no_bubble :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_wr_w_valid && !(i_wr_w_ready && o_wr_w.last) |=> o_wr_w_valid);
+
+  a_w_after_aw :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wr_w_valid |-> w_credit_r != '0);
+
+  a_aw_full_burst :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wr_aw_valid |-> ready_bursts_r != '0);
+
+  a_wq_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_valid_r |-> wq_in_ready);
+
+  a_wq_space_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) wq_space_r <= WQ_CNT_W'(WQ_DEPTH));
+
+  a_retire_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   (burst_seq_r - retire_r) <= SEQ_CNT_W'(2 * MAX_OUTSTANDING + 4));
+`endif
+
+endmodule
