@@ -8,8 +8,9 @@ import cocotb
 import numpy as np
 import pytest
 
+from dv.model import ingest as ing
 from dv.model import pass2 as p2
-from dv.scene.objects import vehicle
+from dv.scene.objects import point, vehicle
 from dv.scene.scene import field_scene, quantize
 from dv.tb import harness
 from dv.tb.checks import Report, check_all
@@ -20,6 +21,7 @@ from dv.tb.units import FULL, needs
 
 FRAME_NS = 50_000_000
 STALE_NS = 1_000_000_000
+AHEAD_NS = 20_000_000              # CAN timestamp after the write, beyond the frame end
 HEADING_BOUND = 0.5                # degrees, section 9.5.7
 MOVER_SHARE = 0.55
 
@@ -34,6 +36,11 @@ CASES = {
                 frame_ms=(0, 50, 1050)),
     "turn": dict(MOUNT, name="ego_turn_yaw_stale", n_s=128, n_l=32, n_tx=1, seed=63,
                  speed=14.0, yaw_rate=0.2, frames=4),
+    "jam_speed": dict(MOUNT, name="ego_jam_speed_fresh", n_s=128, n_l=32, n_tx=1, seed=65,
+                      speed=10.0, yaw_rate=0.0, jam_speed=4.0, points=12, cars=0, jam_points=48,
+                      frames=1),
+    "can_ahead": dict(MOUNT, name="ego_can_ahead", n_s=128, n_l=32, n_tx=1, seed=65,
+                      speed=10.0, yaw_rate=0.1, frames=1),
 }
 
 
@@ -48,18 +55,30 @@ def make_scene(case):
         rng = np.random.default_rng(case["seed"])
         for i in range(case["cars"]):
             scene.add(vehicle(6.0 + 6.5 * i, 4.0, vx=case["jam_speed"], vy=0.0, rng=rng))
+        # point movers at the jam speed spread over the field of view
+        c, s = math.cos(scene.mount.yaw), math.sin(scene.mount.yaw)
+        for _ in range(case.get("jam_points", 0)):
+            rho, theta = rng.uniform(8.0, 60.0), math.radians(rng.uniform(-55.0, 55.0))
+            x = scene.mount.x + rho * (c * math.cos(theta) - s * math.sin(theta))
+            y = scene.mount.y + rho * (s * math.cos(theta) + c * math.sin(theta))
+            scene.add(point(float(x), float(y), rcs=1.0, vx=case["jam_speed"]))
     else:
         scene = field_scene(seed=case["seed"], speed=case["speed"], yaw_rate=case["yaw_rate"])
     return scene
 
 
 def can_plan(case):
-    """(speed age, yaw age) in ns of the CAN values written before each frame."""
+    """(speed age, yaw age) in ns of the CAN values written before each frame.
+
+    A negative age puts the timestamp after the write.
+    """
     frames = case["frames"]
-    if case["name"] == "ego_stale_can":
-        return [(STALE_NS, STALE_NS)] * frames
-    if case["name"] == "ego_jam_stale":
+    if case["name"] in ("ego_stale_can", "ego_jam_stale"):
         return [(0, 0)] + [(STALE_NS, STALE_NS)] * (frames - 1)
+    if case["name"] == "ego_jam_speed_fresh":
+        return [(0, STALE_NS)] * frames
+    if case["name"] == "ego_can_ahead":
+        return [(-AHEAD_NS, -AHEAD_NS)] * frames
     return [(0, 0)] + [(0, STALE_NS)] * (frames - 1)
 
 
@@ -121,6 +140,7 @@ async def run_scene(env, case):
     scene = make_scene(case)
     samples = quantize(scene.chirps(cfg.n_s, cfg.n_l, cfg.n_tx))
     clock = FrameClock(env)
+    env.can_written = []
     env.watchdog(400_000 * case["frames"] + 200_000, case["name"])
     await env.reset()
     env.host.start()
@@ -136,6 +156,7 @@ async def run_scene(env, case):
             await clock.advance_to(start + frame_times(case)[k])
         now = clock.time_of(env.cycle())
         await env.can(can["speed"], can["yaw"], now - speed_age, now - yaw_age)
+        env.can_written.append((now - speed_age, now - yaw_age))
         await env.send(make_stream(dict(case, frames=1), cfg, samples, 1))
         await env.wait_records(k + 1, 900_000)
     model = env.build_model()
@@ -157,7 +178,7 @@ def finish(env, report):
 # =============================================================================
 @cocotb.test()
 async def stale_can(dut):
-    """CAN stale on every frame while the radar fit is good: health GOOD on every frame."""
+    """CAN fresh on the first frame and stale after it while the radar fit is good: GOOD on every frame."""
     case = CASES["stale_can"]
     env = TopEnv(dut, seed=case["seed"])
     model, scene, cfg = await run_scene(env, case)
@@ -177,8 +198,10 @@ async def stale_can(dut):
         health = rec["ego_health"]
         error = rec["ego_speed"] / 65536 - truth
         env.note(f"frame {frame.seq}: health {health:#06x}, speed error {error:+.3f} m/s")
-        if not health & p2.H_GOOD or health & (p2.H_SPEED_FRESH | p2.H_YAW_FRESH):
-            report.fail(f"frame {frame.seq}: health {health:#06x}, expected GOOD with both CAN values stale")
+        stale = frame is not kept[0]
+        if not health & p2.H_GOOD or (stale and health & (p2.H_SPEED_FRESH | p2.H_YAW_FRESH)):
+            report.fail(f"frame {frame.seq}: health {health:#06x}, expected GOOD"
+                        + (" with both CAN values stale" if stale else ""))
         if abs(error) * 256 > cfg.ego_gate:
             report.fail(f"frame {frame.seq}: GOOD with a speed error of {error:+.3f} m/s against the scene")
     finish(env, report)
@@ -217,6 +240,81 @@ async def jam_stale(dut):
                         f"the scene moves at {math.hypot(*truth):.3f} m/s")
     if not good_stale:
         report.fail("the model reports no stale frame GOOD, so the gate is not exercised")
+    finish(env, report)
+
+
+@cocotb.test()
+async def jam_speed_fresh(dut):
+    """Beside a jam with CAN speed fresh, CAN yaw stale and no kept result, no GOOD fit beyond the gate."""
+    case = CASES["jam_speed"]
+    env = TopEnv(dut, seed=case["seed"])
+    model, scene, cfg = await run_scene(env, case)
+    report = Report(env)
+    # pass 2 is expected after the cube check, which may rebase pass 1 on the block's cube
+    check_all(env, model, report, BASES)
+    truth = scene.sensor_velocity()
+    truth_speed = math.hypot(*truth)
+    v_c = p2.signed(scene.can(0)["speed"], 32)
+    kept = model.kept()
+    if len(kept) != case["frames"]:
+        report.fail(f"{len(kept)} frames kept, expected {case['frames']}")
+    gated = 0
+    for frame in kept:
+        share, entries = mover_share(frame, truth)
+        if share < MOVER_SHARE:
+            report.fail(f"frame {frame.seq}: {share:.0%} of {entries} fit entries are movers, "
+                        f"below the scene's {MOVER_SHARE:.0%}")
+        ego = frame._expect["pass2"]["ego"]
+        beyond = ego.fit.valid and abs(ego.fit.forward - v_c) > 256 * cfg.ego_gate
+        gated += beyond
+        rec = record_of(env, frame.seq)
+        health = rec["ego_health"]
+        speed = rec["ego_speed"] / 65536
+        env.note(f"frame {frame.seq}: {share:.0%} movers of {entries}, health {health:#06x}, "
+                 f"model f^F {ego.fit.forward and ego.fit.forward / 65536} m/s, speed {speed:.3f} m/s")
+        if not health & p2.H_SPEED_FRESH or health & p2.H_YAW_FRESH:
+            report.fail(f"frame {frame.seq}: health {health:#06x}, expected CAN speed fresh and CAN yaw stale")
+        if beyond and (ego.good or not ego.health & p2.H_DISAGREE):
+            report.fail(f"frame {frame.seq}: model health {ego.health:#06x}, the fit's forward speed "
+                        f"{ego.fit.forward / 65536:.3f} m/s is beyond the gate of the CAN speed")
+        if health & p2.H_GOOD and abs(speed - truth_speed) * 256 > cfg.ego_gate:
+            report.fail(f"frame {frame.seq}: GOOD ({health:#06x}) at {speed:.3f} m/s, "
+                        f"the scene moves at {truth_speed:.3f} m/s")
+    if not gated:
+        report.fail("the model's fit is never beyond the gate of the CAN speed, so the jam does not win")
+    finish(env, report)
+
+
+@cocotb.test()
+async def can_ahead(dut):
+    """CAN written with a timestamp after the frame end is fresh: CAN_STALE clear and GOOD."""
+    case = CASES["can_ahead"]
+    env = TopEnv(dut, seed=case["seed"])
+    model, scene, cfg = await run_scene(env, case)
+    report = Report(env)
+    # pass 2 is expected after the cube check, which may rebase pass 1 on the block's cube
+    check_all(env, model, report, BASES)
+    truth = math.hypot(*scene.sensor_velocity())
+    kept = model.kept()
+    if len(kept) != case["frames"]:
+        report.fail(f"{len(kept)} frames kept, expected {case['frames']}")
+    for frame, (ts_speed, ts_yaw) in zip(kept, env.can_written):
+        if not frame.t_last < min(ts_speed, ts_yaw) <= max(ts_speed, ts_yaw) <= frame.t_last + cfg.can_max_age:
+            report.fail(f"frame {frame.seq}: CAN timestamps {ts_speed}, {ts_yaw} not within "
+                        f"CAN_MAX_AGE after the frame end {frame.t_last}")
+        rec = record_of(env, frame.seq)
+        health = rec["ego_health"]
+        error = rec["ego_speed"] / 65536 - truth
+        env.note(f"frame {frame.seq}: CAN {ts_speed - frame.t_last} ns after the frame end, "
+                 f"health {health:#06x}, quality {rec['quality']:#06x}, speed error {error:+.3f} m/s")
+        if rec["quality"] & (1 << ing.Q_CAN_STALE):
+            report.fail(f"frame {frame.seq}: CAN_STALE set with both timestamps within CAN_MAX_AGE")
+        wanted = p2.H_GOOD | p2.H_SPEED_FRESH | p2.H_YAW_FRESH | p2.H_PRED_CAN
+        if health & wanted != wanted:
+            report.fail(f"frame {frame.seq}: health {health:#06x}, expected GOOD, both CAN values "
+                        f"fresh and the unwrap predicted from CAN")
+        if abs(error) * 256 > cfg.ego_gate:
+            report.fail(f"frame {frame.seq}: speed error {error:+.3f} m/s against the scene")
     finish(env, report)
 
 
@@ -275,3 +373,15 @@ def test_ego_jam_stale():
 @needs(FULL)
 def test_ego_turn_yaw_stale():
     harness.run("dv.tb.test_top_ego", "turn_yaw_stale", name="ego_turn_yaw_stale")
+
+
+@NEEDS_EGO
+@needs(FULL)
+def test_ego_jam_speed_fresh():
+    harness.run("dv.tb.test_top_ego", "jam_speed_fresh", name="ego_jam_speed_fresh")
+
+
+@NEEDS_EGO
+@needs(FULL)
+def test_ego_can_ahead():
+    harness.run("dv.tb.test_top_ego", "can_ahead", name="ego_can_ahead")
