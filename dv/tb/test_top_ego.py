@@ -368,13 +368,11 @@ def test_ego_turn_yaw_stale():
     harness.run("dv.tb.test_top_ego", "turn_yaw_stale", name="ego_turn_yaw_stale")
 
 
-@NEEDS_EGO
 @needs(FULL)
 def test_ego_jam_speed_fresh():
     harness.run("dv.tb.test_top_ego", "jam_speed_fresh", name="ego_jam_speed_fresh")
 
 
-@NEEDS_EGO
 @needs(FULL)
 def test_ego_can_ahead():
     harness.run("dv.tb.test_top_ego", "can_ahead", name="ego_can_ahead")
