@@ -20,8 +20,7 @@ are full-size frames or second seeds.
 ============================
 
 The table names the top-level test of each corner case of the requirements,
-whether CI runs it, and the unit tests that cover it as well. Cases marked
-planned are written together with designer changes that are under way.
+whether CI runs it, and the unit tests that cover it as well.
 
 .. list-table:: Corner cases
    :header-rows: 1
@@ -42,13 +41,19 @@ planned are written together with designer changes that are under way.
      - yes
      - dbsm ``test_velocity_direction`` (x = +1 and −1)
    * - Stale CAN while the radar fit is good
-     - ``test_top_frames.py::test_frames[stale_can_128x32x2]`` (CAN 0.5 s
-       old); ``test_top_ego.py`` planned
+     - ``test_top_ego.py::test_ego_stale_can`` (CAN fresh on the first
+       frame, then stale, good on every frame);
+       ``test_top_frames.py::test_frames[stale_can_128x32x2]`` (CAN 0.5 s
+       old from reset, so no frame is good); ``test_top_ego.py``
+       ``test_ego_turn_yaw_stale`` (radar yaw rate in a turn) and
+       ``test_ego_can_ahead`` (CAN written after the frame end)
      - yes
      - ego ``test_stale_can_radar_good``
    * - Radar fit with 60 % movers beside a traffic jam
-     - ``test_top_ego.py`` planned, with CAN fresh and stale
-     - no
+     - ``test_top_ego.py`` ``test_ego_jam_stale`` (CAN stale) and
+       ``test_ego_jam_speed_fresh`` (CAN speed fresh, CAN yaw stale, no kept
+       result)
+     - yes
      - ego ``test_traffic_jam``, ``test_jam_fresh_can``,
        ``test_jam_stale_can``, ``test_slow_jam``
    * - Interference burst filling a whole chirp on one RX
@@ -57,8 +62,9 @@ planned are written together with designer changes that are under way.
      - yes
      - itfm ``test_whole_chirp``
    * - Whole-chirp burst on all four RX
-     - ``test_top_itfm.py`` planned
-     - no
+     - ``test_top_itfm.py::test_itfm_whole_chirp_all_rx``, and
+       ``test_itfm_whole_chirp_one_rx`` for one RX
+     - yes
      - itfm ``test_whole_chirp_by_median_gap``
    * - 32 loops and 1 TX to 256 loops and 3 TX at a frame boundary under
        traffic
