@@ -306,43 +306,30 @@ module tdbs_dma
 
   assign out_flush = i_out_flush || i_soft_reset;
 
-  // Output beats pass a skid buffer each. Ready leaves the flush a cycle late,
-  // from a registered copy, so that no ready depends on an input port; beats
-  // offered meanwhile are taken and dropped as dma_out drops them. The skids
-  // clear in the flush cycle itself, because the pass-2 units drop a stalled
-  // beat in that cycle.
-  logic       flush_r;
+  // Output beats pass a skid buffer each, so every ready is a register. The
+  // skids clear at the end of each flush cycle, because the pass-2 units drop
+  // a stalled beat in that cycle. A beat offered after the flush waits for the
+  // skid's ready, which rises in the second cycle after the flush.
   logic       stream_rst_n;
   logic       img_valid;
   logic       img_ready;
-  logic       img_skid_ready;
   img_beat_t  img;
   logic       grid_valid;
   logic       grid_ready;
-  logic       grid_skid_ready;
   grid_beat_t grid;
   logic       list_valid;
   logic       list_ready;
-  logic       list_skid_ready;
   list_beat_t list;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) flush_r <= 1'b0;
-    else flush_r <= out_flush;
-  end
-
-  assign stream_rst_n = i_rst_n && !out_flush && !flush_r;
-  assign o_img_ready  = flush_r || img_skid_ready;
-  assign o_grid_ready = flush_r || grid_skid_ready;
-  assign o_list_ready = flush_r || list_skid_ready;
+  assign stream_rst_n = i_rst_n && !out_flush;
 
   tdbs_skid #(
       .WIDTH($bits(img_beat_t))
   ) u_img_skid (
       .i_clk  (i_clk),
       .i_rst_n(stream_rst_n),
-      .i_valid(i_img_valid && !flush_r),
-      .o_ready(img_skid_ready),
+      .i_valid(i_img_valid),
+      .o_ready(o_img_ready),
       .i_data (i_img),
       .o_valid(img_valid),
       .i_ready(img_ready),
@@ -354,8 +341,8 @@ module tdbs_dma
   ) u_grid_skid (
       .i_clk  (i_clk),
       .i_rst_n(stream_rst_n),
-      .i_valid(i_grid_valid && !flush_r),
-      .o_ready(grid_skid_ready),
+      .i_valid(i_grid_valid),
+      .o_ready(o_grid_ready),
       .i_data (i_grid),
       .o_valid(grid_valid),
       .i_ready(grid_ready),
@@ -367,8 +354,8 @@ module tdbs_dma
   ) u_list_skid (
       .i_clk  (i_clk),
       .i_rst_n(stream_rst_n),
-      .i_valid(i_list_valid && !flush_r),
-      .o_ready(list_skid_ready),
+      .i_valid(i_list_valid),
+      .o_ready(o_list_ready),
       .i_data (i_list),
       .o_valid(list_valid),
       .i_ready(list_ready),

@@ -63,6 +63,15 @@ when it has room for every beat, because R beats are delivered on a
 ``r_valid`` pulse with no ready. The cube reader's slot is the AXI ID; the
 cell-map reader always uses ID 16.
 
+The image, grid and list streams enter the dma through a skid buffer each,
+so their ready comes from a register. A pass-2 flush or soft reset clears
+these skids at the end of every cycle in which it is high, and a beat taken
+in such a cycle is discarded, because its producer drops it in the same
+cycle. Counting the flush's first cycle as cycle 0 and the first cycle after
+it as cycle n, ready in cycle 0 still follows the skid's state, is low from
+cycle 1 to cycle n and rises in cycle n + 1. A beat offered from cycle n on is
+held until taken and written to its own frame's buffers.
+
 11.3 Stage control
 ------------------
 

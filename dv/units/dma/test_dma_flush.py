@@ -139,14 +139,9 @@ def flush_files():
     ]
 
 
-DROPPED = pytest.mark.xfail(reason="the first image, grid and list beats offered in the cycle after the flush "
-                            "are dropped, so the next frame's outputs shift by a beat and out_done never comes",
-                            strict=False)
-
-
 @pytest.mark.parametrize("flush_cycles,delay", [
-    pytest.param(1, 0, marks=DROPPED),
-    pytest.param(4, 0, marks=DROPPED),
+    (1, 0),
+    (4, 0),
     (1, 1),
     (1, 2),
 ])
