@@ -3,23 +3,27 @@
 
 Bursts from other radars are found in each chirp against that chirp's own
 level and removed as the chirp is read. While a chirp is written, itfm counts
-the level codes of its samples per RX. At the chirp's CHIRP_END the median
-level of each RX is taken from the counts, and a sample is flagged as it is
-read when its magnitude exceeds a multiple of its RX's median. Every flagged
-sample and its neighbours are zeroed and the samples next to the zeroed run
-are weighted by a raised-cosine taper of 8 samples. An RX whose median stands
-far above the quietest RX of the same chirp, or far above its own running
-level from the earlier chirps of the frame, is zeroed whole. The bursts are
+the level codes of its samples per RX. At the chirp's CHIRP_END the first
+quartile and the median level of each RX are taken from the counts, and a
+sample is flagged as it is read when its magnitude exceeds a multiple of
+either. Every flagged sample and its neighbours are zeroed and the samples
+next to the zeroed run are weighted by a raised-cosine taper of 8 samples.
+An RX whose median stands far above its running level, an average of the
+first quartiles of its earlier chirps, is zeroed whole. The bursts are
 counted per chirp and the frame's total is reported to ctl. All values below
 are integers, and ``ITFM_CTRL`` is taken from the frame's context.
 
 The flag threshold depends only on the chirp's own samples and the frame's
 ``ITFM_CTRL``. The beat signal of a road scene changes its level by up to a
-factor of 4 from chirp to chirp and from RX to RX, while its peaks stay below
-5 times the median of the same chirp and RX, so a level carried from earlier
-chirps would flag the strong chirps of a road scene. A burst of up to half a
-chirp does not move the median much. The running level of each RX is carried
-from chirp to chirp within a frame and serves the whole-chirp rule only.
+factor of 4 from chirp to chirp and from RX to RX, so a level carried from
+earlier chirps would flag the strong chirps of a road scene. A burst that
+covers a fraction p of a chirp puts the chirp's first quartile at the
+quantile 1/(4·(1 − p)) of the rest of the chirp, so a burst over up to half
+of a chirp raises the first quartile at most to the median of the scene. In
+a scene of nearly constant magnitude the first quartile lies close to the
+peaks, and the median threshold is the lower one. A burst over more than
+half of a chirp puts the median into the burst, and the whole-chirp rule
+compares that median with the running level.
 
 Magnitude and level code
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -38,23 +42,27 @@ code is a quarter-octave logarithm from 0 to 63:
 The code of a sample lies in the bin from (4 + f)·2^e / 4 up to, but not
 including, (5 + f)·2^e / 4.
 
-Chirp median
-~~~~~~~~~~~~
+Chirp quartile and median
+~~~~~~~~~~~~~~~~~~~~~~~~~
 
 For every CHIRP_END token, h_r(c) counts the DATA beats whose RX r magnitude
 has code c, among the DATA beats with ``index`` below N_s on the ingest
 stream since the previous CHIRP_END or FRAME_END token, and N is the number
-of those beats. Zeroed chirps are counted in the same way. The median code of RX r is the smallest
-code M_r for which
+of those beats. Zeroed chirps are counted in the same way. The quartile code
+Q_r and the median code M_r of RX r are the smallest codes for which
+
+   4 · (h_r(0) + h_r(1) + ... + h_r(Q_r)) ≥ N
 
    2 · (h_r(0) + h_r(1) + ... + h_r(M_r)) ≥ N
 
-and M_r = 0 when N = 0. With M_r = 4·e_r + f_r and F = ``ITFM_CTRL.FACTOR``
-(unsigned Q4.4), the flag threshold of RX r is
+and Q_r = M_r = 0 when N = 0. For a code C = 4·e + f the bin middle is
+B(C) = (9 + 2·f) · 2^e, which is 8 times the middle of the code's bin. With
+F = ``ITFM_CTRL.FACTOR`` (unsigned Q4.4), the flag threshold of RX r is
 
-   T_r = F · (9 + 2·f_r) · 2^e_r
+   T_r = min(2 · F · B(M_r), 3 · F · B(Q_r))
 
-which is F / 16 times the middle of the median's bin, scaled by 128.
+which is 256 times the lesser of F / 16 times the middle of the median's bin
+and 1.5 · F / 16 times the middle of the quartile's bin.
 
 Burst flag
 ~~~~~~~~~~
@@ -62,7 +70,7 @@ Burst flag
 Sample i of RX r is flagged when the magnitude a of its stored value x (before
 the clipping weight) satisfies
 
-   ENABLE = 1  and  128·a > T_r
+   ENABLE = 1  and  256·a > T_r
 
 Every sample of the chirp is judged, the first ones after a frame start
 included. With ENABLE = 0 no sample is flagged.
@@ -72,41 +80,49 @@ Running level
 
 Each RX r has a running level L_r, an unsigned integer from 0 to 252 in
 units of a quarter of a level code, and a flag V_r that says whether L_r is
-set. A hardware reset, a soft reset and every FRAME_END token clear V_r, so
-every frame starts without a running level. The running level is used and
-updated at the CHIRP_END tokens whose ``zero`` is 0. A CHIRP_END with
-``zero`` set, a MISSING token and DATA beats leave it unchanged.
+set. A hardware reset and a soft reset clear L_r and V_r. FRAME_END tokens
+leave them unchanged, so the running level is carried from frame to frame
+and a burst that is present from the first chirp of a frame is judged
+against the chirps before it. The running level is used and updated at the
+CHIRP_END tokens whose ``zero`` is 0. A CHIRP_END with ``zero`` set, a
+MISSING token and DATA beats leave it unchanged.
 
 At such a CHIRP_END the whole-chirp rule below is judged with the running
 level from before the chirp. Then, for each RX r that the rule does not zero,
 
-   L_r = 4·M_r and V_r = 1                  when V_r = 0
+   L_r = 4·Q_r and V_r = 1                  when V_r = 0
 
-   L_r = L_r + ((4·M_r − L_r) >> 2)         when V_r = 1
+   L_r = L_r + ((4·Q_r − L_r) >> 2)         when V_r = 1
 
 where >> is an arithmetic shift of the signed difference, so the level moves
-a quarter of the way to the chirp's median, rounded toward minus infinity.
-An RX that the rule zeroes keeps its L_r and V_r, so a burst does not raise
-the level against which the next chirp is judged. The running level is kept
-and updated whatever the value of ``ITFM_CTRL.ENABLE``.
+a quarter of the way to the chirp's quartile code, rounded toward minus
+infinity. For each RX r that the rule zeroes,
+
+   L_r = L_r + 1                            when L_r < 4·Q_r
+
+and L_r is unchanged otherwise. A zeroed chirp raises the level by a
+quarter of a code at most, so a burst barely moves the level against which
+the next chirp is judged. A lasting rise of the scene level, in which the
+median stays close to the quartile, is taken up after 4 zeroed chirps per
+quarter-octave by which the median exceeds the level plus G. A burst over
+more than half and less than about 70 % of a noise-like chirp keeps the
+quartile more than G below the median, and the RX stays zeroed. The running
+level is kept and updated whatever the value of ``ITFM_CTRL.ENABLE``.
 
 Whole-chirp rule
 ~~~~~~~~~~~~~~~~
 
 With G = ``ITFM_CTRL.WHOLE``, RX r of a chirp meets the whole-chirp rule when
-ENABLE = 1 and either of the following holds:
 
-* M_r > min(M_0, M_1, M_2, M_3) + G, so its median is more than 2^(G/4) times
-  that of the quietest RX of the chirp.
-* V_r = 1 and 4·M_r > L_r + 4·G, so its median is more than 2^(G/4) times its
-  running level.
+   ENABLE = 1  and  V_r = 1  and  4·M_r > L_r + 4·G
 
-The first condition catches a burst that fills most of a chirp on some of
-the RX, which raises their medians and hides the burst from the flag. The
-second catches a burst that fills more than half of a chirp on all four RX.
-A burst of that kind in the first counted chirp of a frame, where no running
-level is set yet, is not found. An RX driven into the ADC rails is weighted
-by the clipping rule of section 7.2 instead.
+that is, when its median is more than 2^(G/4) times its running level. The
+rule catches a burst over more than half of a chirp on any number of RX,
+which hides the burst from the flag. A burst that no rule finds is one in
+the first counted chirp after a reset, where no running level is set, and
+one over more than about 70 % of every chirp on all four RX from that first
+chirp on, which sets the running level. An RX driven into the ADC rails is
+weighted by the clipping rule of section 7.2 instead.
 
 Zeroing and taper
 ~~~~~~~~~~~~~~~~~
@@ -167,24 +183,26 @@ Register
 ~~~~~~~~
 
 ``ITFM_CTRL`` is a staged register at offset 0x0A8 with reset value
-0x000B_7021, so mitigation is on after reset. A factor of 7.0 over the chirp
-median flags a sample of Gaussian noise of 2 LSB RMS or more in fewer than
-1 % of full-size frames (N_s = 512, 768 chirps, 1,572,864 samples), and never
-a sample of the beat signal of the road scenes of the scene generator, while a
-burst 20 dB over the scene stands about 10 times over the median. Below about
-2 LSB RMS the median falls into the wide codes 0 to 6, and noise is flagged. A
-gap of 11 quarter-octaves (a factor of 6.7) is above the largest spread of
-the RX medians of a road scene (8 quarter-octaves) and above the largest rise
-of a road-scene median over its running level (5 quarter-octaves). The table lists its
-fields. Every value is legal.
+0x000B_7021, so mitigation is on after reset. With a factor of 7.0 Gaussian
+noise of 3 LSB RMS or more is flagged in fewer than 1 % of full-size frames
+(N_s = 512, 768 chirps, 1,572,864 samples), and the beat signal of the road
+scenes of the scene generator is never flagged. A burst 20 dB over a
+noise-like scene stands about 19 times over the scene's first quartile and
+still about 13 times over the quartile of a chirp that it covers by 45 %. Below
+about 3 LSB RMS the quartile falls into the wide codes 0 to 6, and noise is
+flagged. A rise of 11 quarter-octaves (a factor of 6.7) is above the largest
+rise of a road-scene median over its running level (7 quarter-octaves) and
+below the rise of the median under a 20 dB burst over more than half of a
+chirp (15 to 17 quarter-octaves). The table lists the fields. Every value is
+legal.
 
 ==================  ======  =====  =====================================================
 Field               Bits    Reset  Meaning
 ==================  ======  =====  =====================================================
 ITFM_CTRL.ENABLE    0       1      Flag, zero and count bursts; 0 passes samples unchanged
 ITFM_CTRL.DILATE    5:4     2      Samples zeroed on each side of a flagged sample, D
-ITFM_CTRL.FACTOR    15:8    0x70   Flag threshold over the chirp median, unsigned Q4.4
-ITFM_CTRL.WHOLE     19:16   11     Median gap to the quietest RX or rise over the running
-                                   level, in quarter-octaves, above which an RX is zeroed
-                                   whole
+ITFM_CTRL.FACTOR    15:8    0x70   Flag threshold over the chirp median, unsigned Q4.4,
+                                   and 1.5 times it over the chirp quartile
+ITFM_CTRL.WHOLE     19:16   11     Rise of the median over the running level, in
+                                   quarter-octaves, above which an RX is zeroed whole
 ==================  ======  =====  =====================================================

@@ -169,8 +169,8 @@ VEL_SPAN                    23:0    Doppler velocity span λ/(2·T_loop), unsign
 RANGE_BIN                   15:0    Range bin size at the frame's N_r, unsigned Q0.16 m
 ITFM_CTRL.ENABLE            0       Interference mitigation on (section 7.5), on after reset
 ITFM_CTRL.DILATE            5:4     Samples zeroed on each side of a flagged sample, 0 to 3
-ITFM_CTRL.FACTOR            15:8    Flag threshold over the chirp median, unsigned Q4.4
-ITFM_CTRL.WHOLE             19:16   RX median gap or rise, in quarter-octaves, that zeroes an RX whole
+ITFM_CTRL.FACTOR            15:8    Flag factor over the median (1.5 times over the quartile), Q4.4
+ITFM_CTRL.WHOLE             19:16   Median rise over the running level that zeroes an RX whole, quarter-octaves
 ==========================  ======  ================================================================
 
 A staged write while ``COMMIT`` is pending is refused with SLVERR, changes
