@@ -37,7 +37,7 @@ module tdbs_itfm_read
   localparam int unsigned IDX_W = $clog2(MAX_NS);
   localparam int unsigned OUT_DEPTH = 26;
   localparam int unsigned OUT_CNT_W = $clog2(OUT_DEPTH + 1);
-  localparam int unsigned MARGIN_W = 7;
+  localparam int unsigned MARGIN_W = 8;
   localparam int unsigned SMP_W = $bits(smp_t);
   localparam int unsigned JOB_W = $bits(job_t);
 

@@ -14,7 +14,7 @@ package tdbs_itfm_pkg;
   localparam int unsigned FACTOR_W = 8;
   localparam int unsigned GAP_W = 4;
   localparam int unsigned DILATE_W = 2;
-  localparam int unsigned THRESH_W = FACTOR_W + 4 + (1 << (CODE_W - 2)) - 1;
+  localparam int unsigned THRESH_W = FACTOR_W + 6 + (1 << (CODE_W - 2)) - 1;
 
   typedef struct packed {
     tok_e              kind;
