@@ -98,16 +98,19 @@ where >> is an arithmetic shift of the signed difference, so the level moves
 a quarter of the way to the chirp's quartile code, rounded toward minus
 infinity. For each RX r that the rule zeroes,
 
-   L_r = L_r + 1                            when L_r < 4·Q_r
+   L_r = L_r + 1                            when L_r + G < 4·Q_r
 
-and L_r is unchanged otherwise. A zeroed chirp raises the level by a
-quarter of a code at most, so a burst barely moves the level against which
-the next chirp is judged. A lasting rise of the scene level, in which the
-median stays close to the quartile, is taken up after 4 zeroed chirps per
-quarter-octave by which the median exceeds the level plus G. A burst over
-more than half and less than about 70 % of a noise-like chirp keeps the
-quartile more than G below the median, and the RX stays zeroed. The running
-level is kept and updated whatever the value of ``ITFM_CTRL.ENABLE``.
+with G = ``ITFM_CTRL.WHOLE``, and L_r is unchanged otherwise. A zeroed chirp
+raises the level by a quarter of a code at most, so a burst barely moves the
+level against which the next chirp is judged. A lasting rise of the scene
+level, in which the median stays within 3·G/4 quarter-octaves of the
+quartile, is taken up after 4 zeroed chirps per quarter-octave by which the
+median exceeds the level plus G. A burst over more than half and less than
+about 70 % of a noise-like chirp keeps the median more than 3·G/4 above the
+quartile, and the RX stays zeroed. A burst over more than about 75 % of
+every chirp moves the quartile with it and is taken as the scene level in
+the same way. The running level is kept and updated whatever the value of
+``ITFM_CTRL.ENABLE``.
 
 Whole-chirp rule
 ~~~~~~~~~~~~~~~~
