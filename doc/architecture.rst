@@ -157,10 +157,10 @@ holds at most 8 Kbit and so multiplies the macro count of a large store.
 The itfm chirp store has one RAM per buffer, and each word holds one sample
 index of all four RX. The buffer being filled is never the one being read.
 The level histogram is not doubled with the store. In the CHIRP_END cycle
-each RX's median group of eight codes is found from the group counts, its
-eight code counts are copied out and the histogram is cleared, so the next
-chirp is counted from its first beat while the median code is found from the
-copy.
+each RX's quartile and median groups of eight codes are found from the group
+counts, their eight code counts are copied out and the histogram is cleared,
+so the next chirp is counted from its first beat while the two codes are
+found from the copies.
 
 The range window has one RAM per bank. A bank is written only while it is
 neither the window in use nor the refresh source.

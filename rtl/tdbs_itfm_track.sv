@@ -213,8 +213,9 @@ module tdbs_itfm_track #(
   // Running level
   // ===========================================================================
   // The levels are quarter codes of the quartile and outlive FRAME_END. An
-  // RX zeroed whole creeps up by one quarter code toward its quartile, so a
-  // lasting rise of the scene is taken up while a long burst stays zeroed.
+  // RX zeroed whole creeps up by one quarter code while it stays G under its
+  // quartile, so a lasting rise of the scene is taken up while a burst over
+  // most of the chirp, with its median far above the quartile, stays zeroed.
   logic [NUM_RX-1:0][LEVEL_W-1:0] level_r;
   logic [NUM_RX-1:0]              level_set_r;
   logic [NUM_RX-1:0][LEVEL_W-1:0] level_nxt;
@@ -241,7 +242,7 @@ module tdbs_itfm_track #(
           end else begin
             level_nxt[r] = quart_level[r];
           end
-        end else if (level_r[r] < quart_level[r]) begin
+        end else if (RISE_W'(level_r[r]) + RISE_W'(gap_r) < RISE_W'(quart_level[r])) begin
           level_nxt[r] = level_r[r] + 1'b1;
         end
       end
