@@ -82,15 +82,15 @@ class AcqFrame:
     dc_acc: np.ndarray = None
     mitigation: Mitigation = None
 
-    def setup(self):
+    def setup(self, itfm_levels=None):
         cfg = self.cfg
         shape = (cfg.n_l_even, cfg.n_tx)
         self.received = np.zeros(shape, dtype=bool)
         self.samples_re = np.zeros(shape + (4, cfg.n_s), dtype=np.int64)
         self.samples_im = np.zeros(shape + (4, cfg.n_s), dtype=np.int64)
         self.dc_acc = np.zeros((4, 2), dtype=np.int64)
-        # settings and burst count of the frame
-        self.mitigation = Mitigation(cfg.itfm_ctrl)
+        # settings and burst count of the frame, running levels of ingest
+        self.mitigation = Mitigation(cfg.itfm_ctrl, itfm_levels)
 
     def count(self, name, bit, n=1):
         setattr(self, name, min(COUNT_MAX, getattr(self, name) + n))
@@ -133,6 +133,8 @@ class Ingest:
         self.repeat_index = None
         self.repeat_gap = 0
         self.carry_duplicate = 0
+        # itfm running levels, cleared only by a reset
+        self.itfm_levels = [None] * 4
 
     # gap time-outs
     def advance(self, cycle):
@@ -247,7 +249,7 @@ class Ingest:
         if self.carry_duplicate:
             frame.count("duplicate", Q_DUPLICATE, self.carry_duplicate)
             self.carry_duplicate = 0
-        frame.setup()
+        frame.setup(self.itfm_levels)
         self.frame = frame
         self._accept(frame, loop, tx)
 

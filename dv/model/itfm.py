@@ -36,61 +36,78 @@ def level_code(a):
     return np.where(a <= 1, 0, 4 * e + f)
 
 
-def median_code(codes):
-    """Smallest M with 2 * (h(0) + ... + h(M)) >= N, 0 for no samples."""
+def rank_code(codes, share):
+    """Smallest C with share * (h(0) + ... + h(C)) >= N, 0 for no samples."""
     codes = np.asarray(codes, dtype=np.int64)
     n = codes.size
     if n == 0:
         return 0
     cumulative = np.cumsum(np.bincount(codes, minlength=NUM_CODES))
-    return int(np.flatnonzero(2 * cumulative >= n)[0])
+    return int(np.flatnonzero(share * cumulative >= n)[0])
 
 
-def threshold(median, factor):
-    """T_r of a median code: F * (9 + 2 f) * 2^e."""
-    e, f = median >> 2, median & 3
-    return factor * (9 + 2 * f) << e
+def median_code(codes):
+    return rank_code(codes, 2)
+
+
+def quartile_code(codes):
+    return rank_code(codes, 4)
+
+
+def bin_middle(code):
+    """B(C) = (9 + 2 f) * 2^e, eight times the middle of the code's bin."""
+    return (9 + 2 * (code & 3)) << (code >> 2)
+
+
+def threshold(median, quartile, factor):
+    """T_r = min(2 F B(M), 3 F B(Q))."""
+    return min(2 * factor * bin_middle(median), 3 * factor * bin_middle(quartile))
 
 
 class Mitigation:
-    """Per-frame itfm settings, running levels and the frame's burst count."""
+    """Per-frame itfm settings, the running levels and the frame's burst count."""
 
-    def __init__(self, itfm_ctrl):
+    def __init__(self, itfm_ctrl, levels=None):
         self.enable, self.dilate, self.factor, self.whole = fields(itfm_ctrl)
         self.bursts = 0
-        # running level per RX in quarter codes, None until set in the frame
-        self.levels = [None] * 4
+        # Running level per RX in quarter codes, None while V_r = 0. The list
+        # belongs to ingest and is updated in place, so it outlives the frame.
+        self.levels = [None] * 4 if levels is None else levels
 
     def chirp(self, samples, n_s):
         """Flags of one chirp's stored samples (int [n, rx, part], n <= n_s).
 
-        Returns (flags [n, rx] bool, whole [rx] bool). The medians count the
+        Returns (flags [n, rx] bool, whole [rx] bool). The codes count the
         first n_s samples only. The whole-chirp rule uses the running levels
         from before the chirp, and update() moves them once the chirp is kept.
         """
         x = np.asarray(samples, dtype=np.int64).reshape(-1, 4, 2)[:n_s]
         mags = magnitudes(x)
         codes = level_code(mags)
-        medians = [median_code(codes[:, rx]) for rx in range(4)]
+        self.medians = [median_code(codes[:, rx]) for rx in range(4)]
+        self.quartiles = [quartile_code(codes[:, rx]) for rx in range(4)]
         flags = np.zeros(mags.shape, dtype=bool)
         whole = np.zeros(4, dtype=bool)
         if self.enable:
             for rx in range(4):
-                flags[:, rx] = 128 * mags[:, rx] > threshold(medians[rx], self.factor)
-            quietest = min(medians)
-            whole = np.array([m > quietest + self.whole
-                              or (level is not None and 4 * m > level + 4 * self.whole)
-                              for m, level in zip(medians, self.levels)])
-        self.medians = medians
+                limit = threshold(self.medians[rx], self.quartiles[rx], self.factor)
+                flags[:, rx] = 256 * mags[:, rx] > limit
+            whole = np.array([level is not None and 4 * m > level + 4 * self.whole
+                              for m, level in zip(self.medians, self.levels)])
         return flags, whole
 
     def update(self, whole):
-        """Running levels after a chirp that is not zeroed; an RX zeroed whole keeps its level."""
-        for rx, m in enumerate(self.medians):
-            if whole[rx]:
-                continue
+        """Running levels after a chirp that is not zeroed by ingest."""
+        for rx, q in enumerate(self.quartiles):
             level = self.levels[rx]
-            self.levels[rx] = 4 * m if level is None else level + ((4 * m - level) >> 2)
+            if whole[rx]:
+                # a zeroed RX creeps up by a quarter code at most
+                if level < 4 * q:
+                    self.levels[rx] = level + 1
+            elif level is None:
+                self.levels[rx] = 4 * q
+            else:
+                self.levels[rx] = level + ((4 * q - level) >> 2)
 
     def apply(self, y, flags, whole):
         """Zero and taper one RX of a kept chirp; y int [n_s, part]. Returns (y', bursts)."""

@@ -73,21 +73,34 @@ def level_code(a):
     return np.where(a <= 1, 0, 4 * e + ((4 * a) >> e) - 4)
 
 
-def median_code(counts):
-    """Smallest code whose cumulative count reaches half of the samples."""
+def rank_code(counts, share):
+    """Smallest code C with share * (h(0) + ... + h(C)) >= N, 0 for no samples."""
     counts = np.asarray(counts, dtype=np.int64)
     total = int(counts.sum())
     if total == 0:
         return 0
-    return int(np.flatnonzero(2 * np.cumsum(counts) >= total)[0])
+    return int(np.flatnonzero(share * np.cumsum(counts) >= total)[0])
 
 
-def flag_threshold(median, factor):
-    """F * (9 + 2 f) * 2^e for median code 4e + f."""
-    return (factor * (9 + 2 * (median & 3))) << (median >> 2)
+def median_code(counts):
+    return rank_code(counts, 2)
 
 
-def chirp_flags(mags, medians, ctrl, levels=None):
+def quartile_code(counts):
+    return rank_code(counts, 4)
+
+
+def bin_middle(code):
+    """(9 + 2 f) * 2^e for code 4e + f."""
+    return (9 + 2 * (code & 3)) << (code >> 2)
+
+
+def flag_threshold(median, quartile, factor):
+    """min(2 F B(M), 3 F B(Q))."""
+    return min(2 * factor * bin_middle(median), 3 * factor * bin_middle(quartile))
+
+
+def chirp_flags(mags, medians, quartiles, ctrl, levels=None):
     """Flags [rx, n] and whole-chirp decisions [rx] of one chirp.
 
     levels: running level per RX before the chirp (quarter codes), None where unset.
@@ -96,25 +109,32 @@ def chirp_flags(mags, medians, ctrl, levels=None):
     if not ctrl.enable:
         return np.zeros(mags.shape, dtype=bool), [False] * len(medians)
     levels = levels or [None] * len(medians)
-    flags = np.stack([128 * mags[rx] > flag_threshold(m, ctrl.factor)
-                      for rx, m in enumerate(medians)])
-    quietest = min(medians)
-    whole = []
-    for m, level in zip(medians, levels):
-        spread = m > quietest + ctrl.whole
-        rise = level is not None and 4 * m > level + 4 * ctrl.whole
-        whole.append(bool(spread or rise))
+    flags = np.stack([256 * mags[rx] > flag_threshold(m, q, ctrl.factor)
+                      for rx, (m, q) in enumerate(zip(medians, quartiles))])
+    whole = [level is not None and 4 * m > level + 4 * ctrl.whole
+             for m, level in zip(medians, levels)]
     return flags, whole
 
 
-def next_levels(levels, medians, whole):
-    """Running levels after a kept chirp; an RX zeroed whole keeps its level."""
+def next_levels(levels, quartiles, whole):
+    """Running levels after a chirp that ingest did not zero."""
     out = list(levels)
-    for rx, m in enumerate(medians):
+    for rx, q in enumerate(quartiles):
+        level = levels[rx]
         if whole[rx]:
-            continue
-        out[rx] = 4 * m if levels[rx] is None else levels[rx] + ((4 * m - levels[rx]) >> 2)
+            if level < 4 * q:
+                out[rx] = level + 1
+        elif level is None:
+            out[rx] = 4 * q
+        else:
+            out[rx] = level + ((4 * q - level) >> 2)
     return out
+
+
+def chirp_codes(codes):
+    """Median and quartile code per RX of one chirp's codes [rx, n]."""
+    counts = [np.bincount(row, minlength=NUM_CODES) for row in codes]
+    return [median_code(c) for c in counts], [quartile_code(c) for c in counts]
 
 
 # =============================================================================
@@ -170,6 +190,7 @@ class ItfmModel:
         self.ctrl = ctrl
         self.chirp_counts = []
         self.medians = []
+        self.quartiles = []
         self.reset()
 
     def reset(self):
@@ -214,7 +235,9 @@ class ItfmModel:
         tag = item["tag"]
         ns = self.samples[tag]
         medians = [median_code(self.counts[rx]) for rx in range(NUM_RX)]
+        quartiles = [quartile_code(self.counts[rx]) for rx in range(NUM_RX)]
         self.medians.append(medians)
+        self.quartiles.append(quartiles)
         self.counts[:] = 0
         out = []
         chirp_count = 0
@@ -225,8 +248,9 @@ class ItfmModel:
                               dtype=np.int64)
             im_all = np.array([[self.beats[i][rx][1] for i in range(ns)] for rx in range(NUM_RX)],
                               dtype=np.int64)
-            flags, whole = chirp_flags(magnitude(re_all, im_all), medians, ctrl, self.levels)
-            self.levels = next_levels(self.levels, medians, whole)
+            flags, whole = chirp_flags(magnitude(re_all, im_all), medians, quartiles, ctrl,
+                                       self.levels)
+            self.levels = next_levels(self.levels, quartiles, whole)
         self.level_log.append(list(self.levels))
         for rx in range(NUM_RX):
             if zero:
@@ -260,7 +284,6 @@ class ItfmModel:
     def _frame_end(self, item):
         self.beats = {}
         self.counts[:] = 0
-        self.levels = [None] * NUM_RX
         count = self.frame_count
         self.frame_count = 0
         return [(TOK_FRAME_END, item["tag"], 0, 0, 0, 0, 0, count, item.get("drop", 0))]
@@ -269,11 +292,13 @@ class ItfmModel:
 # =============================================================================
 # Whole-chirp arrays (scene measurements)
 # =============================================================================
-def mitigate_frame(re, im, ctrl, n_samples=None):
+def mitigate_frame(re, im, ctrl, n_samples=None, levels=None):
     """Mitigate a frame given as (chirps, RX, N_s) int arrays, in chirp order.
 
     Returns the mitigated arrays and the frame's burst count. The clipping
-    weight is not applied, and no chirp is zeroed by ingest.
+    weight is not applied, and no chirp is zeroed by ingest. levels holds the
+    running levels from the frames before and is updated in place; None
+    stands for a frame right after a reset.
     """
     re = np.asarray(re, dtype=np.int64)
     im = np.asarray(im, dtype=np.int64)
@@ -284,12 +309,12 @@ def mitigate_frame(re, im, ctrl, n_samples=None):
     mags = magnitude(re, im)[..., :ns]
     codes = level_code(mags)
     count = 0
-    levels = [None] * n_rx
+    if levels is None:
+        levels = [None] * n_rx
     for c in range(n_chirps):
-        medians = [median_code(np.bincount(codes[c, rx], minlength=NUM_CODES))
-                   for rx in range(n_rx)]
-        flags, whole = chirp_flags(mags[c], medians, ctrl, levels)
-        levels = next_levels(levels, medians, whole)
+        medians, quartiles = chirp_codes(codes[c])
+        flags, whole = chirp_flags(mags[c], medians, quartiles, ctrl, levels)
+        levels[:] = next_levels(levels, quartiles, whole)
         for rx in range(n_rx):
             out_re[c, rx, :ns], out_im[c, rx, :ns], bursts = taper_rx(
                 re[c, rx, :ns], im[c, rx, :ns], flags[rx], ctrl.dilate, whole[rx])

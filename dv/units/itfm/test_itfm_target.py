@@ -16,9 +16,11 @@ from dv.model.fixed import SatCounter
 from dv.scene.impair import interference_every_chirp
 from dv.scene.scene import field_scene, road_scene
 from dv.scene.scene import quantize as quantize_scene
-from dv.units.itfm.itfm_model import (NUM_CODES, NUM_RX, ON_CTRL, RESET_CTRL, ItfmCtrl,
-                                      chirp_flags, flag_threshold, level_code, magnitude,
-                                      median_code, mitigate_frame, next_levels, sample_weights)
+from dv.units.itfm.itfm_model import (NUM_CODES, NUM_RX, OFF_CTRL, ON_CTRL, RESET_CTRL,
+                                      TOK_CHIRP_END, TOK_DATA, TOK_FRAME_END, ItfmCtrl, ItfmModel,
+                                      bin_middle, chirp_codes, chirp_flags, flag_threshold,
+                                      level_code, magnitude, median_code, mitigate_frame,
+                                      next_levels, quartile_code, sample_weights)
 from dv.units.itfm.itfm_scene import quantize, scene_frame, target_bins
 
 N_S = 512
@@ -178,18 +180,17 @@ def noise_frame_flagged(rng, sigma, ctrl):
     codes = level_code(mags)
     levels = [None] * NUM_RX
     for c in range(FULL_CHIRPS):
-        medians = [median_code(np.bincount(codes[c, rx], minlength=NUM_CODES))
-                   for rx in range(NUM_RX)]
-        flags, whole = chirp_flags(mags[c], medians, ctrl, levels)
+        medians, quartiles = chirp_codes(codes[c])
+        flags, whole = chirp_flags(mags[c], medians, quartiles, ctrl, levels)
         if flags.any() or any(whole):
             return True
-        levels = next_levels(levels, medians, whole)
+        levels = next_levels(levels, quartiles, whole)
     return False
 
 
-# 2.2 LSB and 240 LSB RMS put the noise median near the top of a level bin,
+# 3.6 LSB and 206 LSB RMS put the noise quartile near the top of a level bin,
 # where the threshold stands lowest over the noise.
-@pytest.mark.parametrize("sigma, seed", [(2.2, 41), (240.0, 42)])
+@pytest.mark.parametrize("sigma, seed", [(3.6, 41), (206.0, 42)])
 def test_noise_frames_false_alarm(sigma, seed):
     """Fewer than 1 % of noise-only full-size frames are flagged at the reset settings."""
     rng = np.random.default_rng(seed)
@@ -261,14 +262,20 @@ def test_median_code_is_middle_sample():
         codes = level_code(mags)
         want = int(np.sort(codes)[(n + 1) // 2 - 1])
         assert median_code(np.bincount(codes, minlength=NUM_CODES)) == want
+        want = int(np.sort(codes)[(n + 3) // 4 - 1])
+        assert quartile_code(np.bincount(codes, minlength=NUM_CODES)) == want
     assert median_code(np.zeros(NUM_CODES, dtype=np.int64)) == 0
+    assert quartile_code(np.zeros(NUM_CODES, dtype=np.int64)) == 0
 
 
 def test_threshold_over_bin_middle():
+    """256 times the lesser of F times the median's bin middle and 1.5 F times the quartile's."""
+    middles = [(4.5 + (code & 3)) * 2 ** (code >> 2) / 4 for code in range(64)]
     for median in range(64):
-        e, f = median >> 2, median & 3
-        middle = (4.5 + f) * 2 ** e / 4
-        assert flag_threshold(median, 0x60) == 128 * 6.0 * middle
+        assert bin_middle(median) == 8 * middles[median]
+        for quartile in range(median + 1):
+            want = 256 * min(6.0 * middles[median], 1.5 * 6.0 * middles[quartile])
+            assert flag_threshold(median, quartile, 0x60) == want
 
 
 def test_weights_around_flag():
@@ -287,18 +294,127 @@ def test_noise_no_false_alarm_and_burst_flagged():
     _, _, count = mitigate_frame(re, im, ON_CTRL)
     assert count == 0
     mags = magnitude(re[0], im[0])
-    medians = [median_code(np.bincount(level_code(m), minlength=NUM_CODES)) for m in mags]
+    medians, quartiles = chirp_codes(level_code(mags))
     mags[2, 100:110] = 30000
-    flags, whole = chirp_flags(mags, medians, ON_CTRL)
+    flags, whole = chirp_flags(mags, medians, quartiles, ON_CTRL)
     assert np.array_equal(np.flatnonzero(flags[2]), np.arange(100, 110))
     assert not flags[[0, 1, 3]].any() and not any(whole)
 
 
-def test_whole_chirp_by_median_gap():
+def test_whole_chirp_by_rise_over_level():
     mags = np.full((4, 128), 300)
-    codes = [int(level_code(300))] * 4
-    for gap, zeroed in ((11, False), (12, True)):
-        medians = list(codes)
-        medians[1] += gap
-        _, whole = chirp_flags(mags, medians, ON_CTRL)
-        assert whole == [False, zeroed, False, False], gap
+    code = int(level_code(300))
+    codes = [code] * 4
+    # no running level after a reset: a louder RX alone is not zeroed
+    medians = [code, code + 20, code, code]
+    _, whole = chirp_flags(mags, medians, codes, ON_CTRL)
+    assert whole == [False] * 4
+    for rise, zeroed in ((11, False), (12, True)):
+        levels = [4 * code] * 4
+        levels[3] -= 1
+        medians = [code, code + rise, code, code]
+        _, whole = chirp_flags(mags, medians, codes, ON_CTRL, levels)
+        assert whole == [False, zeroed, False, False], rise
+    _, whole = chirp_flags(mags, medians, codes, OFF_CTRL, levels)
+    assert whole == [False] * 4
+
+
+def test_next_levels():
+    levels = [None, 40, 40, 40]
+    quartiles = [10, 13, 8, 20]
+    # set at 4 Q, a quarter of the way toward 4 Q rounded toward minus infinity
+    assert next_levels(levels, quartiles, [False] * 4) == [40, 43, 38, 50]
+    assert next_levels([None, 41, 41, 41], [10, 10, 11, 9], [False] * 4) == [40, 40, 41, 39]
+    # a zeroed RX rises by one while below 4 Q and holds otherwise
+    assert next_levels([None, 40, 40, 40], [10, 11, 10, 9], [False, True, True, True]) == \
+        [40, 41, 40, 40]
+
+
+def token_items(frames, n_s):
+    """ingest -> itfm items of frames given as (chirps, RX, N_s) int parts, tag 0, one TX."""
+    items = []
+    for re, im in frames:
+        for c in range(len(re)):
+            for index in range(n_s):
+                word = 0
+                for rx in range(NUM_RX):
+                    lane = (int(im[c, rx, index]) & 0xFFFF) << 16 | (int(re[c, rx, index]) & 0xFFFF)
+                    word |= lane << (32 * rx)
+                items.append({"kind": TOK_DATA, "tag": 0, "loop": c, "tx": 0, "index": index,
+                              "data": word})
+            items.append({"kind": TOK_CHIRP_END, "tag": 0, "loop": c, "tx": 0, "index": 0,
+                          "zero": 0, "rx_sat": 0})
+        items.append({"kind": TOK_FRAME_END, "tag": 0, "loop": 0, "tx": 0, "index": 0})
+    return items
+
+
+def noise_parts(rng, chirps, n_s, sigma):
+    shape = (chirps, NUM_RX, n_s)
+    return (np.round(rng.normal(0, sigma, shape)).astype(np.int64),
+            np.round(rng.normal(0, sigma, shape)).astype(np.int64))
+
+
+def test_burst_from_first_chirp_zeroed_after_a_quiet_frame():
+    """A burst over 62 % of every chirp from a frame's first chirp is zeroed against the frame before.
+
+    The token model carries the running levels over FRAME_END and agrees with
+    the frame model given the levels of the frame before.
+    """
+    rng = np.random.default_rng(61)
+    n_s, chirps = 128, 8
+    quiet = noise_parts(rng, chirps, n_s, 100.0)
+    loud_re, loud_im = noise_parts(rng, chirps, n_s, 100.0)
+    loud_re[..., :80] += 14000
+    levels = [None] * NUM_RX
+    quiet_out = mitigate_frame(*quiet, RESET_CTRL, levels=levels)
+    assert quiet_out[2] == 0
+    out_re, out_im, count = mitigate_frame(loud_re, loud_im, RESET_CTRL, levels=levels)
+    assert count == chirps * NUM_RX
+    assert not out_re.any() and not out_im.any()
+
+    # The same frame right after a reset: its first chirp sets the level from a
+    # quartile under the burst, so only that chirp keeps the samples past the burst.
+    out_re, _, count = mitigate_frame(loud_re, loud_im, RESET_CTRL)
+    assert out_re[0, :, 90:].any(axis=-1).all()
+    assert not out_re[1:].any()
+
+    model = ItfmModel({0: n_s}, {0: 1}, {0: 32767}, {0: RESET_CTRL})
+    out = model.run(token_items([quiet, (loud_re, loud_im)], n_s))
+    ends = [token for token in out if token[0] == TOK_FRAME_END]
+    assert [token[7] for token in ends] == [0, chirps * NUM_RX]
+    data = [token[7] for token in out if token[0] == TOK_DATA]
+    assert not any(data[chirps * NUM_RX * n_s:])
+    assert model.levels == levels
+
+    # a reset clears the levels, so the loud frame alone is not zeroed whole
+    model.reset()
+    assert model.levels == [None] * NUM_RX
+    out = model.run(token_items([(loud_re, loud_im)], n_s))
+    assert [token[7] for token in out if token[0] == TOK_FRAME_END] == [count]
+
+
+def test_burst_over_45_percent_of_every_chirp():
+    """A 20 dB burst over 45 % of every chirp on all RX is flagged, and no RX is zeroed whole."""
+    rng = np.random.default_rng(62)
+    n_s, chirps, length, sigma = 512, 32, 230, 100.0
+    re, im = noise_parts(rng, chirps, n_s, sigma)
+    n = np.arange(length)
+    starts = rng.integers(0, n_s - length, chirps)
+    for c, start in enumerate(starts):
+        sweep = 10 * sigma * math.sqrt(2) * np.exp(1j * (0.02 * np.pi * (n - length / 2) ** 2
+                                                         + rng.uniform(0, 2 * np.pi)))
+        re[c, :, start:start + length] += np.round(sweep.real).astype(np.int64)
+        im[c, :, start:start + length] += np.round(sweep.imag).astype(np.int64)
+    out_re, out_im, count = mitigate_frame(re, im, RESET_CTRL)
+    assert count >= chirps * NUM_RX
+    zeroed = 0
+    for c, start in enumerate(starts):
+        burst = slice(start, start + length)
+        for rx in range(NUM_RX):
+            assert out_re[c, rx].any(), (c, rx)
+            hit = (out_re[c, rx, burst] == 0) & (out_im[c, rx, burst] == 0)
+            assert hit.any(), (c, rx)
+            zeroed += int(hit.sum())
+    share = zeroed / (chirps * NUM_RX * length)
+    print(f"burst samples zeroed: {share:.3f}")
+    assert share > 0.9
