@@ -54,6 +54,36 @@ def scene_frame(rng, n_chirps, n_s=512, burst_db=20.0, lengths=(16, 96), edge=ED
     return clean, interfered, bursts
 
 
+def long_burst_frame(rng, n_chirps, fraction, n_s=512, burst_db=20.0, edge=EDGE, n_rx=4):
+    """Noise chirps, clean and with one burst over `fraction` of every chirp.
+
+    The scene is complex Gaussian noise, so its magnitude is Rayleigh. Each
+    chirp gets one sweep burst_db over the scene power, on every RX at the
+    same place, with raised-cosine edges of `edge` samples. Returns (clean,
+    interfered, [(start, length)]).
+    """
+    clean = (rng.normal(0, NOISE_SIGMA, (n_chirps, n_rx, n_s)) +
+             1j * rng.normal(0, NOISE_SIGMA, (n_chirps, n_rx, n_s)))
+    amplitude = np.sqrt(2 * NOISE_SIGMA ** 2 * 10 ** (burst_db / 10))
+    length = int(round(fraction * n_s))
+    interfered = clean.copy()
+    bursts = []
+    if length == 0:
+        return clean, interfered, bursts
+    ramp = np.sin(np.pi / 2 * np.arange(1, edge + 1) / (edge + 1)) ** 2
+    envelope = np.ones(length)
+    envelope[:edge] = ramp
+    envelope[-edge:] = ramp[::-1]
+    n = np.arange(length) - length / 2
+    for c in range(n_chirps):
+        start = int(rng.integers(0, n_s - length + 1))
+        for rx in range(n_rx):
+            interfered[c, rx, start:start + length] += amplitude * envelope * np.exp(
+                1j * (np.pi * n * n / length + rng.uniform(0, 2 * np.pi)))
+        bursts.append((start, length))
+    return clean, interfered, bursts
+
+
 def target_bins():
     return [b for b, _ in TARGETS]
 

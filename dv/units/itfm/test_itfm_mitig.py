@@ -13,7 +13,7 @@ from dv.units.itfm.itfm_model import (NUM_RX, ON_CTRL, TOK_CHIRP_END, TOK_DATA,
                                       TOK_FRAME_END, TOK_MISSING, ItfmCtrl, ItfmModel)
 from dv.scene.scene import quantize as quantize_scene
 from dv.scene.scene import road_scene
-from dv.units.itfm.itfm_scene import pack_beats, quantize, scene_frame
+from dv.units.itfm.itfm_scene import EDGE, long_burst_frame, pack_beats, quantize, scene_frame
 from dv.units.itfm.test_itfm import NUM_CTX, ItfmBench
 
 NOISE = 300
@@ -24,6 +24,7 @@ class MitigBench(ItfmBench):
         super().__init__(dut, seed)
         self.ctrl = [ItfmCtrl() for _ in range(NUM_CTX)]
         self.np_rng = np.random.default_rng(seed)
+        self.reference = None
 
     async def start(self):
         await super().start()
@@ -42,7 +43,14 @@ class MitigBench(ItfmBench):
         dut.i_ctx_whole.value = sum(c.whole << (4 * t) for t, c in enumerate(ctrl))
 
     def model(self):
-        return ItfmModel(self.samples, self.ntx, self.weight, self.ctrl)
+        # one model for the whole test, so its running levels follow the RTL across runs
+        if self.reference is None:
+            self.reference = ItfmModel(self.samples, self.ntx, self.weight, self.ctrl)
+        return self.reference
+
+    def soft_reset_model(self):
+        if self.reference is not None:
+            self.reference.reset()
 
     def chirp_data(self, ns, bursts):
         """Noise on every RX plus bursts (rx, start, length, amplitude)."""
@@ -188,7 +196,8 @@ async def test_whole_chirp_all_rx(dut):
             return [(rx, 0, ns, 10 * NOISE) for rx in range(NUM_RX)]
         return []
 
-    # the next frame is loud from its first chirp, which only a cleared level lets pass
+    # the next frame is loud from its first chirp and is judged against the level
+    # carried over the frame end
     def loud(_chirp):
         return [(rx, 0, ns, 10 * NOISE) for rx in range(NUM_RX)]
 
@@ -197,12 +206,15 @@ async def test_whole_chirp_all_rx(dut):
     expected = bench.model().run(items)
     await bench.run(items, expected, 1.0, 0.9)
 
-    # independent of the model: every RX of chirp 3 is zero, and nothing of the loud frame
-    burst = [e for e in expected if e[0] == TOK_DATA and e[2] == 3]
-    assert len(burst) == NUM_RX * ns
+    # independent of the model: every RX of chirp 3 and of the loud frame is zero
+    frame_end = next(i for i, e in enumerate(expected) if e[0] == TOK_FRAME_END)
+    burst = [e for e in expected[:frame_end] if e[0] == TOK_DATA and e[2] == 3]
+    loud_out = [e for e in expected[frame_end:] if e[0] == TOK_DATA]
+    assert len(burst) == NUM_RX * ns and len(loud_out) == 3 * NUM_RX * ns
     assert all(e[7] == 0 for e in burst), "whole-chirp burst on all RX not zeroed"
+    assert all(e[7] == 0 for e in loud_out), "loud frame after a frame end not zeroed"
     counts = [count for _, count in frame_end_counts(expected)]
-    assert counts == [4, 0], f"burst counts {counts}"
+    assert counts == [4, 3 * NUM_RX], f"burst counts {counts}"
 
 
 @cocotb.test()
@@ -298,6 +310,7 @@ async def test_soft_reset(dut):
     for _ in range(3):
         await FallingEdge(dut.i_clk)
     dut.i_soft_reset.value = 0
+    bench.soft_reset_model()
     await FallingEdge(dut.i_clk)
     assert not int(dut.o_smp_valid.value), "output valid after soft reset"
     items = bench.frame_items(3, 4, plan, p_missing=0.1, p_zero=0.1)
@@ -334,6 +347,7 @@ async def test_soft_reset_ready(dut):
         assert int(dut.o_beat_ready.value) == 0, "ready high during a soft reset"
     bench.drive(None)
     dut.i_soft_reset.value = 0
+    bench.soft_reset_model()
     await ReadOnly()
     assert int(dut.o_beat_ready.value) == 0, "ready high in the first cycle after a soft reset"
     await FallingEdge(dut.i_clk)
@@ -394,6 +408,7 @@ async def test_first_samples(dut):
     dut.i_soft_reset.value = 1
     await FallingEdge(dut.i_clk)
     dut.i_soft_reset.value = 0
+    bench.soft_reset_model()
     await FallingEdge(dut.i_clk)
     items = chirp_items(1, 0, 0, *burst_chirp(rng, ns, 1)) + [dict(kind=TOK_FRAME_END, tag=1,
                                                                    drop=0)]
@@ -426,6 +441,81 @@ async def test_road_chirps(dut):
                 for i in range(n_s)]
         assert first == want, "road samples changed"
         await bench.run(items, expected, 0.9, 0.9)
+
+
+@cocotb.test()
+async def test_long_bursts(dut):
+    """Bursts on all RX over 60 % of every chirp from a frame's first chirp, then over 45 %."""
+    bench = MitigBench(dut, 67)
+    await bench.start()
+    ns = 256
+    bench.set_ctx(0, ns, 1, 0x8000)
+    bench.set_mitig(0, ON_CTRL)
+    plan = ((4, 0.0), (4, 0.6), (5, 0.45))
+    frames = [long_burst_frame(bench.np_rng, chirps, fraction, ns) for chirps, fraction in plan]
+    items = []
+    for _, hit, _ in frames:
+        re, im = quantize(hit)
+        for c in range(re.shape[0]):
+            items += chirp_items(0, c, 0, re[c], im[c])
+        items.append(dict(kind=TOK_FRAME_END, tag=0, drop=0))
+    expected = bench.model().run(items)
+
+    # independent of the model, from the scene and the section 7.5 rules
+    data = [e for e in expected if e[0] == TOK_DATA]
+    counts = [count for _, count in frame_end_counts(expected)]
+    outputs = []
+    for chirps, _ in plan:
+        block, data = data[:chirps * NUM_RX * ns], data[chirps * NUM_RX * ns:]
+        samples = np.array([e[7] for e in block], dtype=np.int64).reshape(chirps, NUM_RX, ns)
+        outputs.append(samples)
+    quiet_re, quiet_im = quantize(frames[0][1])
+    packed = (quiet_im & 0xFFFF) << 16 | (quiet_re & 0xFFFF)
+    assert counts[0] == 0 and np.array_equal(outputs[0], packed), "clean frame changed"
+    # past the end of the clean frame the carried level zeroes every RX of every chirp
+    assert counts[1] == 4 * NUM_RX and not outputs[1].any(), "60 % bursts passed"
+    # the 45 % bursts are flagged, and the chirp away from them is kept
+    re, im = quantize(frames[2][1])
+    packed = (im & 0xFFFF) << 16 | (re & 0xFFFF)
+    for c, (start, length) in enumerate(frames[2][2]):
+        body = slice(start + EDGE, start + length - EDGE)
+        assert not outputs[2][c][:, body].any(), f"45 % burst of chirp {c} passed"
+        keep = np.ones(ns, dtype=bool)
+        keep[max(0, start - 16):start + length + 16] = False
+        assert np.array_equal(outputs[2][c][:, keep], packed[c][:, keep]), f"chirp {c} damaged"
+    assert counts[2] >= 5 * NUM_RX
+    await bench.run(items, expected, 1.0, 0.8)
+
+
+@cocotb.test()
+async def test_level_jump(dut):
+    """A lasting rise of the noise by 30 times is zeroed at first and taken up later."""
+    bench = MitigBench(dut, 71)
+    await bench.start()
+    ns = 128
+    bench.set_ctx(1, ns, 1, 0x8000)
+    bench.set_mitig(1, ON_CTRL)
+    rng = bench.np_rng
+    items = []
+    for chirps, sigma in ((4, NOISE / 30), (60, NOISE)):
+        for c in range(chirps):
+            x = rng.normal(0, sigma, (NUM_RX, ns)) + 1j * rng.normal(0, sigma, (NUM_RX, ns))
+            items += chirp_items(1, c, 0, *quantize(x))
+        items.append(dict(kind=TOK_FRAME_END, tag=1, drop=0))
+    expected = bench.model().run(items)
+
+    # independent of the model: the loud frame starts zeroed whole and ends untouched
+    loud = [e for e in expected[expected.index(next(e for e in expected
+                                                    if e[0] == TOK_FRAME_END)):]
+            if e[0] == TOK_DATA]
+    samples = np.array([e[7] for e in loud], dtype=np.int64).reshape(60, NUM_RX, ns)
+    zeroed = ~samples.any(axis=-1)
+    assert zeroed[0].all(), "the jump passed in its first chirp"
+    assert not zeroed[50:].any(), "the jump was not taken up"
+    assert 0 < zeroed.sum() < 50 * NUM_RX
+    counts = [count for _, count in frame_end_counts(expected)]
+    assert counts == [0, int(zeroed.sum())], f"burst counts {counts}"
+    await bench.run(items, expected, 1.0, 1.0)
 
 
 # =============================================================================

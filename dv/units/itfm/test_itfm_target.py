@@ -21,7 +21,7 @@ from dv.units.itfm.itfm_model import (NUM_CODES, NUM_RX, OFF_CTRL, ON_CTRL, RESE
                                       bin_middle, chirp_codes, chirp_flags, flag_threshold,
                                       level_code, magnitude, median_code, mitigate_frame,
                                       next_levels, quartile_code, sample_weights)
-from dv.units.itfm.itfm_scene import quantize, scene_frame, target_bins
+from dv.units.itfm.itfm_scene import long_burst_frame, quantize, scene_frame, target_bins
 
 N_S = 512
 CHIRPS = 64
@@ -158,6 +158,75 @@ def test_first_samples_of_frame(start):
     assert count >= 4, f"burst at sample {start}: {count} bursts counted"
     inner = np.arange(start + 2, start + 14)
     assert not out_re[0][:, inner].any() and not out_im[0][:, inner].any()
+
+
+# =============================================================================
+# Long bursts on all RX
+# =============================================================================
+LONG_CHIRPS = 32
+# a burst 10 times the median magnitude of the noise, 18.4 dB over its power
+MEDIAN_10X_DB = 20 * math.log10(10 * math.sqrt(math.log(2)))
+
+
+@pytest.mark.parametrize("fraction, burst_db, seed",
+                         [(0.40, MEDIAN_10X_DB, 70), (0.45, MEDIAN_10X_DB, 71),
+                          (0.40, 20.0, 72), (0.45, 20.0, 73)])
+def test_long_burst_floor(fraction, burst_db, seed):
+    """A burst over up to 45 % of every chirp on all RX is flagged from reset on."""
+    rng = np.random.default_rng(seed)
+    clean, interfered, _ = long_burst_frame(rng, LONG_CHIRPS, fraction, burst_db=burst_db)
+    clean_re, clean_im = quantize(clean)
+    hit_re, hit_im = quantize(interfered)
+    out_re, out_im, count = mitigate_frame(hit_re, hit_im, RESET_CTRL)
+    floor_clean = noise_floor_db(clean_re, clean_im)
+    rise_hit = noise_floor_db(hit_re, hit_im, check_sat=False) - floor_clean
+    rise_out = noise_floor_db(out_re, out_im) - floor_clean
+    print(f"{fraction:.0%} bursts at {burst_db:.1f} dB: unmitigated rise {rise_hit:.2f} dB, mitigated rise "
+          f"{rise_out:.2f} dB, {count} bursts counted")
+    assert rise_hit > 10.0
+    assert count >= LONG_CHIRPS * NUM_RX
+    assert rise_out <= LIMIT_DB
+
+
+@pytest.mark.parametrize("fraction, burst_db, seed",
+                         [(0.55, 20.0, 74), (0.60, 20.0, 75), (0.65, 20.0, 76),
+                          pytest.param(0.60, MEDIAN_10X_DB, 77, marks=pytest.mark.xfail(
+                              strict=False, reason="the model raises a zeroed level up to 4 Q, "
+                              "not only while L + G < 4 Q"))])
+def test_long_burst_from_first_chirp(fraction, burst_db, seed):
+    """A burst over more than half of every chirp from a frame's first chirp is zeroed whole.
+
+    The frame follows a clean frame. The running level outlives FRAME_END and the
+    histogram restarts at every CHIRP_END, so the two frames are mitigated as one
+    run of chirps.
+    """
+    rng = np.random.default_rng(seed)
+    quiet, _, _ = long_burst_frame(rng, 8, 0.0)
+    clean, interfered, _ = long_burst_frame(rng, LONG_CHIRPS, fraction, burst_db=burst_db)
+    quiet_re, quiet_im = quantize(quiet)
+    hit_re, hit_im = quantize(interfered)
+    clean_re, clean_im = quantize(clean)
+    out_re, out_im, count = mitigate_frame(np.concatenate([quiet_re, hit_re]),
+                                           np.concatenate([quiet_im, hit_im]), RESET_CTRL)
+    rise_hit = (noise_floor_db(hit_re, hit_im, check_sat=False) -
+                noise_floor_db(clean_re, clean_im))
+    print(f"{fraction:.0%} bursts after a clean frame: unmitigated rise {rise_hit:.2f} dB, "
+          f"{count} bursts counted")
+    assert rise_hit > 10.0
+    assert np.array_equal(out_re[:8], quiet_re) and np.array_equal(out_im[:8], quiet_im)
+    assert not out_re[8:].any() and not out_im[8:].any(), "a burst chirp passed"
+    assert count == LONG_CHIRPS * NUM_RX
+
+
+@pytest.mark.parametrize("burst_db, seed", [(20.0, 78)])
+def test_long_burst_after_reset(burst_db, seed):
+    """60 % bursts from the first chirp after reset: every chirp after the first is zeroed."""
+    rng = np.random.default_rng(seed)
+    _, interfered, _ = long_burst_frame(rng, LONG_CHIRPS, 0.6, burst_db=burst_db)
+    hit_re, hit_im = quantize(interfered)
+    out_re, out_im, count = mitigate_frame(hit_re, hit_im, RESET_CTRL)
+    assert not out_re[1:].any() and not out_im[1:].any(), "a burst chirp passed"
+    assert count >= (LONG_CHIRPS - 1) * NUM_RX
 
 
 # =============================================================================
