@@ -123,8 +123,8 @@ that is, when its median is more than 2^(G/4) times its running level. The
 rule catches a burst over more than half of a chirp on any number of RX,
 which hides the burst from the flag. A burst that no rule finds is one in
 the first counted chirp after a reset, where no running level is set, and
-one over more than about 70 % of every chirp on all four RX from that first
-chirp on, which sets the running level. An RX driven into the ADC rails is
+one over more than about 65 % of every chirp on all four RX from that first
+chirp on, which sets the running level from its quartile. An RX driven into the ADC rails is
 weighted by the clipping rule of section 7.2 instead.
 
 Zeroing and taper
