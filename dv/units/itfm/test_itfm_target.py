@@ -229,6 +229,19 @@ def test_long_burst_after_reset(burst_db, seed):
     assert count >= (LONG_CHIRPS - 1) * NUM_RX
 
 
+@pytest.mark.parametrize("offset", [200, 2000])
+def test_dc_offset_rx_kept(offset):
+    """An RX with a DC offset far above the noise of the others is neither flagged nor zeroed."""
+    rng = np.random.default_rng(80)
+    re = np.round(rng.normal(0, 21.0, (64, NUM_RX, N_S))).astype(np.int64)
+    im = np.round(rng.normal(0, 21.0, (64, NUM_RX, N_S))).astype(np.int64)
+    re[:, 2] += offset
+    im[:, 2] += offset
+    out_re, out_im, count = mitigate_frame(re, im, RESET_CTRL)
+    assert count == 0
+    assert np.array_equal(out_re, re) and np.array_equal(out_im, im)
+
+
 # =============================================================================
 # Noise-only false alarms
 # =============================================================================
