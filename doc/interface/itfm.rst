@@ -124,8 +124,8 @@ rule catches a burst over more than half of a chirp on any number of RX,
 which hides the burst from the flag. A burst that no rule finds is one in
 the first counted chirp after a reset, where no running level is set, and
 one over more than about 65 % of every chirp on all four RX from that first
-chirp on, which sets the running level from its quartile. An RX driven into the ADC rails is
-weighted by the clipping rule of section 7.2 instead.
+chirp on, which sets the running level from its quartile. An RX driven
+into the ADC rails is weighted by the clipping rule of section 7.2 instead.
 
 Zeroing and taper
 ~~~~~~~~~~~~~~~~~
@@ -191,13 +191,13 @@ noise of 3 LSB RMS or more is flagged in fewer than 1 % of full-size frames
 (N_s = 512, 768 chirps, 1,572,864 samples), and the beat signal of the road
 scenes of the scene generator is never flagged. A burst 20 dB over a
 noise-like scene stands about 19 times over the scene's first quartile and
-still about 13 times over the quartile of a chirp that it covers by 45 %. Below
-about 3 LSB RMS the quartile falls into the wide codes 0 to 6, and noise is
-flagged. A rise of 11 quarter-octaves (a factor of 6.7) is above the largest
-rise of a road-scene median over its running level (7 quarter-octaves) and
-below the rise of the median under a 20 dB burst over more than half of a
-chirp (15 to 17 quarter-octaves). The table lists the fields. Every value is
-legal.
+still about 13 times over the quartile of a chirp that it covers by 45 %.
+Below about 3 LSB RMS the quartile falls into the wide codes 0 to 6, and
+noise is flagged. A rise of 11 quarter-octaves (a factor of 6.7) is above
+the largest rise of a road-scene median over its running level
+(7 quarter-octaves) and below the rise of the median under a 20 dB burst
+over more than half of a chirp (15 to 17 quarter-octaves). The table lists
+the fields. Every value is legal.
 
 ==================  ======  =====  =====================================================
 Field               Bits    Reset  Meaning
