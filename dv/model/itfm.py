@@ -101,8 +101,8 @@ class Mitigation:
         for rx, q in enumerate(self.quartiles):
             level = self.levels[rx]
             if whole[rx]:
-                # a zeroed RX creeps up by a quarter code at most
-                if level < 4 * q:
+                # a zeroed RX creeps up by a quarter code while G under 4 Q
+                if level + self.whole < 4 * q:
                     self.levels[rx] = level + 1
             elif level is None:
                 self.levels[rx] = 4 * q

@@ -116,13 +116,13 @@ def chirp_flags(mags, medians, quartiles, ctrl, levels=None):
     return flags, whole
 
 
-def next_levels(levels, quartiles, whole):
-    """Running levels after a chirp that ingest did not zero."""
+def next_levels(levels, quartiles, whole, gap):
+    """Running levels after a chirp that ingest did not zero; gap is ITFM_CTRL.WHOLE."""
     out = list(levels)
     for rx, q in enumerate(quartiles):
         level = levels[rx]
         if whole[rx]:
-            if level < 4 * q:
+            if level + gap < 4 * q:
                 out[rx] = level + 1
         elif level is None:
             out[rx] = 4 * q
@@ -250,7 +250,7 @@ class ItfmModel:
                               dtype=np.int64)
             flags, whole = chirp_flags(magnitude(re_all, im_all), medians, quartiles, ctrl,
                                        self.levels)
-            self.levels = next_levels(self.levels, quartiles, whole)
+            self.levels = next_levels(self.levels, quartiles, whole, ctrl.whole)
         self.level_log.append(list(self.levels))
         for rx in range(NUM_RX):
             if zero:
@@ -314,7 +314,7 @@ def mitigate_frame(re, im, ctrl, n_samples=None, levels=None):
     for c in range(n_chirps):
         medians, quartiles = chirp_codes(codes[c])
         flags, whole = chirp_flags(mags[c], medians, quartiles, ctrl, levels)
-        levels[:] = next_levels(levels, quartiles, whole)
+        levels[:] = next_levels(levels, quartiles, whole, ctrl.whole)
         for rx in range(n_rx):
             out_re[c, rx, :ns], out_im[c, rx, :ns], bursts = taper_rx(
                 re[c, rx, :ns], im[c, rx, :ns], flags[rx], ctrl.dilate, whole[rx])

@@ -190,9 +190,7 @@ def test_long_burst_floor(fraction, burst_db, seed):
 
 @pytest.mark.parametrize("fraction, burst_db, seed",
                          [(0.55, 20.0, 74), (0.60, 20.0, 75), (0.65, 20.0, 76),
-                          pytest.param(0.60, MEDIAN_10X_DB, 77, marks=pytest.mark.xfail(
-                              strict=False, reason="the model raises a zeroed level up to 4 Q, "
-                              "not only while L + G < 4 Q"))])
+                          (0.60, MEDIAN_10X_DB, 77)])
 def test_long_burst_from_first_chirp(fraction, burst_db, seed):
     """A burst over more than half of every chirp from a frame's first chirp is zeroed whole.
 
@@ -266,7 +264,7 @@ def noise_frame_flagged(rng, sigma, ctrl):
         flags, whole = chirp_flags(mags[c], medians, quartiles, ctrl, levels)
         if flags.any() or any(whole):
             return True
-        levels = next_levels(levels, quartiles, whole)
+        levels = next_levels(levels, quartiles, whole, ctrl.whole)
     return False
 
 
@@ -405,11 +403,15 @@ def test_next_levels():
     levels = [None, 40, 40, 40]
     quartiles = [10, 13, 8, 20]
     # set at 4 Q, a quarter of the way toward 4 Q rounded toward minus infinity
-    assert next_levels(levels, quartiles, [False] * 4) == [40, 43, 38, 50]
-    assert next_levels([None, 41, 41, 41], [10, 10, 11, 9], [False] * 4) == [40, 40, 41, 39]
-    # a zeroed RX rises by one while below 4 Q and holds otherwise
-    assert next_levels([None, 40, 40, 40], [10, 11, 10, 9], [False, True, True, True]) == \
+    assert next_levels(levels, quartiles, [False] * 4, 11) == [40, 43, 38, 50]
+    assert next_levels([None, 41, 41, 41], [10, 10, 11, 9], [False] * 4, 11) == [40, 40, 41, 39]
+    # a zeroed RX rises by one while G under 4 Q and holds otherwise
+    assert next_levels([None, 40, 40, 40], [10, 11, 10, 9], [False, True, True, True], 11) == \
+        [40, 40, 40, 40]
+    assert next_levels([None, 40, 40, 40], [10, 13, 12, 9], [False, True, True, True], 11) == \
         [40, 41, 40, 40]
+    assert next_levels([None, 40, 40, 40], [10, 13, 12, 9], [False, True, True, True], 0) == \
+        [40, 41, 41, 40]
 
 
 def token_items(frames, n_s):
