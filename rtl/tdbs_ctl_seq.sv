@@ -124,18 +124,6 @@ module tdbs_ctl_seq
   // Health word bits of the CAN freshness
   localparam int HEALTH_SPEED_FRESH = 2;
   localparam int HEALTH_YAW_FRESH = 3;
-  // A flush is held at least this long before the idle flags are trusted
-  localparam logic [1:0] FLUSH_MIN = 2'd2;
-
-  typedef enum logic [2:0] {
-    PROC_IDLE,
-    PROC_P1,
-    PROC_EGO,
-    PROC_P2,
-    PROC_FLUSH1,
-    PROC_FLUSH2
-  } proc_state_e;
-
   // ===========================================================================
   // Configuration check
   // ===========================================================================
@@ -184,11 +172,11 @@ module tdbs_ctl_seq
   logic         [   NUM_CTX-1:0] p1_started_nxt;
   logic         [   NUM_CTX-1:0] proc_done_r;
   logic         [   NUM_CTX-1:0] proc_done_nxt;
-  logic         [RING_IDX_W-1:0] desc_index_r     [NUM_CTX];
-  logic         [RING_IDX_W-1:0] desc_index_nxt   [NUM_CTX];
+  logic         [RING_IDX_W-1:0] desc_index_r    [NUM_CTX];
+  logic         [RING_IDX_W-1:0] desc_index_nxt  [NUM_CTX];
   // Acquisition watchdog, from the frame end to the last cube write response
-  logic         [      WD_W-1:0] acq_wd_r         [NUM_CTX];
-  logic         [      WD_W-1:0] acq_wd_nxt       [NUM_CTX];
+  logic         [      WD_W-1:0] acq_wd_r        [NUM_CTX];
+  logic         [      WD_W-1:0] acq_wd_nxt      [NUM_CTX];
   logic         [   NUM_CTX-1:0] acq_wd_on_r;
   logic         [   NUM_CTX-1:0] acq_wd_on_nxt;
 
@@ -231,171 +219,75 @@ module tdbs_ctl_seq
   logic         [     TAG_W-1:0] claim_tag_r;
   logic         [RING_IDX_W-1:0] claim_index_r;
 
-  // Processing order and stage machine
-  logic         [     TAG_W-1:0] order_r          [NUM_CTX];
-  logic         [     TAG_W-1:0] order_rd_r;
-  logic         [     TAG_W-1:0] order_wr_r;
-  logic         [       TAG_W:0] order_count_r;
-  logic                          order_push;
-  logic                          order_pop;
-  logic         [     TAG_W-1:0] head_tag;
-
-  proc_state_e                   proc_state_r;
-  proc_state_e                   proc_state_nxt;
-  logic         [     TAG_W-1:0] proc_tag_r;
-  logic         [     TAG_W-1:0] proc_tag_nxt;
-  logic         [      WD_W-1:0] watchdog_r;
-  logic         [      WD_W-1:0] watchdog_nxt;
-  logic         [           1:0] flush_count_r;
-  logic         [           1:0] flush_count_nxt;
-  logic                          p2_seen_r;
-  logic                          p2_seen_nxt;
-  logic                          grid_seen_r;
-  logic                          grid_seen_nxt;
-  logic                          out_seen_r;
-  logic                          out_seen_nxt;
-  logic                          grid_restart_r;
-  logic                          grid_restart_nxt;
-  logic                          p1_start_r;
-  logic                          ego_start_r;
-  logic                          p2_start_r;
-  logic         [    TIME_W-1:0] ego_time_r;
-  logic         [    TIME_W-1:0] ego_time_nxt;
-
   // ===========================================================================
   // Stage machine
   // ===========================================================================
+  logic         [     TAG_W-1:0] head_tag;
+  logic         [     TAG_W-1:0] proc_tag;
+  logic                          proc_busy;
   logic                          fsm_drop;
   drop_reason_e                  fsm_reason;
   logic         [           1:0] fsm_stage;
   logic                          fsm_finish;
   logic                          fsm_release;
   logic                          fsm_p1_start;
-  logic                          fsm_ego_start;
-  logic                          fsm_p2_start;
   logic                          fsm_ego_take;
-  logic                          wd_expired;
-  logic                          p2_hit;
-  logic                          grid_hit;
   logic                          out_hit;
+  logic                          grid_restart;
+  logic         [    TIME_W-1:0] ego_time;
 
-  assign head_tag = order_r[order_rd_r];
-
-  always_comb begin
-    proc_state_nxt  = proc_state_r;
-    proc_tag_nxt    = proc_tag_r;
-    watchdog_nxt    = (watchdog_r != '0) ? watchdog_r - 1'b1 : '0;
-    flush_count_nxt = '0;
-    p2_seen_nxt     = p2_seen_r;
-    grid_seen_nxt   = grid_seen_r;
-    out_seen_nxt    = out_seen_r;
-    ego_time_nxt    = ego_time_r;
-    fsm_drop        = 1'b0;
-    fsm_reason      = DROP_NONE;
-    fsm_stage       = STAGE_ACQ;
-    fsm_finish      = 1'b0;
-    fsm_release     = 1'b0;
-    fsm_p1_start    = 1'b0;
-    fsm_ego_start   = 1'b0;
-    fsm_p2_start    = 1'b0;
-    fsm_ego_take    = 1'b0;
-    wd_expired      = watchdog_r == '0;
-    p2_hit          = i_p2_done_valid && (i_p2_done_tag == proc_tag_r);
-    grid_hit        = i_grid_done_valid && (i_grid_done_tag == proc_tag_r);
-    out_hit         = i_out_done_valid && (i_out_done_tag == proc_tag_r);
-
-    unique case (proc_state_r)
-      PROC_IDLE: begin
-        if ((order_count_r != '0) && !i_soft_active && !rec_r[head_tag].dropped &&
-            cube_done_r[head_tag] && claim_done_r[head_tag]) begin
-          fsm_p1_start   = 1'b1;
-          proc_tag_nxt   = head_tag;
-          proc_state_nxt = PROC_P1;
-          watchdog_nxt   = ctx_r[head_tag].cfg.wdog_pass1;
-        end
-      end
-
-      PROC_P1: begin
-        if ((i_rd_done_valid && (i_rd_done_tag == proc_tag_r) && i_rd_done_err) ||
-            (i_p1_done_valid && (i_p1_done_tag == proc_tag_r) && i_p1_done_err)) begin
-          fsm_drop       = 1'b1;
-          fsm_reason     = DROP_AXI_ERROR;
-          proc_state_nxt = PROC_FLUSH1;
-        end else if (i_p1_done_valid && (i_p1_done_tag == proc_tag_r)) begin
-          fsm_ego_start  = 1'b1;
-          ego_time_nxt   = rec_r[proc_tag_r].t_last;
-          proc_state_nxt = PROC_EGO;
-          watchdog_nxt   = ctx_r[proc_tag_r].cfg.wdog_ego;
-        end else if (wd_expired) begin
-          fsm_drop       = 1'b1;
-          fsm_reason     = DROP_WATCHDOG;
-          fsm_stage      = STAGE_PASS1;
-          proc_state_nxt = PROC_FLUSH1;
-        end
-      end
-
-      PROC_EGO: begin
-        if (i_ego_valid && (i_ego.tag == proc_tag_r)) begin
-          fsm_ego_take   = 1'b1;
-          fsm_p2_start   = 1'b1;
-          p2_seen_nxt    = 1'b0;
-          grid_seen_nxt  = 1'b0;
-          out_seen_nxt   = 1'b0;
-          proc_state_nxt = PROC_P2;
-          watchdog_nxt   = ctx_r[proc_tag_r].cfg.wdog_pass2;
-        end else if (wd_expired) begin
-          fsm_drop       = 1'b1;
-          fsm_reason     = DROP_WATCHDOG;
-          fsm_stage      = STAGE_EGO;
-          proc_state_nxt = PROC_FLUSH1;
-        end
-      end
-
-      PROC_P2: begin
-        if (p2_hit) p2_seen_nxt = 1'b1;
-        if (grid_hit) grid_seen_nxt = 1'b1;
-        if (out_hit) out_seen_nxt = 1'b1;
-        if ((p2_hit && i_p2_done_err) || (out_hit && i_out_done_err)) begin
-          fsm_drop       = 1'b1;
-          fsm_reason     = DROP_AXI_ERROR;
-          proc_state_nxt = PROC_FLUSH2;
-        end else if (p2_seen_nxt && grid_seen_nxt && out_seen_nxt) begin
-          fsm_finish     = 1'b1;
-          proc_state_nxt = PROC_IDLE;
-        end else if (wd_expired) begin
-          fsm_drop       = 1'b1;
-          fsm_reason     = DROP_WATCHDOG;
-          fsm_stage      = STAGE_PASS2;
-          proc_state_nxt = PROC_FLUSH2;
-        end
-      end
-
-      PROC_FLUSH1: begin
-        flush_count_nxt = (flush_count_r == FLUSH_MIN) ? flush_count_r : flush_count_r + 1'b1;
-        if ((flush_count_r == FLUSH_MIN) && i_p1_idle && i_ego_idle) begin
-          fsm_finish     = 1'b1;
-          fsm_release    = 1'b1;
-          proc_state_nxt = PROC_IDLE;
-        end
-      end
-
-      PROC_FLUSH2: begin
-        flush_count_nxt = (flush_count_r == FLUSH_MIN) ? flush_count_r : flush_count_r + 1'b1;
-        if ((flush_count_r == FLUSH_MIN) && i_p2_idle && i_dma_idle) begin
-          fsm_finish     = 1'b1;
-          fsm_release    = 1'b1;
-          proc_state_nxt = PROC_IDLE;
-        end
-      end
-
-      default: proc_state_nxt = PROC_IDLE;
-    endcase
-
-    // A drop once pass 2 has begun leaves the grid half updated
-    grid_restart_nxt = (grid_restart_r && !p2_start_r) || (fsm_drop && (proc_state_r == PROC_P2));
-
-    if (i_soft_active) proc_state_nxt = PROC_IDLE;
-  end
+  tdbs_ctl_stage #(
+      .WD_W(WD_W)
+  ) u_stage (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_push           (i_frame_start && dec_ok_r),
+      .i_push_tag       (dec_tag_r),
+      .i_ctx            (ctx_r),
+      .i_rec            (rec_r),
+      .i_cube_done      (cube_done_r),
+      .i_claim_done     (claim_done_r),
+      .i_rd_done_valid  (i_rd_done_valid),
+      .i_rd_done_tag    (i_rd_done_tag),
+      .i_rd_done_err    (i_rd_done_err),
+      .i_p1_done_valid  (i_p1_done_valid),
+      .i_p1_done_tag    (i_p1_done_tag),
+      .i_p1_done_err    (i_p1_done_err),
+      .i_p1_idle        (i_p1_idle),
+      .i_ego_valid      (i_ego_valid),
+      .i_ego_tag        (i_ego.tag),
+      .i_ego_idle       (i_ego_idle),
+      .i_p2_done_valid  (i_p2_done_valid),
+      .i_p2_done_tag    (i_p2_done_tag),
+      .i_p2_done_err    (i_p2_done_err),
+      .i_grid_done_valid(i_grid_done_valid),
+      .i_grid_done_tag  (i_grid_done_tag),
+      .i_out_done_valid (i_out_done_valid),
+      .i_out_done_tag   (i_out_done_tag),
+      .i_out_done_err   (i_out_done_err),
+      .i_p2_idle        (i_p2_idle),
+      .i_dma_idle       (i_dma_idle),
+      .i_soft_active    (i_soft_active),
+      .i_soft_clear     (i_soft_clear),
+      .o_head_tag       (head_tag),
+      .o_proc_tag       (proc_tag),
+      .o_busy           (proc_busy),
+      .o_drop           (fsm_drop),
+      .o_reason         (fsm_reason),
+      .o_stage          (fsm_stage),
+      .o_finish         (fsm_finish),
+      .o_release        (fsm_release),
+      .o_p1_start       (fsm_p1_start),
+      .o_ego_take       (fsm_ego_take),
+      .o_out_hit        (out_hit),
+      .o_grid_restart   (grid_restart),
+      .o_p1_start_valid (o_p1_start_valid),
+      .o_p1_flush       (o_p1_flush),
+      .o_ego_start_valid(o_ego_start_valid),
+      .o_ego_time       (ego_time),
+      .o_p2_start_valid (o_p2_start_valid),
+      .o_p2_flush       (o_p2_flush)
+  );
 
   // ===========================================================================
   // Context events
@@ -444,7 +336,7 @@ module tdbs_ctl_seq
       overflow_hit = live && i_overflow_valid && (i_overflow_tag == TAG_W'(i)) && !cube_done_r[i];
       cube_hit = live && i_cube_done_valid && (i_cube_done_tag == TAG_W'(i)) && !cube_done_r[i];
       claim_hit = live && i_claim_done_valid && (i_claim_done_tag == TAG_W'(i)) && !claim_done_r[i];
-      proc_hit = live && (proc_tag_r == TAG_W'(i)) && (proc_state_r != PROC_IDLE);
+      proc_hit = live && (proc_tag == TAG_W'(i)) && proc_busy;
       reason = DROP_NONE;
       stage = STAGE_ACQ;
       acq_wd_nxt[i] = (acq_wd_r[i] != '0) ? acq_wd_r[i] - 1'b1 : '0;
@@ -516,7 +408,7 @@ module tdbs_ctl_seq
           rec_nxt[i].quality[Q_SPEED_RANGE] = !i_ego.in_range;
           rec_nxt[i].quality[Q_CAN_STALE] = !i_ego.health[HEALTH_SPEED_FRESH] ||
               !i_ego.health[HEALTH_YAW_FRESH];
-          rec_nxt[i].quality[Q_GRID_RESTART] = grid_restart_r;
+          rec_nxt[i].quality[Q_GRID_RESTART] = grid_restart;
         end
         if (out_hit) begin
           rec_nxt[i].list_count             = i_list_count;
@@ -686,109 +578,63 @@ module tdbs_ctl_seq
   end
 
   // ===========================================================================
-  // Processing order
-  // ===========================================================================
-  assign order_push = i_frame_start && dec_ok_r;
-  assign order_pop  = (order_count_r != '0) && (fsm_p1_start || rec_r[head_tag].dropped);
-
-  always_ff @(posedge i_clk) begin
-    if (order_push) order_r[order_wr_r] <= dec_tag_r;
-  end
-
-  // ===========================================================================
   // Registers
   // ===========================================================================
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int i = 0; i < NUM_CTX; i++) ctx_r[i].valid <= 1'b0;
-      acq_open_r     <= '0;
-      acq_wd_on_r    <= '0;
-      cube_done_r    <= '0;
-      claim_done_r   <= '0;
-      buf_held_r     <= '0;
-      p1_started_r   <= '0;
-      proc_done_r    <= '0;
-      cur_ok_r       <= 1'b1;
-      frame_count_r  <= '0;
-      drop_count_r   <= '0;
-      dec_cfg_ok_r   <= 1'b0;
-      dec_commit_r   <= 1'b0;
-      dec_ok_r       <= 1'b0;
-      dec_tag_r      <= '0;
-      dec_buf_r      <= 1'b0;
-      dec_reason_r   <= DROP_NONE;
-      dec_take_r     <= 1'b0;
-      dec_run_r      <= 1'b0;
-      acq_valid_r    <= 1'b0;
-      acq_tag_r      <= '0;
-      acq_drop_r     <= 1'b0;
-      claim_valid_r  <= 1'b0;
-      order_rd_r     <= '0;
-      order_wr_r     <= '0;
-      order_count_r  <= '0;
-      proc_state_r   <= PROC_IDLE;
-      proc_tag_r     <= '0;
-      watchdog_r     <= '0;
-      flush_count_r  <= '0;
-      p2_seen_r      <= 1'b0;
-      grid_seen_r    <= 1'b0;
-      out_seen_r     <= 1'b0;
-      grid_restart_r <= 1'b0;
-      p1_start_r     <= 1'b0;
-      ego_start_r    <= 1'b0;
-      p2_start_r     <= 1'b0;
+      acq_open_r    <= '0;
+      acq_wd_on_r   <= '0;
+      cube_done_r   <= '0;
+      claim_done_r  <= '0;
+      buf_held_r    <= '0;
+      p1_started_r  <= '0;
+      proc_done_r   <= '0;
+      cur_ok_r      <= 1'b1;
+      frame_count_r <= '0;
+      drop_count_r  <= '0;
+      dec_cfg_ok_r  <= 1'b0;
+      dec_commit_r  <= 1'b0;
+      dec_ok_r      <= 1'b0;
+      dec_tag_r     <= '0;
+      dec_buf_r     <= 1'b0;
+      dec_reason_r  <= DROP_NONE;
+      dec_take_r    <= 1'b0;
+      dec_run_r     <= 1'b0;
+      acq_valid_r   <= 1'b0;
+      acq_tag_r     <= '0;
+      acq_drop_r    <= 1'b0;
+      claim_valid_r <= 1'b0;
     end else begin
-      ctx_r          <= ctx_nxt;
-      acq_open_r     <= acq_open_nxt;
-      acq_wd_on_r    <= acq_wd_on_nxt;
-      cube_done_r    <= cube_done_nxt;
-      claim_done_r   <= claim_done_nxt;
-      buf_held_r     <= buf_held_nxt;
-      p1_started_r   <= p1_started_nxt;
-      proc_done_r    <= proc_done_nxt;
-      cur_ok_r       <= cur_ok_nxt;
-      frame_count_r  <= frame_count_nxt;
-      drop_count_r   <= drop_count_nxt;
-      dec_cfg_ok_r   <= dec_cfg_ok_nxt;
-      dec_commit_r   <= dec_commit_nxt;
-      dec_ok_r       <= dec_ok_nxt;
-      dec_tag_r      <= dec_tag_nxt;
-      dec_buf_r      <= dec_buf_nxt;
-      dec_reason_r   <= dec_reason_nxt;
-      dec_take_r     <= dec_take_nxt;
-      dec_run_r      <= dec_run_nxt;
-      acq_valid_r    <= acq_valid_nxt;
-      acq_tag_r      <= acq_tag_nxt;
-      acq_drop_r     <= acq_drop_nxt;
-      claim_valid_r  <= i_frame_start && dec_ok_r;
-      proc_state_r   <= proc_state_nxt;
-      proc_tag_r     <= proc_tag_nxt;
-      watchdog_r     <= watchdog_nxt;
-      flush_count_r  <= flush_count_nxt;
-      p2_seen_r      <= p2_seen_nxt;
-      grid_seen_r    <= grid_seen_nxt;
-      out_seen_r     <= out_seen_nxt;
-      grid_restart_r <= grid_restart_nxt;
-      p1_start_r     <= fsm_p1_start;
-      ego_start_r    <= fsm_ego_start;
-      p2_start_r     <= fsm_p2_start;
-
-      if (i_soft_clear) begin
-        order_rd_r    <= '0;
-        order_wr_r    <= '0;
-        order_count_r <= '0;
-      end else begin
-        if (order_push) order_wr_r <= order_wr_r + 1'b1;
-        if (order_pop) order_rd_r <= order_rd_r + 1'b1;
-        order_count_r <= order_count_r + (TAG_W + 1)'(order_push) - (TAG_W + 1)'(order_pop);
-      end
+      ctx_r         <= ctx_nxt;
+      acq_open_r    <= acq_open_nxt;
+      acq_wd_on_r   <= acq_wd_on_nxt;
+      cube_done_r   <= cube_done_nxt;
+      claim_done_r  <= claim_done_nxt;
+      buf_held_r    <= buf_held_nxt;
+      p1_started_r  <= p1_started_nxt;
+      proc_done_r   <= proc_done_nxt;
+      cur_ok_r      <= cur_ok_nxt;
+      frame_count_r <= frame_count_nxt;
+      drop_count_r  <= drop_count_nxt;
+      dec_cfg_ok_r  <= dec_cfg_ok_nxt;
+      dec_commit_r  <= dec_commit_nxt;
+      dec_ok_r      <= dec_ok_nxt;
+      dec_tag_r     <= dec_tag_nxt;
+      dec_buf_r     <= dec_buf_nxt;
+      dec_reason_r  <= dec_reason_nxt;
+      dec_take_r    <= dec_take_nxt;
+      dec_run_r     <= dec_run_nxt;
+      acq_valid_r   <= acq_valid_nxt;
+      acq_tag_r     <= acq_tag_nxt;
+      acq_drop_r    <= acq_drop_nxt;
+      claim_valid_r <= i_frame_start && dec_ok_r;
     end
   end
 
-  // Context payloads and the frame time need no reset: nothing reads them
-  // before their valid bit or start pulse
+  // Context payloads need no reset: nothing reads them before their valid bit
+  // or start pulse
   always_ff @(posedge i_clk) begin
-    ego_time_r <= ego_time_nxt;
     for (int i = 0; i < NUM_CTX; i++) begin
       desc_index_r[i] <= desc_index_nxt[i];
       acq_wd_r[i]     <= acq_wd_nxt[i];
@@ -840,31 +686,26 @@ module tdbs_ctl_seq
   always_ff @(posedge i_clk) begin
     time_prev_r <= i_time_ns;
   end
-  assign o_ctx             = ctx_r;
-  assign o_ctx_rec         = rec_r;
-  assign o_acq_drop        = acq_drop_r;
-  assign o_claim_valid     = claim_valid_r;
-  assign o_claim_tag       = claim_tag_r;
-  assign o_claim_index     = claim_index_r;
-  assign o_p1_start_valid  = p1_start_r;
-  assign o_p1_start_tag    = proc_tag_r;
-  assign o_p1_flush        = proc_state_r == PROC_FLUSH1;
-  assign o_ego_start_valid = ego_start_r;
-  assign o_ego_start_tag   = proc_tag_r;
-  assign o_ego_time        = ego_time_r;
-  assign o_p2_start_valid  = p2_start_r;
-  assign o_p2_start_tag    = proc_tag_r;
-  assign o_p2_flush        = proc_state_r == PROC_FLUSH2;
-  assign o_out_flush       = proc_state_r == PROC_FLUSH2;
-  assign o_grid_restart    = grid_restart_r;
-  assign o_frame_time      = ego_time_r;
-  assign o_frame_count     = frame_count_r;
-  assign o_drop_count      = drop_count_r;
-  assign o_processing      = proc_state_r != PROC_IDLE;
-  assign o_live_count      = live_count;
-  assign o_desc_error      = desc_error;
-  assign o_ring_err_valid  = ring_err;
-  assign o_ring_err_info   = ring_err_info;
+  assign o_ctx            = ctx_r;
+  assign o_ctx_rec        = rec_r;
+  assign o_acq_drop       = acq_drop_r;
+  assign o_claim_valid    = claim_valid_r;
+  assign o_claim_tag      = claim_tag_r;
+  assign o_claim_index    = claim_index_r;
+  assign o_p1_start_tag   = proc_tag;
+  assign o_ego_start_tag  = proc_tag;
+  assign o_ego_time       = ego_time;
+  assign o_p2_start_tag   = proc_tag;
+  assign o_out_flush      = o_p2_flush;
+  assign o_grid_restart   = grid_restart;
+  assign o_frame_time     = ego_time;
+  assign o_frame_count    = frame_count_r;
+  assign o_drop_count     = drop_count_r;
+  assign o_processing     = proc_busy;
+  assign o_live_count     = live_count;
+  assign o_desc_error     = desc_error;
+  assign o_ring_err_valid = ring_err;
+  assign o_ring_err_info  = ring_err_info;
 
   logic unused_seq;
   assign unused_seq = ^{i_p2_stat.tag, i_ego.vx, i_ego.vy, i_p2_stat.list_count, i_p2_stat.dbs_cells,
@@ -892,13 +733,6 @@ module tdbs_ctl_seq
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(holds_buf0));
   a_buffer_owner1 :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(holds_buf1));
-  a_order_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) order_count_r <= (TAG_W + 1)'(NUM_CTX));
-  a_proc_tag_live :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   proc_state_r != PROC_IDLE |-> ctx_r[proc_tag_r].valid || i_soft_active);
-  a_flush_exclusive :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_p1_flush && o_p2_flush));
   a_start_enabled_ok :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    o_start_ok |-> dec_reason_r == DROP_NONE && !dec_run_r);

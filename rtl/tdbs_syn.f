@@ -32,6 +32,8 @@ rtl/tdbs_ctl.sv
 rtl/tdbs_ctl_recq.sv
 rtl/tdbs_ctl_regs.sv
 rtl/tdbs_ctl_seq.sv
+rtl/tdbs_ctl_stage.sv
+rtl/tdbs_ctl_staged.sv
 rtl/tdbs_ctl_tbl.sv
 rtl/tdbs_cube.sv
 rtl/tdbs_cube_rd.sv

@@ -42,5 +42,7 @@ ctl.f
 ../../rtl/tdbs_ctl_regs.sv
 ../../rtl/tdbs_ctl_tbl.sv
 ../../rtl/tdbs_ctl_seq.sv
+../../rtl/tdbs_ctl_stage.sv
+../../rtl/tdbs_ctl_staged.sv
 ../../rtl/tdbs_ctl_recq.sv
 tdbs_ctl_fv.sv

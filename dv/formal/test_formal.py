@@ -65,6 +65,8 @@ CTL_SOURCES = [
     RTL / "tdbs_ctl_regs.sv",
     RTL / "tdbs_ctl_tbl.sv",
     RTL / "tdbs_ctl_seq.sv",
+    RTL / "tdbs_ctl_stage.sv",
+    RTL / "tdbs_ctl_staged.sv",
     RTL / "tdbs_ctl_recq.sv",
     HERE / "tdbs_ctl_fv.sv",
     HERE / "tdbs_ctl_fv_sva.sv",

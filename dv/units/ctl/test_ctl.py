@@ -920,7 +920,7 @@ async def test_ring_lockout(dut):
 def test_ctl():
     sources = [ROOT / "rtl" / "pkg" / "tdbs_pkg.sv"] + [
         ROOT / "rtl" / f"tdbs_ctl{suffix}.sv" for suffix in
-        ["_regs", "_tbl", "_seq", "_recq", ""]]
+        ["_regs", "_tbl", "_seq", "_stage", "_staged", "_recq", ""]]
     run("tdbs_ctl", sources=sources)
 
 
