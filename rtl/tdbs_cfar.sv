@@ -30,8 +30,6 @@ module tdbs_cfar
   localparam int unsigned NCI_W = 35;
   localparam int unsigned SQ_W = 32;
   localparam int unsigned EXP_W = 6;
-  localparam int unsigned WINDOW = 31;
-  localparam int unsigned RANK_W = 5;
   localparam int unsigned STREAM_W = 9;
   localparam int unsigned DEC_DEPTH = 16;
   localparam int unsigned DEC_CNT_W = $clog2(DEC_DEPTH + 1);
@@ -556,115 +554,35 @@ module tdbs_cfar
   // ===========================================================================
   // Ordered-statistic window
   // ===========================================================================
-  // Position 30 holds the newest bin d + g + 12, the cell under test sits at
-  // 18 - g. before_r[x][y] is set when the value at y sorts before the value
-  // at x, with ties going to the older (lower) position, so the ranks of the
-  // members are distinct.
-  logic [ LOG_W-1:0] win_level_r  [WINDOW];
-  logic [ LOG_W-1:0] win_ca_r     [WINDOW];
-  logic [WINDOW-1:0] before_r     [WINDOW];
-  logic [WINDOW-1:0] member;
-  logic [WINDOW-1:0] newer_le;
-  logic              win_valid_r;
-  logic              win_decide_r;
-  logic              win_last_r;
-  logic [ DOP_W-1:0] win_dop_r;
-  logic [ BIN_W-1:0] win_bin_r;
+  logic             os_valid;
+  logic             os_last;
+  logic [DOP_W-1:0] os_dop;
+  logic [BIN_W-1:0] os_bin;
+  logic [LOG_W-1:0] os_level;
+  logic [LOG_W-1:0] os_cell;
+  logic [LOG_W-1:0] os_ca;
 
-  always_comb begin
-    member = '0;
-    for (int pos = 0; pos < WINDOW; pos++) begin
-      if (pos >= 19) begin
-        member[pos] = 1'b1;
-      end
-      if (pos >= 6 - 2 * int'(guard_r) && pos <= 17 - 2 * int'(guard_r)) begin
-        member[pos] = 1'b1;
-      end
-    end
-    newer_le = '0;
-    for (int pos = 0; pos < WINDOW - 1; pos++) begin
-      newer_le[pos] = win_level_r[pos+1] <= avg_cell_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (avg_valid_r) begin
-      for (int x = 0; x < WINDOW - 1; x++) begin
-        win_level_r[x] <= win_level_r[x+1];
-        win_ca_r[x]    <= win_ca_r[x+1];
-        for (int y = 0; y < WINDOW - 1; y++) begin
-          before_r[x][y] <= before_r[x+1][y+1];
-        end
-        before_r[x][WINDOW-1] <= !newer_le[x];
-        before_r[WINDOW-1][x] <= newer_le[x];
-      end
-      before_r[WINDOW-1][WINDOW-1] <= 1'b0;
-      win_level_r[WINDOW-1]        <= avg_cell_r;
-      win_ca_r[WINDOW-1]           <= avg_ca_r;
-      win_decide_r                 <= avg_decide_r;
-      win_last_r                   <= avg_last_r;
-      win_dop_r                    <= avg_dop_r;
-      win_bin_r                    <= avg_bin_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || clear) begin
-      win_valid_r <= 1'b0;
-    end else begin
-      win_valid_r <= avg_valid_r;
-    end
-  end
-
-  // k-th smallest of the members
-  logic [RANK_W-1:0] rank      [WINDOW];
-  logic [ LOG_W-1:0] os_level;
-  logic [ LOG_W-1:0] cut_level;
-  logic [ LOG_W-1:0] cut_ca;
-
-  always_comb begin
-    os_level = '0;
-    for (int x = 0; x < WINDOW; x++) begin
-      rank[x] = '0;
-      for (int y = 0; y < WINDOW; y++) begin
-        if (y != x) begin
-          rank[x] = rank[x] + RANK_W'(before_r[x][y] && member[y]);
-        end
-      end
-      if (member[x] && rank[x] == RANK_W'(rank_k_r - 1'b1)) begin
-        os_level = os_level | win_level_r[x];
-      end
-    end
-    cut_level = win_level_r[5'd18-5'(guard_r)];
-    cut_ca    = win_ca_r[5'd18-5'(guard_r)];
-  end
-
-  logic             os_valid_r;
-  logic             os_last_r;
-  logic [DOP_W-1:0] os_dop_r;
-  logic [BIN_W-1:0] os_bin_r;
-  logic [LOG_W-1:0] os_level_r;
-  logic [LOG_W-1:0] os_cell_r;
-  logic [LOG_W-1:0] os_ca_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || clear) begin
-      os_valid_r <= 1'b0;
-    end else begin
-      os_valid_r <= win_valid_r && win_decide_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (win_valid_r) begin
-      os_last_r  <= win_last_r;
-      os_dop_r   <= win_dop_r;
-      os_bin_r   <= win_bin_r;
-      os_level_r <= os_level;
-      os_cell_r  <= cut_level;
-      os_ca_r    <= cut_ca;
-    end
-  end
+  tdbs_cfar_order u_order (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_clear (clear),
+      .i_guard (guard_r),
+      .i_rank_k(rank_k_r),
+      .i_valid (avg_valid_r),
+      .i_decide(avg_decide_r),
+      .i_last  (avg_last_r),
+      .i_dop   (avg_dop_r),
+      .i_bin   (avg_bin_r),
+      .i_cell  (avg_cell_r),
+      .i_ca    (avg_ca_r),
+      .o_valid (os_valid),
+      .o_last  (os_last),
+      .o_dop   (os_dop),
+      .o_bin   (os_bin),
+      .o_level (os_level),
+      .o_cell  (os_cell),
+      .o_ca    (os_ca)
+  );
 
   // ===========================================================================
   // Rule, cap and output
@@ -678,16 +596,16 @@ module tdbs_cfar
   logic             dec_room;
 
   always_comb begin
-    detect = {1'b0, os_cell_r} > {1'b0, os_level_r} + {1'b0, os_alpha_r} &&
-        {1'b0, os_cell_r} > {1'b0, os_ca_r} + {1'b0, ca_alpha_r};
-    push = os_valid_r;
+    detect = {1'b0, os_cell} > {1'b0, os_level} + {1'b0, os_alpha_r} &&
+        {1'b0, os_cell} > {1'b0, os_ca} + {1'b0, ca_alpha_r};
+    push = os_valid;
     dec = '0;
     dec.tag = frame_tag_r;
-    dec.range_bin = os_bin_r;
-    dec.dop = os_dop_r;
-    dec.power = os_cell_r;
+    dec.range_bin = os_bin;
+    dec.dop = os_dop;
+    dec.power = os_cell;
     dec.det = detect && det_count_r < 11'(MAX_DET);
-    dec.last = os_last_r;
+    dec.last = os_last;
   end
 
   always_ff @(posedge i_clk) begin
@@ -771,10 +689,6 @@ module tdbs_cfar
   a_no_write_read_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    issue && wr_en_r |-> wr_slot_r != slot_b_r && (be_r == '0 || wr_slot_r != slot_a));
-
-  a_one_kth :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   win_valid_r && win_decide_r |-> rank_k_r >= 5'd1 && rank_k_r <= 5'd24);
 
   a_stat_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_stat_valid |=> !o_stat_valid);

@@ -28,6 +28,7 @@ rtl/tdbs_ego_pkg.sv
 rtl/tdbs_ingest_pkg.sv
 rtl/tdbs_cube_pkg.sv
 rtl/tdbs_cfar.sv
+rtl/tdbs_cfar_order.sv
 rtl/tdbs_ctl.sv
 rtl/tdbs_ctl_recq.sv
 rtl/tdbs_ctl_regs.sv

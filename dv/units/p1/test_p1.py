@@ -438,7 +438,8 @@ async def test_flush_and_refresh(dut):
 ROOT = Path(__file__).resolve().parents[3]
 BUILD = ROOT / "build" / "p1" / "sim"
 RTL = ["rtl/tdbs_dfft_twiddle_rom.sv", "rtl/tdbs_dfft_stage.sv", "rtl/tdbs_dfft_window.sv",
-       "rtl/tdbs_dfft_out.sv", "rtl/tdbs_dfft.sv", "rtl/tdbs_cfar.sv"]
+       "rtl/tdbs_dfft_out.sv", "rtl/tdbs_dfft.sv", "rtl/tdbs_cfar.sv",
+       "rtl/tdbs_cfar_order.sv"]
 SEED = 7411
 
 
