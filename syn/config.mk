@@ -14,12 +14,8 @@ export DESIGN_NICKNAME ?= $(DESIGN_NAME)
 
 export VERILOG_FILES  ?= $(addprefix $(REPO_DIR)/,$(shell grep -v '^\s*$$' $(REPO_DIR)/rtl/tdbs_syn.f))
 
-# A unit run (DESIGN_NAME=tdbs_rfft and the like) takes the unit budget
-ifeq ($(DESIGN_NAME),tdbs_top)
+# The constraints read DESIGN_NAME, and a unit run takes the unit budget
 export SDC_FILE        = $(SYN_DIR)/constraint.sdc
-else
-export SDC_FILE        = $(SYN_DIR)/unit.sdc
-endif
 
 export NUM_CORES      ?= $(shell nproc)
 

@@ -1,21 +1,66 @@
 # =============================================================================
-# constraint.sdc : 333 MHz clock and port delays for ASAP7
+# constraint.sdc : 333 MHz clock and port budgets for ASAP7
 # =============================================================================
 
 # ASAP7 units are picoseconds
 set clock_period 3000
-set input_max    600
-set input_min    60
-set output_max   600
-set output_min   30
+
+if {[info exists ::env(DESIGN_NAME)]} {
+  set design $::env(DESIGN_NAME)
+} else {
+  set design [current_design]
+}
 
 create_clock -name core_clock -period $clock_period [get_ports i_clk]
 
 set data_inputs [all_inputs -no_clocks]
 
 # =============================================================================
+# Whole-block budget
+# =============================================================================
+set block_input_max  600
+set block_input_min  60
+set block_output_max 600
+set block_output_min 30
+
+# =============================================================================
+# Unit budget
+# =============================================================================
+# A unit-to-unit path is split 40 % to the driving unit, 20 % to the wire and
+# 40 % to the receiving unit, so each side of the unit sees 60 % of the cycle
+# spent outside it
+set unit_share 0.4
+set wire_share 0.2
+set unit_max   [expr {round($clock_period * ($unit_share + $wire_share))}]
+
+# A unit input is launched by a flop of the driving unit, behind that unit's
+# own clock tree, while the receiving flop is timed with its propagated tree.
+# The minimum input delay therefore counts the driving tree's insertion (about
+# 170 ps at BC, the smallest corner, in the tdbs_ingest layout) and its
+# clock-to-output (DFFHQNx1 at BC), less the skew allowed between the trees
+# of two units. Without the insertion the hold repair pads every short input
+# path with about 170 ps of buffers.
+set unit_insertion      170
+set unit_clock_to_q     35
+set unit_skew           40
+set unit_input_min      [expr {$unit_insertion + $unit_clock_to_q - $unit_skew}]
+set unit_output_min     30
+
+# =============================================================================
 # Port delays
 # =============================================================================
+if {$design == "tdbs_top"} {
+  set input_max  $block_input_max
+  set input_min  $block_input_min
+  set output_max $block_output_max
+  set output_min $block_output_min
+} else {
+  set input_max  $unit_max
+  set input_min  $unit_input_min
+  set output_max $unit_max
+  set output_min $unit_output_min
+}
+
 set_input_delay  -max $input_max  -clock core_clock $data_inputs
 set_input_delay  -min $input_min  -clock core_clock $data_inputs
 set_output_delay -max $output_max -clock core_clock [all_outputs]

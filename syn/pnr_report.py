@@ -111,6 +111,8 @@ def main():
     results = flow / "results" / "asap7" / design / "base"
 
     slack, corners = parse_timing(read(reports / "6_timing.rpt"))
+    if not (results / "6_final.odb").is_file():
+        fail(f"missing routed database {results / '6_final.odb'}")
     flow_slack = parse_flow_slack(read(reports / "6_finish.rpt"))
     area, utilization = parse_area(read(logs / "6_report.log"))
     violations = parse_violations(read(logs / "5_2_route.log"))
@@ -122,18 +124,23 @@ def main():
         fail(f"setup slack {worst_setup} ps differs from the flow's "
              f"{flow_slack['worst slack', 'max']} ps")
 
-    setup, hold = slack.get(("setup", "WC", "all")), slack.get(("hold", "BC", "all"))
-    if setup is None or hold is None:
-        fail("no setup path at WC or no hold path at BC")
+    for check, corner in (("setup", "WC"), ("setup", "BC"), ("hold", "BC"), ("hold", "WC")):
+        if corner not in corners:
+            fail(f"timing report has no {corner} corner")
+        if slack[check, corner, "all"] is None:
+            fail(f"no {check} path at {corner}")
 
-    print(f"Design                 {design}")
-    print(f"WNS at WC (ps)         {min(setup[0], 0.0):10.1f}")
-    print(f"TNS at WC (ps)         {setup[1]:10.1f}")
-    print(f"Hold slack at BC (ps)  {hold[0]:10.1f}")
-    print(f"Area (um2)             {area:10.1f}")
-    print(f"Utilization (%)        {utilization:10.1f}")
-    print(f"Macros                 {macros:10d}")
-    print(f"Route DRC violations   {violations:10d}")
+    print(f"Design                  {design}")
+    for corner in ("WC", "BC"):
+        worst, tns, _ = slack["setup", corner, "all"]
+        print(f"WNS at {corner} (ps)          {min(worst, 0.0):10.1f}")
+        print(f"TNS at {corner} (ps)          {tns:10.1f}")
+    for corner in ("BC", "WC"):
+        print(f"Worst hold at {corner} (ps)   {slack['hold', corner, 'all'][0]:10.1f}")
+    print(f"Area (um2)              {area:10.1f}")
+    print(f"Utilization (%)         {utilization:10.1f}")
+    print(f"Macros                  {macros:10d}")
+    print(f"Route DRC violations    {violations:10d}")
     print()
     print(f"{'Check':<6} {'Corner':<6} {'Paths':<9} {'Worst (ps)':>10} {'TNS (ps)':>12} "
           f"{'Failing':>8}")
