@@ -54,7 +54,7 @@ STA_DIR     = $(BUILD)/syn/sta/$(DESIGN_NAME)
 PNR_REPORTS = $(BUILD)/syn/reports/asap7/$(DESIGN_NAME)/base
 GLS_NETLIST ?= $(BUILD)/syn/results/asap7/$(DESIGN_NAME)/base/6_final.v
 
-.PHONY: all lint elab test coverage fcov formal latency test-long mutants venv format format-check synth synth-glue sta pnr pnr-timing pnr-report gls clean
+.PHONY: all lint elab test coverage fcov formal latency test-long mutants venv format format-check synth synth-glue sta pnr pnr-timing pnr-report gls gls-top clean
 
 all: lint elab test
 
@@ -218,6 +218,14 @@ pnr-report:
 # The unit's own test on its routed netlist in Icarus, against its RTL run
 gls: $(VENV)/.done
 	$(PYTHON) syn/gls.py $(DESIGN_NAME) $(GLS_NETLIST)
+
+# The joined whole-block netlist, started from X in Icarus, and one top-level
+# case on it. Without a netlist these fail, where make test skips them.
+TOP_NETLIST ?= $(BUILD)/syn/results/asap7/tdbs_top/base/1_2_yosys.v
+
+gls-top: $(VENV)/.done
+	TDBS_GLS_REQUIRED=1 TDBS_TOP_NETLIST=$(abspath $(TOP_NETLIST)) \
+	  $(PYTHON) -m pytest -q -p no:cacheprovider -rs dv/gls/test_top_gls.py
 
 clean:
 	rm -rf $(BUILD)/sim $(BUILD)/lint $(BUILD)/elab $(BUILD)/syn $(BUILD)/mutants $(BUILD)/formal $(BUILD)/gls

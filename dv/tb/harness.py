@@ -21,9 +21,15 @@ def _path(name, default):
 
 # TDBS_RTL_DIR points at a copy of rtl/ to simulate a fixed snapshot of the design.
 RTL_DIR = _path("TDBS_RTL_DIR", ROOT / "rtl")
+# TDBS_NETLIST names a synthesized netlist of tdbs_top, simulated in place of
+# the RTL with the ASAP7 cell models.
+NETLIST = _path("TDBS_NETLIST", None)
+CELL_MODELS = (Path(os.environ.get("FLOW_HOME", "/opt/orfs/flow")) / "platforms" / "asap7"
+               / "verilog" / "stdcell")
 # TDBS_BUILD_DIR keeps a second build apart from the default one.
 BUILD_DIR = _path("TDBS_BUILD_DIR", (COVERAGE_DIR if COVERAGE else ROOT / "build") / "dv"
-                  / ("top" if RTL_DIR == ROOT / "rtl" else "top_snapshot"))
+                  / ("top_netlist" if NETLIST else
+                     "top" if RTL_DIR == ROOT / "rtl" else "top_snapshot"))
 WRAPPER = ROOT / "dv" / "tb" / "tdbs_tb_top.sv"
 PUBLIC = ROOT / "dv" / "tb" / "tdbs_tb_top.vlt"
 TOPLEVEL = "tdbs_tb_top"
@@ -43,6 +49,11 @@ def sources():
     others = [p for p in extra if not p.name.endswith("_pkg.sv")]
     head = [p for p in listed if "/pkg/" in str(p) or "/common/" in str(p) or "/macros/" in str(p)]
     tail = [p for p in listed if p not in head]
+    if NETLIST:
+        head = [p for p in head if "/common/" not in str(p)]
+        packages += [p for p in tail if p.name.endswith("_pkg.sv")]
+        cells = sorted(CELL_MODELS.glob("*RVT*.v")) + [CELL_MODELS / "empty.v"]
+        return [str(p) for p in head + packages + cells + [NETLIST]] + [str(WRAPPER)]
     return [str(p) for p in head + packages + tail + others] + [str(WRAPPER)]
 
 
@@ -55,6 +66,8 @@ def build(build_dir=BUILD_DIR):
     # The runner makes every signal public, which stops most of Verilator's
     # optimisation, so only the signals in the control file are kept visible.
     args = BUILD_ARGS + ["-j", "2", "-Wno-fatal", "--no-public-flat-rw", str(PUBLIC)] + SPEED_ARGS
+    if NETLIST:
+        args += ["-Wno-SPECIFYIGN", "-Wno-lint", "-Wno-style"]
     digest = hashlib.sha256(" ".join(args).encode())
     for name in files + [str(PUBLIC)]:
         digest.update(name.encode())
