@@ -111,8 +111,10 @@ def main():
     results = flow / "results" / "asap7" / design / "base"
 
     slack, corners = parse_timing(read(reports / "6_timing.rpt"))
-    if not (results / "6_final.odb").is_file():
-        fail(f"missing routed database {results / '6_final.odb'}")
+    # The flow stops before writing the routed database if a net is unrouted
+    for database in ("5_2_route.odb", "6_final.odb"):
+        if not (results / database).is_file():
+            fail(f"missing routed database {results / database}")
     flow_slack = parse_flow_slack(read(reports / "6_finish.rpt"))
     area, utilization = parse_area(read(logs / "6_report.log"))
     violations = parse_violations(read(logs / "5_2_route.log"))
