@@ -67,6 +67,23 @@ set_output_delay -max $output_max -clock core_clock [all_outputs]
 set_output_delay -min $output_min -clock core_clock [all_outputs]
 
 # =============================================================================
+# Timing exceptions
+# =============================================================================
+# In reset the AXI ready outputs of tdbs_dma and tdbs_ctl are forced low
+# straight from i_rst_n. Both ends are pins of the whole block, so the path is
+# held to the whole-block budget, which two unit budgets in one cycle cannot
+# meet. The unit port delays stay on these ports, so the limit adds them back.
+set reset_outputs [dict create \
+  tdbs_dma {o_m_axi_bready o_m_axi_rready} \
+  tdbs_ctl {o_s_axil_awready o_s_axil_wready o_s_axil_arready}]
+
+if {[dict exists $reset_outputs $design]} {
+  set reset_limit [expr {$clock_period - $block_input_max - $block_output_max + $input_max + $output_max}]
+  set_max_delay $reset_limit -from [get_ports i_rst_n] \
+    -to [get_ports [dict get $reset_outputs $design]]
+}
+
+# =============================================================================
 # Port environment
 # =============================================================================
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
