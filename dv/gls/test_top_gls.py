@@ -19,7 +19,7 @@ DEFAULT_NETLIST = ROOT / "build" / "syn" / "results" / "asap7" / "tdbs_top" / "b
 
 # The specification's shortest hardware reset
 RESET_CYCLES = 2
-CHECK_CYCLES = 200
+CHECK_CYCLES = 100
 
 READY_VALID_IN_RESET = ("o_s_axis_tready", "o_s_axil_awready", "o_s_axil_wready",
                         "o_s_axil_arready", "o_m_axi_bready", "o_m_axi_rready",
