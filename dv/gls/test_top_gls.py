@@ -21,6 +21,14 @@ DEFAULT_NETLIST = ROOT / "build" / "syn" / "results" / "asap7" / "tdbs_top" / "b
 RESET_CYCLES = 2
 CHECK_CYCLES = 100
 
+INPUTS = ("i_rst_n", "i_time_ns",
+          "i_s_axis_tvalid", "i_s_axis_tdata", "i_s_axis_tuser",
+          "i_s_axil_awvalid", "i_s_axil_awaddr", "i_s_axil_awprot", "i_s_axil_wvalid",
+          "i_s_axil_wdata", "i_s_axil_wstrb", "i_s_axil_bready", "i_s_axil_arvalid",
+          "i_s_axil_araddr", "i_s_axil_arprot", "i_s_axil_rready",
+          "i_m_axi_awready", "i_m_axi_wready", "i_m_axi_bvalid", "i_m_axi_bid", "i_m_axi_bresp",
+          "i_m_axi_arready", "i_m_axi_rvalid", "i_m_axi_rid", "i_m_axi_rdata", "i_m_axi_rresp",
+          "i_m_axi_rlast")
 READY_VALID_IN_RESET = ("o_s_axis_tready", "o_s_axil_awready", "o_s_axil_wready",
                         "o_s_axil_arready", "o_m_axi_bready", "o_m_axi_rready",
                         "o_s_axil_bvalid", "o_s_axil_rvalid", "o_m_axi_awvalid",
@@ -48,10 +56,8 @@ def unknown(dut, names):
 async def reset_from_x(dut):
     """Every control output is known and at its reset value from reset on."""
     start_clock(dut)
-    for handle in dut:
-        name = handle._name
-        if name.startswith("i_") and name != "i_clk":
-            handle.value = 0
+    for name in INPUTS:
+        getattr(dut, name).value = 0
 
     for edge in range(RESET_CYCLES):
         await RisingEdge(dut.i_clk)
