@@ -97,6 +97,8 @@ def span_lines(keys):
 
 def read_exclusions():
     """{file: [(first, last, reason)]} from the exclusion list."""
+    if not EXCLUSIONS.exists():
+        raise ReportError(f"{EXCLUSIONS} is missing")
     table = defaultdict(list)
     for number, line in enumerate(EXCLUSIONS.read_text().splitlines(), 1):
         line = line.strip()
@@ -124,6 +126,8 @@ def code_coverage():
     runs = COVERAGE / "runs.txt"
     if not runs.exists():
         raise ReportError(f"{runs} is missing")
+    if not runs.read_text().split():
+        raise ReportError(f"{runs} lists no simulation")
     lost = [Path(line).name for line in runs.read_text().split() if not Path(line).exists()]
     if lost:
         raise ReportError(f"simulations without a coverage file: {', '.join(lost)}")
@@ -223,9 +227,11 @@ def print_code(raw_lines, raw_arms, lines, arms, toggles, exclusions):
         text = " ".join(f"{hit:6d}/{total:<6d}{share:5.1f}%" for hit, total, share in cells[:4])
         hit, total, share = cells[4]
         mark = ""
-        if unit in UNITS and (cells[1][2] < GOAL or cells[3][2] < GOAL):
-            mark = "  below 90 %"
-            below.append(unit)
+        short = [f"{name} {cell[2]:.1f} %" for name, cell in (("lines", cells[1]), ("branches", cells[3]))
+                 if cell[2] < GOAL]
+        if unit in UNITS and short:
+            mark = f"  below {GOAL:.0f} %"
+            below.append(f"{unit} ({', '.join(short)})")
         listed = sum(len(ranges) for rel, ranges in exclusions.items() if unit_of(ROOT / rel) == unit)
         print(f"{unit:8s} {text} {hit:7d}/{total:<7d}{share:5.1f}% {listed:8d}{mark}")
 
@@ -312,7 +318,9 @@ def main():
               file=sys.stderr)
         status = 1
     if below:
-        print(f"units below the 90 % goal: {', '.join(below)}")
+        print(f"coverage: units below {GOAL:.0f} % of lines or branches after exclusions: {', '.join(below)}",
+              file=sys.stderr)
+        status = 1
     return status
 
 
