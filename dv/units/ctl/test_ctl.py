@@ -493,6 +493,28 @@ async def test_start_outcomes(dut):
     assert await bench.read(reg("DROP_COUNT")) == drops
 
 
+@cocotb.test()
+async def test_fft_sizes(dut):
+    """N_r and N_d are the smallest powers of two not below N_s and N_l, at every edge."""
+    bench = await make_bench(dut)
+    await bench.setup_ring(32, doorbell=16)
+    await bench.enable()
+
+    sizes = [(128, 32), (129, 33), (256, 64), (257, 65), (512, 128), (300, 129), (200, 256)]
+    for n_s, n_l in sizes:
+        assert await bench.write(reg("FRAME_SIZE"), (1 << 28) | (n_l << 16) | n_s) == OKAY
+        await bench.commit()
+        start = bench.frame_start(acq_cycles=10)
+        await bench.run(3)
+        assert start["ok"], f"N_s {n_s}, N_l {n_l} refused"
+        ctx = bench.ctx(start["tag"])
+        assert ctx["valid"] and ctx["cfg"]["n_samples"] == n_s and ctx["cfg"]["n_loops"] == n_l
+        assert ctx["log2_nr"] == (n_s - 1).bit_length(), f"N_s {n_s}: log2 N_r {ctx['log2_nr']}"
+        assert ctx["log2_nd"] == (n_l - 1).bit_length(), f"N_l {n_l}: log2 N_d {ctx['log2_nd']}"
+        await drain(bench)
+    check_records(bench)
+
+
 # =============================================================================
 # Record conservation
 # =============================================================================
