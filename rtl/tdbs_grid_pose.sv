@@ -316,15 +316,19 @@ module tdbs_grid_pose
     end
   end
 
-  // Shifts of 256 cells or more leave nothing of the old window
+  // Shifts of 256 cells or more leave nothing of the old window. The arms set
+  // a result instead of returning, because Verilator's coverage counts no hit
+  // for an arm that ends in a return.
   function automatic logic signed [9:0] clamp_shift(input logic signed [ROT_W-16:0] cells);
+    logic signed [9:0] shift;
     if (cells > (ROT_W - 15)'(256)) begin
-      return 10'sd256;
+      shift = 10'sd256;
     end else if (cells < -(ROT_W - 15)'(256)) begin
-      return -10'sd256;
+      shift = -10'sd256;
     end else begin
-      return 10'(cells);
+      shift = 10'(cells);
     end
+    return shift;
   endfunction
 
   always_ff @(posedge i_clk) begin

@@ -339,8 +339,19 @@ async def test_motion(dut):
                                              heading=37.0, yaw=0.3), dut._log)
     # a step past 2^30 ns at 120 m/s leaves the whole window
     t += 3_000 * MS
+    before = model.origin()
     await run_frame(bench, model, frame_spec(0, t, make_cells(rng, 800), speed=120.0,
                                              heading=-60.0, yaw=-0.4), dut._log)
+    moved = [new - old for new, old in zip(model.origin(), before)]
+    assert max(moved) >= 256, f"window moved {moved} cells"
+
+    # the same step back, with the 24.6 degree turn of that frame undone
+    t += 3_000 * MS
+    before = model.origin()
+    await run_frame(bench, model, frame_spec(3, t, make_cells(rng, 800), speed=120.0,
+                                             heading=144.6), dut._log)
+    moved = [new - old for new, old in zip(model.origin(), before)]
+    assert min(moved) <= -256, f"window moved {moved} cells"
     # restart with another mount, then motion again
     t += 50 * MS
     await run_frame(bench, model, frame_spec(1, t, make_cells(rng, 800), speed=10.0, restart=1,
