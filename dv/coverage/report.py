@@ -137,6 +137,7 @@ def code_coverage():
     if run.returncode != 0 or not merged.exists():
         raise ReportError(f"verilator_coverage merge failed: {run.stderr.strip()[:400]}")
 
+    seen = set()
     lines = defaultdict(dict)           # unit -> {(file, line): count}
     arms = defaultdict(dict)            # unit -> {(file, line, column, comment): count}
     toggles = defaultdict(dict)         # unit -> {(file, signal, edge): count}
@@ -145,6 +146,7 @@ def code_coverage():
         if unit is None:
             continue
         rel = rtl_path(keys["f"])
+        seen.add(rel)
         kind = keys["t"]
         if kind == "toggle":
             key = (rel, keys.get("o", ""), keys.get("l"))
@@ -158,7 +160,18 @@ def code_coverage():
         if kind == "branch" or keys.get("o") in ARM_COMMENTS:
             key = (rel, int(keys["l"]), keys.get("n", ""), keys.get("o", ""))
             arms[unit][key] = arms[unit].get(key, 0) + count
+    absent = [rel for rel in design_files() if rel not in seen]
+    if absent:
+        raise ReportError(f"RTL files without coverage data: {', '.join(absent)}")
     return fold_lines(lines), arms, toggles
+
+
+def design_files():
+    """RTL files of the simulation list that hold logic (macro models and packages left out)."""
+    listed = (ROOT / "rtl" / "tdbs.f").read_text().splitlines()
+    names = [line.split("//")[0].strip() for line in listed]
+    return [name for name in names if name.startswith("rtl/") and not name.endswith("_pkg.sv")
+            and not name.startswith(("rtl/macros/", "rtl/pkg/"))]
 
 
 def fold_lines(points):
