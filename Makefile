@@ -38,7 +38,7 @@ PIP_PACKAGES := cocotb==2.1.0 cocotbext-axi==0.1.28 numpy scipy pytest pytest-xd
 
 # Model builds of the tests, the proofs' simulations and the mutants compile
 # Verilator's runtime objects once and copy them from build/objcache after that
-test coverage formal latency test-long mutants: export OBJCACHE ?= $(PYTHON) $(ROOT)/dv/common/objcache.py
+test coverage coverage-ci formal latency test-long mutants: export OBJCACHE ?= $(PYTHON) $(ROOT)/dv/common/objcache.py
 
 # one test a core: every simulation is single-threaded and needs under 0.5 GB
 TEST_JOBS    ?= $(shell nproc)
@@ -54,7 +54,7 @@ STA_DIR     = $(BUILD)/syn/sta/$(DESIGN_NAME)
 PNR_REPORTS = $(BUILD)/syn/reports/asap7/$(DESIGN_NAME)/base
 GLS_NETLIST ?= $(BUILD)/syn/results/asap7/$(DESIGN_NAME)/base/6_final.v
 
-.PHONY: all lint elab test coverage fcov formal latency test-long mutants venv format format-check synth synth-glue sta pnr pnr-timing pnr-report gls clean
+.PHONY: all lint elab test coverage coverage-ci fcov formal latency test-long mutants venv format format-check synth synth-glue sta pnr pnr-timing pnr-report gls clean
 
 all: lint elab test
 
@@ -99,12 +99,29 @@ test: $(VENV)/.done
 
 # The tests of make test, with all their checks, on coverage builds, then the
 # code and functional coverage report. The report runs after failing tests too,
-# and the target fails if either does, so CI can run it in place of make test.
+# and the target fails if either does.
 coverage: $(VENV)/.done
 	rm -rf $(BUILD)/coverage/data $(BUILD)/coverage/fcov $(BUILD)/coverage/runs.txt
 	status=0; \
 	TDBS_COVERAGE=1 $(PYTHON) -m pytest $(CI_TESTS) || status=$$?; \
 	$(PYTHON) dv/coverage/report.py || status=$$?; \
+	exit $$status
+
+# CI form of make coverage, which does not fit the CI time on two cores: the
+# unit tests on coverage builds, then the top-level cases on the plain build
+# with their functional bins. The code coverage report judges every unit on
+# its unit testbenches alone.
+COVERAGE_CI_DIRS = $(filter-out dv/formal dv/tb,$(patsubst %/,%,$(wildcard dv/*/)))
+
+coverage-ci: $(VENV)/.done
+	rm -rf $(BUILD)/coverage/data $(BUILD)/coverage/fcov $(BUILD)/coverage/runs.txt $(BUILD)/fcov
+	status=0; \
+	TDBS_COVERAGE=1 $(PYTHON) -m pytest -q -n $(TEST_JOBS) --dist loadgroup --no-loadscope-reorder \
+	  --durations=15 $(COVERAGE_CI_DIRS) || status=$$?; \
+	TDBS_FCOV=1 $(PYTHON) -m pytest -q -n $(TEST_JOBS) --dist loadgroup --no-loadscope-reorder \
+	  --durations=15 dv/tb || status=$$?; \
+	$(PYTHON) dv/coverage/report.py --code || status=$$?; \
+	$(PYTHON) dv/coverage/report.py --functional $(BUILD)/fcov || status=$$?; \
 	exit $$status
 
 # Functional bins alone, recorded on plain builds of the top-level cases

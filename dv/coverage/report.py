@@ -16,9 +16,12 @@ sys.path.insert(0, str(ROOT))
 from dv.tb import fcov  # noqa: E402
 
 # the coverage folder of make coverage, or the one named on the command line;
-# --functional FOLDER prints only the bins of the JSON files in FOLDER
+# --functional FOLDER prints only the bins of the JSON files in FOLDER, and
+# --code [FOLDER] only the code coverage
 FUNCTIONAL_ONLY = len(sys.argv) > 2 and sys.argv[1] == "--functional"
-ARGUMENT = sys.argv[2] if FUNCTIONAL_ONLY else (sys.argv[1] if len(sys.argv) > 1 else None)
+CODE_ONLY = len(sys.argv) > 1 and sys.argv[1] == "--code"
+ARGUMENTS = sys.argv[2:] if FUNCTIONAL_ONLY or CODE_ONLY else sys.argv[1:]
+ARGUMENT = ARGUMENTS[0] if ARGUMENTS else None
 COVERAGE = Path(ARGUMENT).resolve() if ARGUMENT else ROOT / "build" / "coverage"
 EXCLUSIONS = ROOT / "dv" / "coverage" / "exclusions.txt"
 UNITS = ("ingest", "itfm", "rfft", "cube", "dfft", "cfar", "dbf", "ego", "dbsm", "grid", "dma", "ctl",
@@ -171,7 +174,7 @@ def design_files():
     listed = (ROOT / "rtl" / "tdbs.f").read_text().splitlines()
     names = [line.split("//")[0].strip() for line in listed]
     return [name for name in names if name.startswith("rtl/") and not name.endswith("_pkg.sv")
-            and not name.startswith(("rtl/macros/", "rtl/pkg/"))]
+            and not name.startswith(("rtl/macros/", "rtl/pkg/")) and unit_of(ROOT / name) not in OPTIONAL]
 
 
 def fold_lines(points):
@@ -227,7 +230,7 @@ def raw_counts(lines):
 
 def print_code(raw_lines, raw_arms, lines, arms, toggles, exclusions):
     missing = [u for u in UNITS if not raw_lines.get(u) or not raw_arms.get(u)]
-    print("Code coverage (RTL only, unit and top-level testbenches merged)")
+    print("Code coverage (RTL only, every testbench of the folder merged)")
     print("Raw counts every point, net leaves out the listed exclusions")
     print(f"{'unit':8s} {'lines raw':>18s} {'lines net':>18s} {'branches raw':>18s} {'branches net':>18s}"
           f" {'toggles':>20s} {'excluded':>8s}")
@@ -313,9 +316,11 @@ def main():
         exclusions = read_exclusions()
         lines, arms, stale = apply_exclusions(raw_lines, raw_arms, exclusions)
         missing, below = print_code(raw_counts(raw_lines), raw_arms, lines, arms, toggles, exclusions)
-        print()
-        hits, silent = functional_coverage()
-        print_functional(hits, silent)
+        silent = []
+        if not CODE_ONLY:
+            print()
+            hits, silent = functional_coverage()
+            print_functional(hits, silent)
     except ReportError as error:
         print(f"coverage: {error}", file=sys.stderr)
         return 1
