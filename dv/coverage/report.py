@@ -16,9 +16,12 @@ sys.path.insert(0, str(ROOT))
 from dv.tb import fcov  # noqa: E402
 
 # the coverage folder of make coverage, or the one named on the command line;
-# --functional FOLDER prints only the bins of the JSON files in FOLDER
+# --functional FOLDER prints only the bins of the JSON files in FOLDER, and
+# --code [FOLDER] only the code coverage
 FUNCTIONAL_ONLY = len(sys.argv) > 2 and sys.argv[1] == "--functional"
-ARGUMENT = sys.argv[2] if FUNCTIONAL_ONLY else (sys.argv[1] if len(sys.argv) > 1 else None)
+CODE_ONLY = len(sys.argv) > 1 and sys.argv[1] == "--code"
+ARGUMENTS = sys.argv[2:] if FUNCTIONAL_ONLY or CODE_ONLY else sys.argv[1:]
+ARGUMENT = ARGUMENTS[0] if ARGUMENTS else None
 COVERAGE = Path(ARGUMENT).resolve() if ARGUMENT else ROOT / "build" / "coverage"
 EXCLUSIONS = ROOT / "dv" / "coverage" / "exclusions.txt"
 UNITS = ("ingest", "itfm", "rfft", "cube", "dfft", "cfar", "dbf", "ego", "dbsm", "grid", "dma", "ctl",
@@ -97,6 +100,8 @@ def span_lines(keys):
 
 def read_exclusions():
     """{file: [(first, last, reason)]} from the exclusion list."""
+    if not EXCLUSIONS.exists():
+        raise ReportError(f"{EXCLUSIONS} is missing")
     table = defaultdict(list)
     for number, line in enumerate(EXCLUSIONS.read_text().splitlines(), 1):
         line = line.strip()
@@ -124,6 +129,8 @@ def code_coverage():
     runs = COVERAGE / "runs.txt"
     if not runs.exists():
         raise ReportError(f"{runs} is missing")
+    if not runs.read_text().split():
+        raise ReportError(f"{runs} lists no simulation")
     lost = [Path(line).name for line in runs.read_text().split() if not Path(line).exists()]
     if lost:
         raise ReportError(f"simulations without a coverage file: {', '.join(lost)}")
@@ -133,6 +140,7 @@ def code_coverage():
     if run.returncode != 0 or not merged.exists():
         raise ReportError(f"verilator_coverage merge failed: {run.stderr.strip()[:400]}")
 
+    seen = set()
     lines = defaultdict(dict)           # unit -> {(file, line): count}
     arms = defaultdict(dict)            # unit -> {(file, line, column, comment): count}
     toggles = defaultdict(dict)         # unit -> {(file, signal, edge): count}
@@ -141,6 +149,7 @@ def code_coverage():
         if unit is None:
             continue
         rel = rtl_path(keys["f"])
+        seen.add(rel)
         kind = keys["t"]
         if kind == "toggle":
             key = (rel, keys.get("o", ""), keys.get("l"))
@@ -154,7 +163,18 @@ def code_coverage():
         if kind == "branch" or keys.get("o") in ARM_COMMENTS:
             key = (rel, int(keys["l"]), keys.get("n", ""), keys.get("o", ""))
             arms[unit][key] = arms[unit].get(key, 0) + count
+    absent = [rel for rel in design_files() if rel not in seen]
+    if absent:
+        raise ReportError(f"RTL files without coverage data: {', '.join(absent)}")
     return fold_lines(lines), arms, toggles
+
+
+def design_files():
+    """RTL files of the simulation list that hold logic (macro models and packages left out)."""
+    listed = (ROOT / "rtl" / "tdbs.f").read_text().splitlines()
+    names = [line.split("//")[0].strip() for line in listed]
+    return [name for name in names if name.startswith("rtl/") and not name.endswith("_pkg.sv")
+            and not name.startswith(("rtl/macros/", "rtl/pkg/")) and unit_of(ROOT / name) not in OPTIONAL]
 
 
 def fold_lines(points):
@@ -210,7 +230,7 @@ def raw_counts(lines):
 
 def print_code(raw_lines, raw_arms, lines, arms, toggles, exclusions):
     missing = [u for u in UNITS if not raw_lines.get(u) or not raw_arms.get(u)]
-    print("Code coverage (RTL only, unit and top-level testbenches merged)")
+    print("Code coverage (RTL only, every testbench of the folder merged)")
     print("Raw counts every point, net leaves out the listed exclusions")
     print(f"{'unit':8s} {'lines raw':>18s} {'lines net':>18s} {'branches raw':>18s} {'branches net':>18s}"
           f" {'toggles':>20s} {'excluded':>8s}")
@@ -223,9 +243,11 @@ def print_code(raw_lines, raw_arms, lines, arms, toggles, exclusions):
         text = " ".join(f"{hit:6d}/{total:<6d}{share:5.1f}%" for hit, total, share in cells[:4])
         hit, total, share = cells[4]
         mark = ""
-        if unit in UNITS and (cells[1][2] < GOAL or cells[3][2] < GOAL):
-            mark = "  below 90 %"
-            below.append(unit)
+        short = [f"{name} {cell[2]:.1f} %" for name, cell in (("lines", cells[1]), ("branches", cells[3]))
+                 if cell[2] < GOAL]
+        if unit in UNITS and short:
+            mark = f"  below {GOAL:.0f} %"
+            below.append(f"{unit} ({', '.join(short)})")
         listed = sum(len(ranges) for rel, ranges in exclusions.items() if unit_of(ROOT / rel) == unit)
         print(f"{unit:8s} {text} {hit:7d}/{total:<7d}{share:5.1f}% {listed:8d}{mark}")
 
@@ -294,9 +316,11 @@ def main():
         exclusions = read_exclusions()
         lines, arms, stale = apply_exclusions(raw_lines, raw_arms, exclusions)
         missing, below = print_code(raw_counts(raw_lines), raw_arms, lines, arms, toggles, exclusions)
-        print()
-        hits, silent = functional_coverage()
-        print_functional(hits, silent)
+        silent = []
+        if not CODE_ONLY:
+            print()
+            hits, silent = functional_coverage()
+            print_functional(hits, silent)
     except ReportError as error:
         print(f"coverage: {error}", file=sys.stderr)
         return 1
@@ -312,7 +336,9 @@ def main():
               file=sys.stderr)
         status = 1
     if below:
-        print(f"units below the 90 % goal: {', '.join(below)}")
+        print(f"coverage: units below {GOAL:.0f} % of lines or branches after exclusions: {', '.join(below)}",
+              file=sys.stderr)
+        status = 1
     return status
 
 
