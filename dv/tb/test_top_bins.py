@@ -166,18 +166,26 @@ def test_descriptor_refused(case):
 # =============================================================================
 @cocotb.test()
 async def ego_jump(dut):
-    """With no CAN data, a radar fit 3.5 m/s away from the last good result,
-    one frame later, fails the jump gate, and both frames match the model."""
+    """With CAN fresh on the first frame and stale on the second, a radar fit
+    3.5 m/s away from the last good result fails the jump gate, and both frames
+    match the model."""
     slow = dict(FIELD, speed=10.0)
     fast = dict(FIELD, speed=13.5)
     env = TopEnv(dut, seed=113)
     cfg = make_config(slow)
-    slow_samples, _ = make_samples(slow, cfg)
+    slow_samples, slow_scene = make_samples(slow, cfg)
     fast_samples, _ = make_samples(fast, cfg)
-    env.watchdog(1_200_000, "ego jump")
+    env.watchdog(1_500_000, "ego jump")
     report = Report(env)
-    await start(env, cfg, None, can=False)
+    await start(env, cfg, slow_scene)
     await env.send(make_stream(slow, cfg, slow_samples, 1))
+
+    # The first frame's ego stage samples the fresh values, so the stale
+    # write waits for its record
+    await env.wait_records(1, 900_000)
+    stale = env.time_of(env.cycle()) - 3 * cfg.can_max_age
+    can = slow_scene.can(0)
+    await env.can(can["speed"], can["yaw"], stale, stale)
     await env.send(make_stream(fast, cfg, fast_samples, 1))
     model = await settle_records(env)
     check_all(env, model, report, BASES)

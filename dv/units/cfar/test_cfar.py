@@ -230,7 +230,8 @@ def test_cfar():
 
     from dv.common.runner import BUILD_ARGS, common_files
 
-    sources = common_files() + [ROOT / "rtl" / "tdbs_cfar.sv", Path(__file__).parent / "tb_cfar.sv"]
+    sources = common_files() + [ROOT / "rtl" / "tdbs_cfar_order.sv", ROOT / "rtl" / "tdbs_cfar.sv",
+                                Path(__file__).parent / "tb_cfar.sv"]
     sim = get_runner("verilator")
     sim.build(sources=[str(s) for s in sources], hdl_toplevel="tb_cfar", build_dir=BUILD,
               build_args=BUILD_ARGS + ["-j", "2"], timescale=("1ns", "1ps"), always=True)
