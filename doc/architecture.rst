@@ -61,18 +61,21 @@ tdbs_ingest  tuser decode, frame delimiting, sequence        1 beat/cycle in bur
 tdbs_itfm    double-buffered chirp store, level histograms,  1 beat/cycle in,           2 × 2,048 × 32 b, histograms
              running levels, burst flags, zeroing and        1 sample/cycle out         4 × 72 × 10 b
              weighting on read
-tdbs_rfft    range window, 512-point radix-2² SDF FFT,       1 sample/cycle             window 2 × 512 × 16 b, delays
+tdbs_rfft    range window, 512-point SDF FFT, lone           1 sample/cycle             window 2 × 512 × 16 b, delays
+             radix-2 stage first, then radix-2² pairs,
              sizes 128 to 512 by stage bypass
 tdbs_cube    writer: eight chirp slots, pair write-out;      1 beat/cycle write,        staging 8 × 2,048 × 32 b,
              reader: 16 bursts in flight, reorder buffer     2 samples/cycle read       ROB 256 × 128 b
 tdbs_dfft    Doppler window, two SDF FFTs over               2 samples/cycle            delays 2 × 255·S words
-             S = 16·N_tx interleaved streams
+             S = 16·N_tx interleaved streams, stage
+             order as in the range FFT
 tdbs_cfar    NCI, log2 Q8.8, OS-CFAR along Doppler,          1 cell/cycle decisions     NCI rows for three blocks
              CA along range, detection cap
 tdbs_dbf     calibration, motion correction, beam            2 cells per 4·N_tx cycles  cell words for three blocks
              transform, alias hypotheses, peak, cell map
 tdbs_ego     detection list, CAN at the mount point,         ≤ 40,000 cycles            1,024 detections
-             staleness gate, CORDIC vectoring, health
+             RANSAC held to a reference velocity, gates,
+             radar yaw rate, CORDIC vectoring, health
 tdbs_dbsm    unwrap, 1/v_s, arcsine CORDIC, mover test,      1 cell/cycle               row buffer 2 × 600 in 8 banks
              splat, image rows, target list
 tdbs_grid    pose, polar-to-world rotation, scrolling        1 cell per 2 cycles        4,096 × 256 b

@@ -262,8 +262,9 @@ budget. The table lists the findings.
        thresholds, the running level follows the first quartile and is kept
        across frames, and the whole-chirp rule compares the median with it
        (section 7.5).
-     - itfm unit testbench (45 % and 60 % bursts on all four RX); model
-       self-tests.
+     - itfm target test (20 dB and 18.4 dB bursts over 40 and 45 % of
+       every chirp from reset, and 55 to 65 % from a frame's first chirp);
+       itfm unit testbench (long bursts, level jump); model self-tests.
    * - AR-5
      - RING_SETUP with the reset RING_SIZE of 0 was accepted. The first
        frame was dropped with NO_DESCRIPTOR and queued its record, after
@@ -297,12 +298,12 @@ budget. The table lists the findings.
      - With DC removal off after reset, an RX with a large DC offset beside
        quiet RX has a much higher level and could be zeroed whole.
      - minor
-     - None. The whole-chirp rule now compares each RX with its own running
-       level, not with the quietest RX, so a steady DC offset raises that
-       level instead. A DC offset that appears suddenly is zeroed until the
-       level follows it.
-     - itfm unit testbench (level after a step, 4 zeroed chirps per
-       quarter-octave).
+     - The whole-chirp rule now compares each RX with its own running
+       level, not with the quietest RX, so a steady DC offset with DC removal
+       off raises that level instead. With DC removal on, its estimator
+       restarts at every frame, which is listed as a known issue.
+     - itfm target test (an RX with a DC offset of 200 and 2,000 LSB is
+       kept).
    * - AR-10
      - A frame whose ego health is not good leaves the grid pose unmoved, so
        the grid shifts against the world by the distance travelled.

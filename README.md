@@ -26,6 +26,7 @@ and reports each frame as a record in a descriptor ring with an interrupt.
 | doc/architecture.rst | Units, two-lane pass 1, frame context, budgets |
 | doc/design_review.rst | Review findings with their fixes and tests |
 | doc/known_issues.rst | Open failures, missed targets and features not built |
+| doc/test_plan.rst | Corner cases, watchdog, lost-response and skid tests, cover points |
 | sw/tdbs_regs.h | C register header |
 
 ## Layout
@@ -41,20 +42,23 @@ and reports each frame as a record in a descriptor ring with an interrupt.
 - ADC stream ingest with frame delimiting by index and time, sequence
   checking, missing, duplicate, backward, short, long, CRC and clipped chirps,
   per-RX DC removal and input-overflow drop.
-- Interference mitigation against each chirp's own median level per RX,
-  burst flags, an 8-sample raised-cosine taper and a whole-chirp rule by RX
-  median gap (on after reset).
-- Range FFT of 128 to 512 points (radix-2² SDF, one sample a cycle) and the
-  corner turn through DRAM with a 16-slot reorder buffer.
+- Interference mitigation with burst flags against each chirp's own median
+  and first-quartile levels per RX, an 8-sample raised-cosine taper, and a
+  whole-chirp rule against a running level per RX kept across frames (on
+  after reset).
+- Range FFT of 128 to 512 points (radix-2² SDF with the lone radix-2 stage
+  first, one sample a cycle) and the corner turn through DRAM with a 16-slot
+  reorder buffer.
 - Two-lane pass 1: Doppler FFT of 32 to 256 points, NCI and log2 power,
   OS/CA CFAR with a cap of 1,024 detections, calibration, TDM motion
   correction, 32-bin beam transform with three alias hypotheses and an
   interpolated peak, and the cell map.
 - Ego estimator: CAN speed and yaw rate at the mount point, 64-hypothesis
-  RANSAC around the CAN velocity when it is fresh, two least-squares refits
-  (the second in a narrower band), fusion, staleness and disagreement gates,
-  a jump gate that grows with the age of the last good result, CORDIC speed
-  and heading, yaw rate held while CAN yaw is stale, health word.
+  RANSAC held to a reference velocity (the CAN velocity when fresh, the last
+  good result when stale), two least-squares refits, fusion, a CAN speed
+  gate whatever the yaw freshness, staleness, jump and disagreement gates,
+  CORDIC speed and heading, a radar yaw rate while CAN yaw is stale, health
+  word.
 - Pass 2: shared Doppler unwrap, 1/v_s, double-rotation CORDIC arcsine, ±
   resolution, mover classification at any speed, fractional splat into the
   600-bin polar row, target list.
@@ -83,12 +87,14 @@ make latency     # end-of-frame latency at 128 x 64 x 12
 make test-long   # top-level cases and proofs too long for CI
 make coverage    # the tests on coverage builds, code and functional coverage
 make fcov        # functional bins alone, on plain builds of the top level
+make coverage-ci # CI form of make coverage
 make synth       # ASAP7 synthesis, units in parallel joined under the top
                  # (DESIGN_NAME=tdbs_<unit> for one unit)
 make sta         # slow-corner timing of the synthesized netlist
 make pnr         # OpenROAD layout of one unit (DESIGN_NAME=tdbs_<unit>)
 make pnr-report  # routed timing, size and DRC of that layout
 make gls         # the unit's own test on its routed netlist in Icarus
+make gls-top     # the whole-block netlist from X, and one frame on it
 ```
 
 The test command, which CI runs through `bash .ci/run` after installing what
@@ -110,25 +116,38 @@ and the open issues.
 
 | Item | Target | Measured | Make target |
 |---|---|---|---|
-| End-of-frame latency, 128 × 64 × 12 | 287,626 cycles | 96,787 cycles | `make latency` |
-| Ego speed and heading, 200 frames, CAN fresh | 0.1 m/s, 0.5° RMS | 0.021 m/s, 0.124° | `make test` |
-| Ego beside a jam of 60 % movers, CAN fresh | 0.1 m/s, 0.5° RMS | 0.039 m/s, 0.278° | `make test` |
-| Mapper azimuth, 256 loops, 20 dB, 10 m/s | 0.25° RMS | 0.062° | `make test` |
+| End-of-frame latency, 128 × 64 × 12 | 287,626 cycles | 96,977 cycles | `make latency` |
+| Ego speed and heading, 200 frames, CAN fresh | 0.1 m/s, 0.5° RMS | 0.021 m/s, 0.121° | `make test` |
+| Ego beside a jam of 60 % movers, CAN fresh | 0.1 m/s, 0.5° RMS | 0.030 m/s, 0.159° | `make test` |
+| Ego beside a jam 8 m/s away, CAN stale | no frame good beyond the gate | none | `make test` |
+| Grid heading in a turn with CAN yaw stale | 0.5° | 0.120° worst | `make test` |
+| Mapper azimuth, 256 loops, 20 dB, 10 m/s | 0.25° RMS | 0.062° (before the FFT stage-order change) | `make test` |
 | Arcsine against double precision | 0.01° | 0.000603° | `make test` |
-| Noise-floor rise with one 20 dB burst a chirp | 3 dB | −0.13 dB at most | `make test` |
-| RAM macros at full size | none set | 105 | architecture, section 7 |
-| Whole-block slow-corner timing before placement | 3.0 ns | +944 ps worst slack, no failing endpoint | `make synth sta` |
-| Line and branch coverage per unit | 90 % | at least 97.1 % and 95.4 % (part of the test set) | `make coverage` |
-| Functional coverage bins | every bin | 77 of 77 | `make fcov` |
-| tdbs_ingest after global routing, WC register paths and BC hold | 3.0 ns, no hold violation | +697 ps, +0.7 ps | `make pnr pnr-timing` |
+| Noise-floor rise with one 20 dB burst a chirp | 3 dB | −0.1 dB at most | `make test` |
+| Noise-floor rise, 20 dB burst over 45 % of every chirp on all RX | 3 dB | −6.8 dB | `make test` |
+| Noise-only full-size frames flagged, 3.6 and 206 LSB RMS | under 1 % | 0 of 150 each | `make test` |
+| Whole-block slow-corner timing before placement | 3.0 ns | +944 ps on an older RTL; not measured on the current RTL | `make synth sta` |
+| Line and branch coverage per unit | 90 % | at least 98.6 % and 98.5 % after exclusions, on the RTL before this release's changes | `make coverage` |
+| Functional coverage bins | every bin | 77 of 77, on the same run | `make coverage` |
+| Layout of the units below 60,000 cells | no violation | none finished; tdbs_ingest and tdbs_cfar reached detailed routing | `make pnr pnr-report` |
 
 ## Status
 
-This is release 1.0. Every unit runs at the top level under the top-level
-testbench. The whole block, synthesized unit by unit with the stock ASAP7
-flow and joined under the top, has no failing path at the slow corner before
-placement (on the RTL before its last four changes, known issues section
-2.1). One unit, tdbs_ingest, has been placed and globally routed, and its
-own testbench passes on its gate netlists. Layout of the other units and of
-the whole block, the full coverage run and the unbounded forms of two proofs
-are open, as listed in doc/known_issues.rst with every other weakness.
+This is not a release. Every unit runs at the top level under the top-level
+testbench, and every feature listed above is exercised by a top-level test.
+No layout has finished, the whole block has not been synthesized on its
+current RTL, and coverage has not been measured again after this release's
+RTL changes. These and every other weakness are listed in
+doc/known_issues.rst.
+
+## Physical design
+
+`make pnr` takes one design at a time, named by `DESIGN_NAME`, through the
+stock OpenROAD flow with `syn/config.mk` and the one constraint file
+`syn/constraint.sdc`. The constraint file applies the whole-block budget to
+`tdbs_top` and the unit budget to any unit. The units below 60,000 cells
+(tdbs_ingest, tdbs_cfar, tdbs_dma, tdbs_ctl, tdbs_cube, tdbs_grid) are laid
+out whole at full size. tdbs_ego, tdbs_itfm, tdbs_dbsm, tdbs_rfft, tdbs_dfft
+and tdbs_dbf are too large for a 24 GB machine whole and are to be laid out
+at reduced sizes or by sub-unit, which has not been done. The whole block is
+synthesized and timed by `make synth sta` but not laid out.
