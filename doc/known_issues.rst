@@ -6,9 +6,11 @@ Talavera-DBS Known Issues
 =========
 
 Every unit has RTL and its own testbench, and the units run together in the
-top-level testbench. This document lists the measured results with the make
-target that measured them, and every open failure, missed or unmeasured
-target and weakness, one line and one reason each.
+top-level testbench. The block is not yet a release: no layout has finished
+and the whole block has not been synthesized on its current RTL. This document
+lists the measured results with the make target that measured them, and every
+open failure, missed or unmeasured target and weakness, one line and one
+reason each.
 
 2. Measured results
 ===================
@@ -25,31 +27,50 @@ The table gives each figure with the make target that measured it.
      - Make target
    * - Ego speed and heading error, 200 frames, CAN fresh (fused)
      - 0.1 m/s, 0.5° RMS
-     - 0.021 m/s, 0.124° RMS
+     - 0.0205 m/s, 0.121° RMS
      - ``make test`` (ego unit testbench)
-   * - Ego speed and heading error, 200 frames, CAN stale (radar fit alone)
+   * - Ego speed and heading error, 200 frames, CAN stale (radar fit
+       alone)
      - 0.1 m/s, 0.5° RMS
-     - 0.026 m/s, 0.140° RMS
+     - 0.0275 m/s, 0.146° RMS of the fit; these frames are not reported
+       good (section 3, ego after a reset with CAN never fresh)
      - ``make test`` (ego unit testbench)
-   * - Ego beside a traffic jam, 60 % movers moving together, CAN fresh,
-       40 frames
+   * - Ego beside a traffic jam, 60 % movers, CAN fresh, 40 frames
      - 0.1 m/s, 0.5° RMS, health good
-     - 0.039 m/s, 0.278° RMS, 40 of 40 good
+     - 0.030 m/s, 0.159° RMS, 40 of 40 good
+     - ``make test`` (ego unit testbench)
+   * - Ego beside a jam 8 m/s away, 60 % movers, CAN stale, 20 frames
+     - no frame good beyond the gate
+     - 20 of 20 good, none beyond the gate, none more than 1 m/s off
+     - ``make test`` (ego unit testbench)
+   * - Ego heading beside a 2 m/s jam, 60 % movers, 40 frames
+     - 0.5° RMS
+     - 0.286° RMS (0.034 m/s), 40 of 40 good
      - ``make test`` (ego unit testbench)
    * - Ego fit bias beside a slow jam (movers about 1 m/s from the
        stationary band)
      - none set
-     - −0.088 m/s
+     - −0.084 m/s
+     - ``make test`` (ego unit testbench)
+   * - Grid heading error in a 70 m turn at 14 m/s with CAN yaw stale
+       (radar yaw rate)
+     - 0.5° (interface specification, section 9.5.7)
+     - 0.120° worst on the ego unit testbench, 0.137° worst through the
+       whole block
+     - ``make test`` (ego unit testbench, top-level turn case)
+   * - Ego cycles at 1,024 detections
+     - 40,000
+     - 35,592
      - ``make test`` (ego unit testbench)
    * - Mapper azimuth error, 256 loops, 20 dB, 10 m/s, ±45° of broadside,
        248 points, N_tx 1 and 3
      - 0.25° RMS
-     - 0.062° RMS at the reset angle tolerance (worst 0.352°), 0.048° RMS
-       at ATOL 0x0300
+     - 0.062° RMS at the reset angle tolerance (worst 0.352°), before the
+       FFT stage-order change
      - ``make test`` (dbsm unit testbench)
    * - Mapper azimuth error through the whole block, one frame, 31 points
      - 0.25° RMS
-     - 0.096° RMS (worst 0.261°)
+     - 0.096° RMS (worst 0.261°), before the FFT stage-order change
      - ``make test-long`` (top-level azimuth case)
    * - CORDIC arcsine error, abs(x) ≤ 0.99
      - 0.01°
@@ -57,29 +78,47 @@ The table gives each figure with the make target that measured it.
      - ``make test`` (dbsm unit testbench)
    * - Noise-floor rise after mitigation, one 20 dB burst per chirp
      - 3 dB
-     - −3.16 to −0.13 dB (floor falls); −1.41 and −1.34 dB on road scenes
+     - −3.2 to −0.1 dB on the model scenes, −1.4 and −1.3 dB on road
+       scenes
+     - ``make test`` (itfm target test)
+   * - Noise-floor rise with a 20 dB burst over 40 or 45 % of every chirp
+       on all four RX
+     - 3 dB
+     - −6.8 to −4.9 dB (−5.7 and −4.4 dB at 18.4 dB); 17.6 to 20.5 dB
+       unmitigated
+     - ``make test`` (itfm target test)
+   * - Noise-only full-size frames with a flagged sample, reset ITFM_CTRL
+     - under 1 %
+     - 0 of 150 at 3.6 LSB RMS and 0 of 150 at 206 LSB RMS; noise under
+       about 3 LSB RMS is flagged (section 3)
      - ``make test`` (itfm target test)
    * - Road scenes (guardrails, parked cars, vehicles) with mitigation on
      - no chirp lost
-     - 0 bursts flagged on 10 scenes; top-level road cases bit exact
-     - ``make test`` (itfm unit testbench, top-level road cases)
-   * - Range FFT against NumPy, every scale bit set
+     - 0 bursts flagged; top-level road cases bit exact
+     - ``make test`` (itfm target test, top-level road cases)
+   * - Range FFT against NumPy, every scale bit set, 128 to 512 points
      - 3 LSB
-     - 1.24 LSB worst
+     - within 3 LSB at every size
      - ``make test`` (rfft unit testbench)
    * - End-of-frame latency, 128 × 64 × 12, 200-cycle latency, 30 % stalls
      - 287,626 cycles
-     - 96,787 cycles
+     - 96,977 cycles
      - ``make latency``
+   * - Watchdog stage times at 512 × 256 × 12 (acquisition, pass 1, pass
+       2)
+     - reset limits at least 4 times the need
+     - 5,871, 802,310 and 282,362 cycles against 65,536, 4,194,304 and
+       2,097,152; ego scaled to about 33,000 cycles at 1,024 detections
+       against 131,072
+     - ``make test-long`` (full-size acquisition case)
    * - RAM macros at full size
      - none set
-     - 105 macros, 159,731 µm² (577 and 157,250 µm² before the re-banking)
+     - 105 macros, 159,731 µm²
      - Yosys elaboration of ``rtl/tdbs_syn.f`` (architecture, section 7)
    * - Mutants killed
      - 30, at most two waived
      - 28 killed, 2 waived with reasons (M14, M31), 0 open
-     - ``make mutants`` (the two rows changed last, M31 and M34, run alone
-       with ``dv/mutants/run.py --id``)
+     - ``make mutants``
    * - Formal proofs
      - every property proved
      - ring, staged set and cube slots unbounded by k-induction; record
@@ -90,23 +129,28 @@ The table gives each figure with the make target that measured it.
      - ``make formal``, ``make test-long``
    * - Line and branch coverage, per unit
      - 90 %
-     - every unit at least 97.1 % of lines and 95.4 % of branches after
-       five exclusions, on part of the test set (section 2.2)
-     - ``make coverage`` (part of its test set, section 3)
+     - every unit at least 98.6 % of lines and 98.5 % of branches after
+       exclusions, on the RTL before this release's changes to eleven
+       units (section 2.2)
+     - ``make coverage``
    * - Functional coverage bins
      - every bin hit or a listed reason
-     - 77 of 77 bins hit
-     - ``make fcov``
+     - 77 of 77 bins hit on the same run. Of the bins added since then,
+       the ten lost-response bins were hit by a ``TDBS_FCOV=1`` run of the
+       lost-response cases; the YAW_RADAR bin has not been measured
+     - ``make coverage``, ``make fcov``
    * - Whole-block timing at the slow corner before placement, 333 MHz
-     - 3.0 ns, with 2.4 ns of logic before placement
-     - worst slack +944 ps (a 2,056 ps path), TNS 0, no failing
-       endpoint (section 2.1)
+     - 3.0 ns
+     - worst slack +944 ps, no failing endpoint, on the RTL before the
+       changes of section 2.1; not measured on the current RTL
      - ``make synth sta``
-   * - CI run time on a clean clone (lint, elab, test, formal, mutants)
+   * - CI run time on a clean clone
      - 90 minutes
-     - 54 minutes on 8 cores with other jobs on the machine (tests 24
-       minutes, proofs 10, the rest lint, elaboration and mutants); about
-       75 minutes estimated on 2 cores from the CPU time of each step
+     - about 50 minutes on 8 cores beside two layouts, in two parts on
+       clean clones: lint, elaboration and tests 25 minutes (82 core-
+       minutes; two cases failed there, were fixed and passed when run
+       again alone), then proofs 10 minutes (19 core-minutes) and mutants
+       15 minutes (52 core-minutes); about 80 minutes estimated on 2 cores
        (section 3)
      - ``bash .ci/run``
 
@@ -116,185 +160,131 @@ The table gives each figure with the make target that measured it.
 ``make synth`` synthesizes the twelve units in parallel, each with the stock
 ASAP7 flow as its own design, and the top with its units as black boxes. The
 netlists are then joined under tdbs_top, and ``make sta`` times the whole
-block at the slow corner before placement with ``syn/constraint.sdc``
-(600 ps of each port's cycle outside the block, data pins only). The table
-compares the whole block before and after this release.
+block at the slow corner before placement with ``syn/constraint.sdc``, which
+applies the whole-block budget (600 ps of each port's cycle outside the
+block, data pins only) when the design is tdbs_top and the unit budget
+otherwise.
 
-==========================  ==========================  ==========================
-Figure                      Before                      This release
-==========================  ==========================  ==========================
-WNS (ps)                    −2,145                      0 (worst slack +944)
-TNS (ps)                    −2,462,809                  0
-Failing endpoints           1,574                       0
-Flop-to-flop slack (ps)     not recorded                +944
-Cells                       1,229,583                   1,290,394
-Flops                       122,062                     133,968
-Area (µm²)                  315,381                     321,391
-Macros                      577                         105
-==========================  ==========================  ==========================
+The last whole-block figure (worst slack +944 ps, TNS 0, no failing
+endpoint, 1,290,394 cells, 133,968 flops, 321,391 µm², 105 macros) comes from
+unit netlists of an RTL older than the current one. A whole ``make synth`` of
+the RTL as it stood before the changes of this release was run again and
+stopped after 2 hours 40 minutes with 6 of 12 units done, because the
+machine was shared with layouts and test runs and the beam stage of tdbs_dbf
+alone maps for about an hour. No whole-block figure of the current RTL
+exists.
 
-The earlier RTL was synthesized flat in a scratch copy whose memory limit was
-raised to 100,000 bits, because its constant tables then failed the flow's
-memory check, and took 3 hours 48 minutes. Its worst paths were the
-unbuffered fanout of a Doppler delay-line pointer into its register-file
-addresses (−2,145 ps) and of the ctl pass state into the 128 grid register
-files (−1,657 ps). Both stores have since moved to a few wide RAMs.
+The units changed since then were synthesized alone with the unit budget
+(``make synth sta DESIGN_NAME=<unit>``). The table gives their figures. Worst
+slack is over every path with the unit budget, and no endpoint fails in any
+of them.
 
-The figures of this release come from unit netlists of the RTL before four
-late changes: the datapath registers that lost their reset, the smaller
-beam stage of tdbs_dbf (section 2.3), the DMA output skids that clear in
-the flush cycle and the ingest gap time-out compare taken a cycle early. The
-first removes reset logic, the second removes logic from tdbs_dbf (its unit
-run of the new RTL gave a flop-to-flop slack of +1,278 ps), and the last
-takes the compare off the worst whole-block path, from the ingest gap
-counter to the ctl sequencer's start decision (+944 ps). The next are the
-squares of the tdbs_dbf beam stage (+971 ps).
+=============  ===========  ===========  ==========  ============  ===========
+Unit           Cells        Cells        Area (µm²)  Worst slack   Flop-to-flop
+               before       after                    (ps)          slack (ps)
+=============  ===========  ===========  ==========  ============  ===========
+tdbs_ingest         23,374       23,762       3,082         +279        +1,248
+tdbs_itfm           78,330       66,753      14,237         +640        +1,448
+tdbs_rfft          135,866      102,544      14,973         +496        +1,399
+tdbs_cube           46,725       48,010      29,576         +510        +1,841
+tdbs_dfft          226,772      169,813      81,297         +176        +1,353
+tdbs_grid           52,954       53,313      50,441         +241        +1,426
+=============  ===========  ===========  ==========  ============  ===========
 
-The macros of this release, by type, are listed below.
-
-======================  =====
-Macro                   Count
-======================  =====
-fakeram7_256x256           30
-fakeregfile_128x64         23
-fakeram7_2048x39           12
-fakeram_256x128            12
-fakeregfile_32x46          12
-fakeram7_256x32             4
-fakeram_256x64              4
-fakeregfile_64x64           4
-fakeram7_128x64             3
-fakeram7_64x256             1
-======================  =====
-
-Each unit was also timed alone with the unit budget of ``syn/unit.sdc``
-(1,800 ps of the 3,000 ps cycle outside the unit on each port), by
-``make synth sta DESIGN_NAME=<unit>``. The table gives the unit's worst slack
-under that budget, its failing endpoints, its worst flop-to-flop slack and
-its size. Cells include the macros. Every failing endpoint is a port-to-port
-path of a flush or soft-reset consume, which cannot meet two 1,800 ps port
-budgets in one 3,000 ps cycle. In the whole block every one of these paths
-meets.
-
-=============  ==========  =======  ============  =======  ======  ==========  ======
-Unit           Worst (ps)  Failing  Flop (ps)     Cells    Flops   Area (µm²)  Macros
-=============  ==========  =======  ============  =======  ======  ==========  ======
-tdbs_ingest        −1,253        2         1,171   23,374   2,726       2,971       0
-tdbs_itfm            −642        1         1,723   78,330  10,210      15,440       4
-tdbs_rfft            −643        1         1,321  135,866   8,924      18,783       7
-tdbs_cube            −903       18         1,861   46,725   7,948      29,508      12
-tdbs_dfft            −752        1         1,237  226,772  19,904      88,235      22
-tdbs_cfar            +326        0         1,433   33,435   3,467       8,464       3
-tdbs_dbf             −853       17           971  411,007  38,291      57,435       3
-tdbs_ego             +735        0         1,521   71,675   6,293      14,836       6
-tdbs_dbsm          −1,014        4         1,356  126,060  15,597      22,232      20
-tdbs_grid            −774        1         1,470   52,954   4,003      50,405      16
-tdbs_dma             +343        0         1,797   39,165   7,294       6,507      12
-tdbs_ctl             +157        0         1,768   45,024   9,311       6,576       0
-=============  ==========  =======  ============  =======  ======  ==========  ======
-
-Before this release's timing changes the designers' own unit runs found
-register paths that missed the budget in tdbs_cfar (−134 ps, the rank select
-from the frame context), tdbs_dbf (−63 ps, the motion exponent) and tdbs_dfft
-(−2,318 ps, a delay-line address), and port-to-port paths in tdbs_dma
-(−1,216 ps, the arbiter). Those runs used other settings, so they compare by
-path only.
+The range and Doppler FFTs lost a general twiddle multiplier in every other
+stage when the lone radix-2 stage moved to the front, so the radix-2² pairing
+no longer shifts with the transform size. tdbs_itfm keeps one level histogram
+instead of two, with the quartile and median scans of each RX. The ingest,
+cube and grid figures include the registers that cut their flush and soft-reset
+paths from input to output. tdbs_dbf (the shared √3/2 products of the beam
+stage and the registered merge outputs), tdbs_dbsm, tdbs_ego, tdbs_dma,
+tdbs_ctl and tdbs_cfar changed too and were not synthesized again; a coarse
+Yosys count of the beam stage alone fell from 6,693 to 6,600 cells.
 
 2.2 Code coverage
 -----------------
 
-The table gives line and branch coverage per unit from the RTL, raw and after
-the exclusions of ``dv/coverage/exclusions.txt`` (each with its reason). The
-data comes from the unit testbenches listed in section 3 and seven top-level
-cases, merged by ``dv/coverage/report.py``.
+The table gives line and branch coverage per unit, raw and after the
+exclusions of ``dv/coverage/exclusions.txt`` (each with its reason). It was
+measured by one full ``make coverage`` over every unit testbench and every
+top-level case of ``make test`` (3 workers, 2 hours 30 minutes on a shared
+machine), on the RTL as it stood before the changes of this release to
+tdbs_itfm, tdbs_ego, tdbs_rfft, tdbs_dfft, tdbs_ingest, tdbs_cube, tdbs_grid,
+tdbs_dbsm, tdbs_dbf, tdbs_dma and tdbs_ctl. Those units have not been
+measured again. The cases that ``make test`` leaves to ``make test-long`` or
+``make latency`` were left out: the full-size acquisition case, the two AXI
+error cases, the whole-block azimuth frame and the latency case.
+Every test passed on the coverage builds, and 77 of 77 functional bins were
+hit. The report fails on any unit below 90 % of its lines or branches after
+exclusions, and on a missing file, a unit without data or a stale
+exclusion.
 
 ========  ===========  ===========  ==============  ==============  ==========
 Unit      Lines (%)    Lines net    Branches (%)    Branches net    Excluded
 ========  ===========  ===========  ==============  ==============  ==========
-ingest    99.8         100.0        97.9            100.0           2
-itfm      99.6         99.6         98.1            98.1            0
-rfft      99.0         99.0         97.8            97.8            0
-cube      98.8         98.8         98.3            98.3            0
-dfft      98.7         98.7         97.4            97.4            0
-cfar      99.4         99.4         98.2            98.2            0
-dbf       98.8         98.9         98.1            98.3            1
-ego       98.2         98.2         95.4            95.4            0
-dbsm      100.0        100.0        99.9            99.9            0
-grid      98.9         98.9         99.4            99.4            0
-dma       98.2         98.2         95.8            95.8            0
-ctl       100.0        100.0        98.6            98.6            0
-common    97.1         97.1         98.1            98.2            2
+ingest    100.0        100.0        98.9            100.0           2
+itfm      99.5         100.0        98.1            100.0           2
+rfft      100.0        100.0        98.5            98.5            0
+cube      100.0        100.0        100.0           100.0           0
+dfft      99.7         99.7         99.5            99.5            0
+cfar      100.0        100.0        99.0            100.0           1
+dbf       99.6         99.7         99.5            99.7            1
+ego       98.6         98.6         98.8            98.8            0
+dbsm      99.9         99.9         99.9            99.9            0
+grid      98.8         98.8         99.3            99.3            0
+dma       100.0        100.0        99.5            100.0           1
+ctl       100.0        100.0        98.5            100.0           2
+common    97.2         100.0        98.2            100.0           5
 ========  ===========  ===========  ==============  ==============  ==========
 
-2.3 Size by unit
-----------------
+Verilator 5.052 never counts an arm of a function that ends in a
+``return``. The grid pose shift clamp showed no hits for that reason; its
+function now sets a result instead, and the grid testbench reaches both
+clamp arms. The same pattern remains, uncounted, in tdbs_rfft,
+tdbs_rfft_stage, tdbs_dfft_stage, tdbs_dbf_front, tdbs_ego, tdbs_ego_pkg and
+tdbs_dbsm_asin_stage.
 
-The beam stage of tdbs_dbf was out of proportion to its rate. It kept a store
-of every log power (6,144 flops with nine 64-to-1 read multiplexers a lane)
-where only the peak bin and its two neighbours are read, computed its squares
-as 41-bit signed multiplies, and the front rotated by 28 constant multipliers
-where 14 suffice. The log powers around the running peak are now captured as
-the bins stream past, the squares are built from the one's-complement
-magnitude, and the constant products from signed digits. The outputs are bit
-exact with the reference model, and the throughput is unchanged. The table
-gives the unit synthesis (``make synth sta DESIGN_NAME=tdbs_dbf``) before and
-after.
+2.3 Stage watchdogs
+-------------------
 
-=====================  ===========================  ===========================
-Figure                 Before                       After
-=====================  ===========================  ===========================
-tdbs_dbf cells         411,007                      331,899
-tdbs_dbf flops         38,291                       33,135
-tdbs_dbf area (µm²)    57,435                       46,747
-beam stage cells       299,253                      243,863
-beam stage flops       28,318                       23,892
-front cells            74,691                       51,159
-Flop-to-flop (ps)      +971                         +1,278
-=====================  ===========================  ===========================
-
-The Doppler FFT (226,772 cells) and the range FFT (135,866) keep a general
-twiddle multiplier in every stage, and dbsm (126,060) is in proportion to one
-cell a cycle (section 3).
+The reset limits of the stage watchdogs were set from the stage times of the
+full-size acquisition case (interface specification, section 5.8), and each
+stage's ±64-cycle boundary is tested at ±(64 + 16) cycles on a small frame
+(test plan, section 3).
 
 2.4 Layout
 ----------
 
-tdbs_ingest was laid out alone with the stock flow (``make pnr
-DESIGN_NAME=tdbs_ingest``, ``syn/unit.sdc``) on the RTL before the datapath
-reset changes. The table gives its figures after global routing, with
-global-route parasitics, from ``make pnr-timing`` and
-``syn/pnr_report.py``. Detailed routing reached 0 violations in its fourth
-pass (5,194, 565, 260, 2, then 0), after 66 minutes, but the run was stopped
-in its post-processing before the routed database was written, so the
-routed timing, the final DRC report and the finishing step are missing.
+``make pnr`` takes one unit at a time through the stock flow with
+``syn/config.mk`` and ``syn/constraint.sdc``. A unit gets 1,800 ps of each
+3,000 ps cycle outside it on every port, and a minimum input delay of 165 ps
+that counts the driving unit's clock insertion (about 170 ps at BC) and its
+clock-to-output, less 40 ps of skew between the trees of two units. No
+layout has finished, so ``make pnr-report``, which reads only the reports of
+a finished layout with both routed databases, has run on stand-in reports
+only. The table gives the state of each layout when the work stopped, with
+the figures the flow printed after global routing.
 
-==================================================  ==========
-Figure                                              Value
-==================================================  ==========
-WNS at WC, every path (ps)                          −1,252
-TNS at WC, every path (ps)                          −2,009
-Failing endpoints (port-to-port feed-throughs)      2
-Register-to-register setup slack at WC (ps)         +697
-Input-to-register setup slack at WC (ps)            +15
-Register-to-output setup slack at WC (ps)           −106
-Worst hold slack at BC (ps)                         +0.7
-Worst hold slack at WC (ps)                         +28.9
-Area (µm²)                                          3,238
-Utilization                                         44 %
-Macros                                              0
-==================================================  ==========
+=============  =====================================  ==========================================
+Unit           State                                  After global routing
+=============  =====================================  ==========================================
+tdbs_cfar      stopped in the first detailed-routing  worst setup +125 ps over both corners,
+               pass (3,843 violations at 80 %), on    TNS 0; 797 hold buffers at 179 endpoints
+               the RTL before this release            at clock-tree synthesis, 57 more later
+tdbs_ingest    stopped in detailed routing, on the    worst setup +248 ps, TNS 0, no hold
+               registered-port RTL                    violation; 681 hold buffers at 232
+                                                      endpoints (about 1,350 with the old
+                                                      30 ps minimum input delay)
+tdbs_dma       not started                            none
+tdbs_ctl       not started                            none
+tdbs_cube      not started                            none
+tdbs_grid      not started                            none
+=============  =====================================  ==========================================
 
-The register-to-output miss was the path from the gap counter through the
-24-bit time-out compare to ``o_frame_start``. The compare is now taken a
-cycle early into a register, so it is off that path. The layout was not
-run again after the change.
-
-The unit's own testbench passes on its gate netlists in Icarus with the
-ASAP7 cell models, starting from X (``make gls DESIGN_NAME=tdbs_ingest``):
-8 of 8 cases on the synthesized netlist and the 5 short cases on the
-globally routed netlist with its clock-tree and hold buffers. The 3 long
-cases were not run on the routed netlist. ``make gls`` also has benches for
-cube, grid, dma and ctl, which have not been run.
+The cfar testbench passes its two short cases on the cfar synthesized
+netlist in Icarus from X (``make gls DESIGN_NAME=tdbs_cfar`` with
+``GLS_TESTCASE``); its two long cases (about 300,000 cycles) were not run,
+because Icarus simulates the netlist at about 6 cycles a second.
 
 3. Open items
 =============
@@ -309,202 +299,211 @@ built and weaknesses found by tests, probes or reasoning.
    * - Item
      - Reason
    * - Whole-block timing of the last RTL
-     - The whole-block figures of section 2.1 were taken from unit netlists
-       of the RTL before the reset, beam-stage, DMA flush and gap time-out
-       changes. A
-       whole ``make synth`` of the last RTL was started but had not
-       finished when the figures were written, because the beam stage alone
-       maps for about an hour.
-   * - Layout of one unit only, not finished
-     - tdbs_ingest was placed and globally routed by ``make pnr`` with
-       ``syn/unit.sdc`` (section 2.4). Its detailed routing reached 0
-       violations, but the run stopped before the routed database was
-       written, so the routed timing, DRC report and finishing step are
-       missing.
-       No other unit was laid out. grid, cube, ctl, dma and cfar (33,000 to
-       53,000 cells) could not finish on the loaded machine in the time,
-       and ego, itfm, dbsm, rfft, dfft and dbf are too large for its memory
-       (about 18 GB for 60,000 cells against 24 GB). The whole block was not
-       laid out.
-   * - Layout report script
-     - ``make pnr-report`` reads the reports of a finished layout. No layout
-       has finished, so it has run on stand-in reports only.
-   * - Timing of the other units before placement only
-     - Wire delay, buffering of the reset and high-fanout nets, and hold are
-       known for tdbs_ingest only.
-   * - Hold padding at unit inputs
-     - The 30 ps minimum input delay of ``syn/unit.sdc`` is measured against
-       about 170 ps of clock insertion at BC, so the hold repair of the
-       ingest layout added about 1,350 buffers on input paths. A unit budget
-       that counts the neighbouring unit's clock tree would need fewer.
-   * - Unit budget feed-through paths
-     - The flush and soft-reset consume paths pass straight from an input
-       to a ready output in ingest (``o_axis_tready``, ``o_frame_start``),
-       itfm (``o_beat_ready``), rfft (``o_smp_ready``), dfft
-       (``o_col_ready``) and the dbf merge (``o_cm_w``, ``o_dec_ready``).
-       They fail the unit budget of ``syn/unit.sdc`` by construction
-       (−0.6 to −1.3 ns). Every one meets in the whole block before
-       placement. A unit laid out alone keeps them as failing port paths.
+     - The whole-block figures of section 2.1 come from unit netlists of
+       an older RTL. A whole ``make synth`` was started again on the RTL
+       before this release's changes and was stopped after 2 hours 40
+       minutes with 6 of 12 units synthesized, on a machine shared with
+       two layouts and the test runs; this is the second attempt that did
+       not finish. The changed units were synthesized and timed alone
+       (section 2.1); tdbs_dbf, tdbs_dbsm, tdbs_ego, tdbs_dma, tdbs_ctl
+       and tdbs_cfar were not synthesized again.
+   * - Layouts not finished
+     - No unit layout finished (section 2.4). tdbs_ingest (second attempt)
+       and tdbs_cfar were stopped in detailed routing when the work ended;
+       tdbs_dma, tdbs_ctl, tdbs_cube and tdbs_grid were not started,
+       because only one layout could run beside the whole-block synthesis
+       and the test runs in 24 GB. The minimum input delay counts only the
+       BC clock insertion, while the cfar clock tree is 350 to 440 ps at
+       WC, so the flow still pads short input paths at WC. The cfar gate-
+       level run covers 2 of its 4 cases because of Icarus speed.
+   * - Six units too large to lay out whole
+     - tdbs_ego (about 72,000 cells), tdbs_itfm (about 67,000 after its
+       reduction), tdbs_dbsm (126,000), tdbs_rfft (103,000), tdbs_dfft
+       (170,000) and tdbs_dbf (332,000) are at or beyond what a 24 GB
+       machine lays out (about 60,000 cells take 18 GB). No reduced-size
+       or sub-unit layout of them has been run.
+   * - Whole-block gate-level runs
+     - ``make gls-top`` starts the joined whole-block netlist from X in
+       Icarus and checks every control output known after reset, then runs
+       the smallest frame on the netlist in Verilator. It fails without a
+       netlist, and ``make test`` skips its cases. It has not run, because
+       no whole-block netlist of the current RTL exists.
+   * - Reset feed-through paths
+     - No unit passes a data or handshake input to an output without a
+       register. Two reset paths remain by design: dma holds
+       ``o_m_axi_bready`` and ``o_m_axi_rready`` low with ``i_rst_n``, and
+       ctl its AXI4-Lite readies. The synchronous reset is held for at
+       least two cycles, so the constraint file gives these paths a
+       maximum delay exception rather than one cycle.
    * - Doppler delay address fanout
      - The write and read pointers of each Doppler delay line drive the
-       address pins of its macros. They meet in the whole block before
+       address pins of its macros. They meet in the unit synthesis before
        placement, and the Doppler FFT has not been laid out, so their wire
        delay is not known.
-   * - Code coverage measured in part
-     - The figures of section 2.2 come from the common, table, dram, ctl,
-       ingest, itfm, grid, dbsm and cube benches and seven top-level cases
-       (registers, ring lock-out, lost responses and the four watchdog
-       stages). The ego, dbf, dma, rfft and pass-1 benches and the other 26
-       top-level cases have not run on coverage builds, and the DMA figure
-       predates its flush change. A full ``make coverage`` on a loaded
-       machine was estimated at about 3 hours on 3 workers and was not run.
-   * - Uncovered lines above the goal
-     - In units already above 90 % the remaining uncovered lines have not
-       been sorted into tests or exclusions. Among them the grid pose shift
-       clamp shows no hits although its step runs every frame (cause not
-       found), the itfm taper's clipping-weight saturation and one arm of
-       its magnitude compare are never taken, and the ctl sequencer's size
-       branches above 128 samples and 32 loops are never taken on the data
-       used.
-   * - Coverage report and goal
-     - ``make coverage`` fails on a missing coverage file, a unit without
-       data or an exclusion that matches nothing, but not on a unit below
-       90 %. Exclusions work by whole line. Toggle coverage has no goal.
+   * - Ready outputs in the cycle after a flush
+     - dfft ``o_col_ready`` and dbf ``o_dec_ready`` are still high in the
+       first cycle after their flush falls, and a column or decision taken
+       there is discarded. This is safe because the cube reader offers no
+       column there and ctl holds the flush until cfar is idle, but a
+       producer that offered in that cycle would lose its beat.
+   * - dma flush length
+     - The output writers rely on the pass-2 flush staying high until the
+       dma is idle, as ctl does. A one-cycle flush while a writer's header
+       queue was full would leave its open burst unclosed. ctl never ends
+       a flush early, so this is not reachable in the block; it was found
+       by reading the writers, not by a test.
+   * - Frame start after ENABLE falls
+     - ingest decides a frame start a cycle before its registered pulse,
+       so ctl can see a start one cycle after ``acq_enable`` falls. ctl
+       accepts the enable of the cycle before the pulse.
+   * - Code coverage
+     - The figures of section 2.2 predate this release's RTL changes to
+       eleven units; after them the exclusions may be stale and the units
+       have not been measured again. ``make coverage`` is not in CI: a
+       full run takes about 80 minutes of tests on two cores (about 120
+       minutes for the whole CI), and ``make coverage-ci``, which runs the
+       unit testbenches on coverage builds and the top-level cases on the
+       plain build with their functional bins, is estimated at about 92
+       minutes, over the 90-minute budget. A variant without toggle
+       coverage (about 80 minutes) was not built or measured. CI therefore
+       runs ``make test`` and no coverage. Branches still uncovered in the
+       full run: the rfft saturation count holding past 65,535, the
+       negative output saturation of dfft and the ego speed saturation.
+       Functions that run only while the model is built (in tdbs_dfft and
+       tdbs_ego) are not yet excluded. Toggle coverage has no goal.
    * - Functional bin definitions
-     - Reorder buffer full means 16 cube reads in flight, which every frame
-       reaches at 200-cycle latency. Alias +1 and the unwrap override are
-       hit by the two- and three-TX road frames, not by a directed case.
-       The stage of an AXI_ERROR drop is inferred from the error's time.
-   * - Coverage outside CI
-     - A coverage build of the top level takes about 13 minutes and each
-       top-level case runs two to four times slower, so CI runs
-       ``make test`` and not ``make coverage``.
+     - Reorder buffer full means 16 cube reads in flight, which every
+       frame reaches at 200-cycle latency. Alias +1 and the unwrap
+       override are hit by the two- and three-TX road frames, not by a
+       directed case. The stage of an AXI_ERROR drop is inferred from the
+       error's time. The YAW_HELD health bin may no longer be hit, because
+       stale-yaw frames with a valid fit now report YAW_RADAR.
    * - AXI error case outside CI
      - The top-level SLVERR and DECERR case on every frame-data client
-       takes about 40 minutes and runs under ``make test-long``. Shorter CI
-       cases give both responses on every client, record writes and
+       takes about 40 minutes and runs under ``make test-long``. Shorter
+       CI cases give both responses on every client, record writes and
        descriptor reads included. The model does not predict AXI_ERROR
        drops, so those records are checked against the specification only.
    * - Top-level cases outside CI
-     - The full-size acquisition case (512 × 256 × 12, 708 chirps, about
-       2.5 million cycles, about 20 minutes) and the whole-block azimuth
-       frame (about 12 minutes) run only under ``make test-long``.
+     - The full-size acquisition case (512 × 256 × 12, about 17 to 20
+       minutes), the whole-block azimuth frame, the second seed of every
+       lost-response case and the low-threshold field case
+       (``field_low_alpha_256x128x1``) run only under ``make test-long``.
    * - Bounded proofs
      - The record-liveness proof of ``make formal`` covers the first two
        frames after ring setup, on a ring of four descriptors with units
        that answer within one cycle (depth 70). A second proof, run by
        ``make test-long``, covers the first wrap of a one-descriptor ring
-       with every unit at its full one-cycle delay and a host that writes
-       only doorbells. The first reused descriptor is claimed at step 45 and
-       the proof runs to depth 78, past that frame's 32-cycle record bound.
-       It passed in 1,325 s at a load near 36. abc pdr did not decide the
-       unbounded form in 25 minutes. A wrap of the four-descriptor ring and
-       wraps with prompt units are covered by simulation only.
+       to depth 78. abc pdr did not decide the unbounded form in 25
+       minutes. A wrap of the four-descriptor ring is covered by
+       simulation only.
    * - Cube data order bounded
      - The data-order proof of ``make formal`` covers the first eight lane
        transfers (depth 18), because a wrap of the 16-slot reorder buffer
        takes at least 512 lane transfers. Its unbounded form is split into
-       two induction proofs run by ``make test-long`` (the lane positions on
-       a data-free reorder buffer, and the words of one watched beat with
-       the lane and slot helpers assumed). Neither decided in 30 to 56
-       minutes, and they count as expected failures only when they run past
-       their limit. Simulation covers the rest, including about 6,100
-       frames on a one-descriptor ring.
+       two induction proofs run by ``make test-long``; neither decided in
+       30 to 56 minutes. Simulation covers the rest.
    * - CI on two cores
-     - The two-core figure is an estimate from CPU time measured per test
-       at a load of 14 to 45 (tests about 60 core-minutes, proofs 19,
-       mutants 45 to 50). It has not been measured on a two-core machine,
-       and the cases added since then add about 8 core-minutes.
+     - The CI steps used about 153 core-minutes in the last run on 8 cores
+       (lint, elaboration and tests 82, proofs 19, mutants 52), which
+       comes to about 80 minutes on two cores, close to the 90-minute
+       budget. The two-core figure is an estimate from the CPU time of the
+       run; it has not been measured on a two-core machine.
    * - Proof time limits
-     - The proof limits are wall-clock. The cube slot k-induction ran past
-       600 s on a loaded machine, so its limit is 1,200 s, and the ctl
-       shadow proof ran past its 300 s limit once at a load near 35 (246 s
-       in another run). A busy CI host can fail a proof that passes alone.
+     - The proof and proof-simulation limits are wall-clock. On a machine
+       loaded with about 22 other jobs the Verilator builds of the ctl
+       proof simulations ran past their 300 s limit, and the ctl shadow
+       proof ran past its limit once at a load near 35. A busy CI host can
+       fail a proof that passes alone.
+   * - Parallel unit-test builds
+     - One run of the dma and cube benches with two workers ended with a
+       missing precompiled header and then a link error from objects left
+       in its build folder. Deleting the folder fixed it. The cause was
+       not found; memory was short on the machine at the time.
    * - Datapath registers that keep a reset
-     - Every unit has been reviewed. The ego result (``ego_r``) and the
-       frame-context payload keep their reset because dbsm, grid and the
-       units that read a context by tag read them without a valid bit.
-       Valid qualification at those readers would be needed first.
-   * - Ego beside a jam with stale CAN
-     - The jump gate grows by about 12 m/s² from the last good result and
-       never lapses. A fit on a jam 8 m/s away is reported good once that
-       allowance exceeds the change, about 0.85 s after the last good
-       result (7 of 20 frames in the unit test).
+     - The ego result (``ego_r``) and the frame-context payload keep their
+       reset because dbsm, grid and the units that read a context by tag
+       read them without a valid bit.
+   * - Ego after a reset with CAN never fresh
+     - A result is good only with a fresh CAN speed or a kept good result
+       (AR-1 of the design review). From a reset with CAN stale from the
+       start, no result is ever good, so there are no DBS azimuths even
+       with a good radar fit, until the CAN speed is fresh once. The
+       stale-CAN run of the 200-frame ego target therefore measures fits
+       that are not reported good.
+   * - Ego at N_tx 1 above 16.2 m/s with only the CAN speed fresh
+     - With CAN speed fresh, CAN yaw stale and no kept result there is no
+       unwrap prediction, so the unwrap takes the alias index, which is 0
+       with one TX. A front mount above 16.2 m/s is then never good (0 of
+       10 frames at 25 m/s in the model). Predicting from the CAN speed
+       alone would fix it.
+   * - Ego beside a jam with CAN yaw stale and no kept result
+     - The consensus has no reference, so a queue that wins the fit gives
+       GOOD = 0 until it passes (2 of 12 frames in the ego unit test). It
+       is never reported good, because the CAN speed gate rejects it.
+   * - Ego reference gate after a long stale gap
+     - The kept result's gate grows by about 12 m/s² times its age. Once
+       it exceeds a jam's offset and the vehicle's speed has also moved, a
+       jam can win inside the gate and be reported good. The gate is the
+       only bound on the reference while CAN is stale.
    * - Ego beside a dense jam with fresh CAN
-     - When the jam is more than about three quarters of the fit list, fewer
-       than a quarter of the detections lie near the CAN velocity, the
-       overall best hypothesis (the jam) is refitted and health drops on
+     - When the jam is more than about three quarters of the fit list,
+       fewer than a quarter of the detections lie near the CAN velocity,
+       the overall best hypothesis is refitted and health drops on
        disagreement.
-   * - Ego heading beside a 2 m/s jam
-     - A jam at 2 m/s with 60 % movers gave 0.48° to 0.52° heading RMS in
-       model runs, at the 0.5° target. No unit test covers it.
-   * - Stale CAN yaw
-     - With CAN yaw stale the result's yaw rate is 0 and YAW_HELD is set,
-       so the grid pose does not turn until CAN yaw is fresh again.
+   * - Radar yaw rate
+     - With CAN yaw stale the yaw rate comes from the radar fit assuming
+       no side slip at the vehicle reference point. Its noise grows as
+       1/m_x, below |m_x| = 1 m it is held at 0 (YAW_HELD), and real side
+       slip biases it by the slip speed over m_x.
    * - CAN speed error inside the gate
      - A CAN speed wrong by less than EGO_GATE is followed by the
        consensus.
-   * - Interference burst over half a chirp
-     - A burst that covers more than half of a chirp on all four RX becomes
-       that chirp's median level and is not flagged.
-   * - Interference detector margins
-     - Road scenes spread RX medians by up to 8 quarter-octaves against the
-       whole-chirp gap of 11, and a 20 dB burst sits about 13 above. Pure
-       noise can trip the factor-6 threshold about 0.13 times a full-size
-       frame at the worst bin alignment, which sets the INTERFERENCE
-       quality bit on a clean frame. Bursts well below 20 dB are not found.
-   * - FFT twiddle multipliers
-     - The Doppler and range FFTs keep a general twiddle multiplier in every
-       stage because the radix-2² pairing shifts with the transform size.
-       Placing the lone radix-2 stage first would about halve them (about
-       45,000 cells in dfft, 24,000 in rfft), but it changes the rounding and
-       needs a specification and model change.
+   * - CAN sampling in the model
+     - The top-level model reads CAN as it stood at the frame end, while
+       the block samples it at the ego start. A top-level case that writes
+       CAN between the two would be mispredicted, so the CAN-after-frame-
+       end case writes it before the frame end with a later timestamp.
+   * - Grid pose on frames that are not good
+     - A frame whose ego health is not good leaves the grid pose unmoved
+       (AR-10 of the design review), so each such frame shifts the grid
+       against the world by the distance travelled (0.7 m at 14 m/s). Not
+       fixed in this release.
+   * - Interference detector limits
+     - Noise under about 3 LSB RMS is flagged in most full-size frames at
+       the reset factor, because the quartile falls into the wide codes 0
+       to 6. The first counted chirp after a reset has no running level,
+       so a burst there, and a burst over more than about 65 % of every
+       chirp on all RX from that chirp on, is not found. A burst over more
+       than about 75 % of every chirp is taken as the scene level after 20
+       to 40 chirps, and one over every whole chirp on all RX cannot be
+       told from a level rise. At 18.4 dB a burst over about 47 to 51 % of
+       every chirp passes, and a 20 dB burst over about 45 % can be only
+       partly flagged when its quartile code lands one code high (53 % of
+       its samples on one RX in a model self-test). A lasting level rise
+       of more than 6.7 times is zeroed for 4 chirps per quarter-octave of
+       excess. With DC removal on its estimator restarts at every frame,
+       so an RX with a large offset can be zeroed for the first chirps of
+       each frame.
    * - Small arrays in flops
-     - The RAM wrapper keeps arrays up to 4,096 bits in flops at about five
-       cells a bit, so the Doppler window banks (2 × 4,096 bits) and the
-       pass-2 point FIFO (2,860 bits) cost about 59,000 cells together.
+     - The RAM wrapper keeps arrays up to 4,096 bits in flops at about
+       five cells a bit, so the Doppler window banks (2 × 4,096 bits) and
+       the pass-2 point FIFO (2,860 bits) cost about 59,000 cells
+       together.
    * - Signed multiplies in synthesis
-     - The stock flow maps signed multiplies without Booth recoding, so each
-       costs about twice the cells of its unsigned core. The beam stage
-       still computes the identical √3/2 products of the +1 and −1 alias
-       hypotheses twice.
-   * - itfm size
-     - The per-chirp level histograms (2 × 4 × 72 ten-bit counters) are
-       flops, so tdbs_itfm grew to about 77,700 cells.
-   * - Chirp store read start
-     - A chirp's first read starts about 20 cycles after its end, while the
-       median scan runs, and the next chirp end waits for that scan.
-   * - Watchdog reset values
-     - The reset limits are checked against budget estimates of the
-       full-size frame, not a measured run. WDOG_EGO has a margin of 1.6
-       times the 40,000-cycle ego budget.
-   * - Watchdog tests
-     - Each stage's expiry is forced with a small limit. The ±64-cycle
-       boundary of the specification is not tested.
-   * - Lost write response after an acquisition watchdog drop
-     - The acquisition drop cannot stop the frame's cube writes, so a lost B
-       response leaves the record waiting for FATAL.
-   * - Lost-response tests
-     - One case for a withheld read and one for a withheld write, one seed
-       each.
-   * - FATAL_TIMEOUT of zero
-     - A zero limit now also removes the soft-reset drain bound, where it
-       used to end every soft reset in HARD_RESET_REQUIRED.
-   * - NO_RING_COUNT
-     - Counts only chirp starts that arrive while ENABLE is 1.
-   * - Output skid after a flush
-     - A beat offered to a dma output skid in the flush cycle or the cycle
-       after it is dropped. Producers are flushed in the same cycle, and no
-       test reaches the second cycle.
+     - The stock flow maps signed multiplies without Booth recoding, so
+       each costs about twice the cells of its unsigned core.
    * - dma size
      - The skid buffers on every client request and output stream grew
        tdbs_dma from about 22,500 to 39,200 cells.
    * - Azimuth measurement conditions
      - The mapper bench skips ingest (DC removal and mitigation off) and
-       uses unity calibration. SNR is defined at the cell centre, so points
-       between Doppler bins sit up to 1.4 dB lower. The read-out rule
-       assumes one point per range row. The whole-block frame asserts bit
-       exactness and good health and prints its error only.
+       uses unity calibration. SNR is defined at the cell centre, so
+       points between Doppler bins sit up to 1.4 dB lower. The read-out
+       rule assumes one point per range row. The whole-block frame asserts
+       bit exactness and good health and prints its error only. The mapper
+       figures were measured before the FFT stage order changed and were
+       not measured again.
    * - Grid merge rate
      - The grid takes one cell every other cycle so that it fits one-port
        RAMs. This adds about 1,850 cycles to the 128 × 64 × 12 latency and
@@ -512,30 +511,45 @@ built and weaknesses found by tests, probes or reasoning.
    * - Register files left
      - The dbsm row buffer (16 register files, partly used) and the dma
        FIFOs (12) still use register files.
-   * - Review of this release's architecture changes
-     - The changed grid merge rate, the interference detector on each
-       chirp's own median, the ego consensus around the CAN velocity, the
-       per-stage watchdogs, the ring lock-out and the per-burst response
-       timer have not had an independent plan review.
    * - CFAR fill per row
-     - CFAR spends 2·g + 24 cycles filling its window per row, so at
-       N_d = 32, N_tx = 1 and g = 3 it uses 496 of its 512 cycles per block.
+     - CFAR spends 2·g + 24 cycles filling its window per row, so at N_d =
+       32, N_tx = 1 and g = 3 it uses 496 of its 512 cycles per block.
    * - Receiver margin
      - The range FFT needs 4·N_r cycles per chirp, which equals the
        receiver's average limit; two chirps in a faster burst overflow the
        chirp store.
    * - Processing is serial across frames
-     - One cell-map buffer, so a frame's pass 1 starts only after the previous
-       frame's output is complete.
+     - One cell-map buffer, so a frame's pass 1 starts only after the
+       previous frame's output is complete.
    * - Pass-2 flush release
      - A pass-2 flush waits for the whole AXI master to be idle, including
        cube writes of the acquiring frame.
+   * - FATAL_TIMEOUT of zero
+     - A zero limit also removes the soft-reset drain bound.
+   * - NO_RING_COUNT
+     - Counts only chirp starts that arrive while ENABLE is 1.
+   * - Watchdog tests
+     - The ±64-cycle boundary is tested at ±(64 + 16) cycles on a 128 × 32
+       × 1 frame, because the stage events are timed from the ports, which
+       trail the internal events by a few cycles. The full-size ego time
+       is scaled from a 653-detection frame; no frame reached the
+       1,024-detection cap.
+   * - Lost-response tests
+     - Every read and write client is covered on two seeds with
+       FATAL_TIMEOUT at 4,000 and the watchdogs at their reset values, so
+       only the acquisition-drop case combines a watchdog drop with a lost
+       response. The specification does not say whether a pass-1, ego or
+       pass-2 watchdog drop record waits for a drain blocked by a lost
+       response.
    * - Mutant rows found by moved lines
-     - Twelve rows of the mutant table (M01, M03, M05, M08, M14, M18, M22,
-       M23, M25, M27, M29, M30) are found by the rule that follows a moved
-       line, not at their drawn line, so a strict run would report them
-       gone. Each still mutates its intended statement.
+     - Every row now names the line that holds its text. The ctl and cfar
+       rows M01, M03 and M05 moved with the file splits of this release.
    * - File length
-     - tdbs_ingest, tdbs_ctl_seq, tdbs_ctl_regs, tdbs_cube_wr (939 lines),
-       tdbs_ego (809) and tdbs_ego_fit (676) are above the guide of about
-       600 lines.
+     - tdbs_ingest (719 lines), tdbs_ctl_seq (741), tdbs_cfar (697),
+       tdbs_ctl_regs (656) and tdbs_top (758) are above the guide of about
+       600 lines. The ctl and cfar splits of this release (stage machine,
+       staged set, ordered-statistic window) pass the unit testbenches and
+       the ctl proofs, but their equivalence checks against the RTL before
+       the split (eqy, Yosys equiv_induct) did not finish on the shared
+       machine. tdbs_top is almost all port declarations and instance
+       connections.
