@@ -547,9 +547,12 @@ built and weaknesses found by tests, probes or reasoning.
    * - File length
      - tdbs_ingest (719 lines), tdbs_ctl_seq (741), tdbs_cfar (697),
        tdbs_ctl_regs (656) and tdbs_top (758) are above the guide of about
-       600 lines. The ctl and cfar splits of this release (stage machine,
-       staged set, ordered-statistic window) pass the unit testbenches and
-       the ctl proofs, but their equivalence checks against the RTL before
-       the split (eqy, Yosys equiv_induct) did not finish on the shared
-       machine. tdbs_top is almost all port declarations and instance
-       connections.
+       600 lines. Most of tdbs_ingest is one next-state block of about 320
+       lines for the frame and chirp state, whose assignments are shared
+       across the start, chirp and end decisions. The ctl and cfar splits
+       of this release (stage machine, staged set, ordered-statistic
+       window) pass the unit testbenches and the ctl proofs, but their
+       equivalence checks against the RTL before the split (eqy, Yosys
+       equiv_induct) did not finish on the shared machine, and the
+       remaining files were not split further. tdbs_top is almost all port
+       declarations and instance connections.
