@@ -224,7 +224,10 @@ Bit  Name              Condition
 10   EGO_NOT_GOOD      Ego health not good, no DBS azimuths
 11   SPEED_RANGE       Speed outside 1.5 to 40 m/s, no DBS azimuths
 12   CAN_STALE         CAN speed or yaw rate not fresh (section 9.4)
-13   GRID_RESTART      The grid was cleared after a drop
+13   GRID_RESTART      The grid was cleared after a drop, or because no velocity could
+                       move its pose (``POSE_SRC`` = NONE, section 9.4)
+14   POSE_CAN          Ego not good, and the grid pose moved by the CAN velocity
+15   POSE_KEPT         Ego not good, and the grid pose moved by the last good result
 ===  ================  ============================================================
 
 5.8 Stage watchdogs

@@ -120,12 +120,17 @@ ctl p2_start                  Start pass 2 of this tag (dbsm and grid). ``frame_
 dbsm p2_done, grid grid_done  Pass-2 streams are complete.
 dma out_done                  Every B of the frame's image, grid and list writes has
                               returned.
-ctl flush (level)             Drop the stage's frame: consume and discard inputs, issue no new
+ctl flush (level)             Drop the stage's frame: consume and discard inputs (dfft and
+                              dbf hold their ready low instead, section 11.4), issue no new
                               requests, finish owed W beats with strobes off, receive all
                               outstanding responses. Held until the stage's units are idle.
                               A raised valid or AW is held until taken, even during a flush,
                               except on the image, grid and list streams: their dma skids
                               clear in the pass-2 flush cycle, so a beat may drop there. The
+                              dma latches a pass-2 flush of any length and holds it for its
+                              image, grid and list writers until each is idle, so a burst
+                              open at the flush closes with its full length and the next
+                              frame's bursts start whole. The
                               cube → dfft and dbsm → grid streams are flushed at both ends
                               together and drop their queued samples (section 11.4).
 ctl soft_reset (level)        As flush for every unit, then clear all frame state. The cube
@@ -167,9 +172,11 @@ ingest ``o_frame_start``               May pulse in cycle 0 for a start decided 
 rfft ``o_smp_ready``                   Keeps its earlier value in cycle 0, then high from cycle 1
                                        to the cycle after the soft reset falls. A sample taken in
                                        any of these cycles is discarded.
-dfft ``o_col_ready``                   Keeps its earlier value in cycle 0 of a pass-1 flush or soft
-                                       reset, then high from cycle 1 to the cycle after the flush
-                                       falls. A column taken in any of these cycles is discarded.
+dfft ``o_col_ready``                   From a register. Keeps its earlier value in cycle 0 of a
+                                       pass-1 flush or soft reset, then low from cycle 1 until the
+                                       cycle after the flush falls (cube ``o_col_valid`` is low over
+                                       the same cycles). A column taken in cycle 0 is discarded,
+                                       and every column taken after the flush is processed.
 cube ``o_wr_aw_valid``                 An AW may still rise in cycle 0 and is then held until
                                        taken. No new AW from cycle 1 until the cycle after the
                                        soft reset falls. Complete bursts whose AW was never
@@ -190,9 +197,11 @@ dbsm stream valids                     ``o_pt_valid``, ``o_list_valid`` and ``o_
 dbsm ``o_p2_done_valid``               From a register, a cycle after the frame completes. A
                                        done decided before the flush can still show in cycle 0.
                                        None is decided in a flush cycle.
-dbf ``o_dec_ready``                    As without a flush in cycle 0. High from cycle 1 until the
-                                       cycle after the flush falls. Every decision taken from
-                                       cycle 0 to that cycle is discarded.
+dbf ``o_dec_ready``                    From a register. As without a flush in cycle 0, then low
+                                       from cycle 1 until the cycle after the flush falls (cfar is
+                                       flushed over the same cycles). A decision taken in cycle 0
+                                       is discarded, and every decision taken after the flush is
+                                       processed.
 dbf ``o_cm_w`` (strobes)               A beat first offered in cycle 0 keeps its strobes. Beats
                                        first offered from cycle 1 until the cycle after the
                                        flush falls have them off.

@@ -77,6 +77,13 @@ inputs are reduced to 24 bits:
 
    v_c = sat_24(CAN_SPEED) (Q8.16 m/s),  ω = sat_24(CAN_YAW) (Q8.16 rad/s)
 
+When CAN_YAW is stale (YAW_FRESH = 0 of section 9.4) ω is replaced by the
+yaw rate ω^P of the kept result when that result is usable for prediction
+(P = 1 of section 9.5.1), and by 0 otherwise. A stale yaw rate would add a
+lever-arm error of up to |ω|·|m| to the CAN velocity, which is used for the
+unwrap prediction and the grid pose whenever the CAN speed is fresh, so it
+is never used.
+
 The velocity of the mount point in the vehicle frame adds the lever arm
 ω × (m_x, m_y), with m_x and m_y the signed Q8.8 fields of ``MOUNT_POS``:
 
@@ -148,6 +155,27 @@ Q8.16 rad/s). The yaw rate is taken from one of three sources:
 A stale CAN yaw rate never turns the grid pose. YAW_RADAR and YAW_HELD are
 never both set, and both are 0 when YAW_FRESH = 1.
 
+The result also carries the pose velocity that moves the grid pose
+(section 9.13), with its source ``POSE_SRC``. A frame that is not good still
+moves the pose by the best velocity available, so the grid stays aligned
+with the world. The table gives the sources in order of preference.
+
+========  ======  ===========================  =================================================
+POSE_SRC  Name    Condition                    Pose speed, heading and yaw rate
+========  ======  ===========================  =================================================
+0         RESULT  GOOD = 1                     SPEED, HEADING and the yaw rate of the result
+1         CAN     GOOD = 0, SPEED_FRESH = 1    SPEED and HEADING of the CAN velocity (v_x, v_y)
+                                               of section 9.3, by the vectoring of that
+                                               section, and ω of section 9.3
+2         KEPT    GOOD = 0, SPEED_FRESH = 0,   SPEED^P, HEADING^P and ω^P of the kept result
+                  P = 1                        (section 9.5.1)
+3         NONE    Otherwise                    0, 0 and 0. The grid restarts on this frame
+                                               (section 9.13)
+========  ======  ===========================  =================================================
+
+The radar yaw rate of a frame that is not good never moves the pose,
+because its fit has failed a gate or has nothing to be checked against.
+
 9.5 Radar fit
 -------------
 
@@ -181,8 +209,9 @@ MOUNT_X_MIN   256        Smallest |m_x| for a radar yaw rate, Q8.8 m (1 m)
 9.5.1 Prediction
 ~~~~~~~~~~~~~~~~
 
-The unit keeps the last result it delivered with GOOD = 1, its v_x^P and
-v_y^P and the time T^P of that frame. A hardware or soft reset clears it, and
+The unit keeps the last result it delivered with GOOD = 1: its v_x^P and
+v_y^P, its SPEED^P, HEADING^P and yaw rate ω^P (section 9.4), and the time
+T^P of that frame. A hardware or soft reset clears it, and
 a flushed frame leaves it unchanged. H = 1 when a result is kept. CAN is
 fresh (C = 1) when SPEED_FRESH and YAW_FRESH are both 1.
 
@@ -204,8 +233,12 @@ widened, because the stationary detections of a vehicle within the
 acceleration limit lie within J of the prediction, which is inside the
 band.
 
-The predicted velocity is (v_x, v_y) of section 9.3 when C = 1, otherwise
-(v_x^P, v_y^P) when P = 1. Neither gives no prediction. With a prediction,
+The predicted velocity is (v_x, v_y) of section 9.3 when SPEED_FRESH = 1,
+otherwise (v_x^P, v_y^P) when P = 1. Neither gives no prediction. With a
+fresh CAN speed and a stale CAN yaw rate, the prediction is the motion of
+the mount point with the yaw rate of section 9.3 (ω^P, or 0 for straight-line
+motion), so one TX above 16.2 m/s still unwraps from the first frame after a
+reset. With a prediction,
 vx10 and vy10 are rnd_6 of its two components.
 
 The consensus is held to a reference velocity (v_x^R, v_y^R) (Q8.16 m/s)
@@ -399,8 +432,9 @@ Bit    Name        Meaning
 9      DISAGREE    The fit differs from the reference beyond G_R, or from a
                    fresh CAN speed beyond ``EGO_GATE`` (DIS_R ∨ DIS_S)
 10     JUMP        The result differs from the previous good result beyond J
-11     PRED_CAN    The unwrap was predicted from CAN (C)
-12     PRED_PREV   The unwrap was predicted from the previous good result (¬C ∧ P)
+11     PRED_CAN    The unwrap was predicted from CAN (SPEED_FRESH)
+12     PRED_PREV   The unwrap was predicted from the previous good result
+                   (¬SPEED_FRESH ∧ P)
 15:13  INLIERS     min(7, K_F >> 4)
 =====  ==========  ===============================================================
 
@@ -640,8 +674,9 @@ Positions are unbounded in this definition and hardware may keep them modulo
 2^24 (256 cells), because only differences and cell indices modulo 256 are
 used.
 
-The grid starts after a hardware or soft reset and at every grid restart
-(section 5.4). Its first frame has
+The grid starts after a hardware or soft reset, at every grid restart
+after a drop (section 5.4), and on every frame whose ego result has
+``POSE_SRC`` = NONE, because no velocity is then known to move the pose. Its first frame has
 
    P_x = 1280·m_x,  P_y = 1280·m_y,  φ = 256·γ,  Δt = 0
 
@@ -654,13 +689,18 @@ T_prev that of the previous frame whose grid pass began (T_prev > T gives
    D = rnd_24(5·SPEED·τ)                  (Q.16 cells)
    Δφ = rnd_24(rnd_16(ω·τ) · 2670177)     (24-bit angle)
 
-with ω the yaw rate of the ego result (section 9.4), which is the radar
-yaw rate while CAN yaw is stale, and D = 0 and Δφ = 0 when GOOD = 0. The
-position moves along the velocity
-direction at the old heading, then the heading turns:
+with SPEED, ψ_v and ω the pose speed, heading and yaw rate of the ego
+result (section 9.4). The position moves along the velocity direction at
+the old heading, then the heading turns:
 
    (X, Y, ·) = ROT(D, 0, φ + 256·ψ_v, 16)
    P_x ← P_x + comp_18(X),  P_y ← P_y + comp_18(Y),  φ ← φ + Δφ
+
+The alignment is bounded at the top level with CAN fresh throughout and
+three consecutive frames that are not good (the fit disagreeing with CAN
+beyond the gate) in the middle of a sequence. The grid cell of the
+strongest return of a fixed stationary object must stay within two cells
+(0.4 m) of the cell that the scene's true pose gives it, on every frame.
 
 9.14 Grid cells
 ---------------
@@ -677,7 +717,7 @@ after, and likewise for rows. A cell whose world column or world row changes
 has left the window and is cleared to 0. Every other cell becomes
 max(value − ``GRID_DECAY``, 0). On the first frame of a grid start every cell
 is cleared to 0, and that frame's record sets GRID_RESTART when the start was
-a restart after a drop.
+a restart after a drop or on ``POSE_SRC`` = NONE.
 
 Mapping: every cell (r, θ_out, POWER) sent by pass 2 is placed with
 
