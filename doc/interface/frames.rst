@@ -230,6 +230,13 @@ Bit  Name              Condition
 15   POSE_KEPT         Ego not good, and the grid pose moved by the last good result
 ===  ================  ============================================================
 
+Bits 10 to 15 are set from the frame's ego result when the ego stage
+delivers it, together with the record's ego fields. A record dropped before
+that has them at 0, and a record dropped later keeps them. GRID_RESTART is
+set when a restart after a drop is pending at that point or the result has
+``POSE_SRC`` = NONE, which includes the first frame after a reset whose
+result has no usable velocity.
+
 5.8 Stage watchdogs
 -------------------
 

@@ -131,8 +131,9 @@ ctl flush (level)             Drop the stage's frame: consume and discard inputs
                               image, grid and list writers until each is idle, so a burst
                               open at the flush closes with its full length and the next
                               frame's bursts start whole. The
-                              cube → dfft and dbsm → grid streams are flushed at both ends
-                              together and drop their queued samples (section 11.4).
+                              cube → dfft, dfft → cfar and dbf, cfar → dbf and dbsm → grid
+                              streams are flushed at both ends together, and their producers
+                              drop queued beats from cycle 1 (section 11.4).
 ctl soft_reset (level)        As flush for every unit, then clear all frame state. The cube
                               writer discards its input and queued pairs, raises no new AW,
                               sends the remaining W beats of granted bursts with strobes off,
@@ -156,8 +157,9 @@ tbl_wr, tbl_refresh           Table word write into a bank; copy the other bank 
 
 No unit passes an input to an output without a register, so a flush or soft
 reset reaches a unit's ready and valid outputs one cycle after it rises. The
-table lists what these ports show in the cycles around it (cycle 0 is the
-first cycle with the flush or soft reset high).
+table lists what these ports show in the cycles around it. Cycle 0 is the
+first cycle with the flush or soft reset high, and cycle n is the first
+cycle after it, as in section 11.2.
 
 =====================================  ========================================================
 Port                                   Cycles around a flush or soft reset
@@ -173,10 +175,11 @@ rfft ``o_smp_ready``                   Keeps its earlier value in cycle 0, then 
                                        to the cycle after the soft reset falls. A sample taken in
                                        any of these cycles is discarded.
 dfft ``o_col_ready``                   From a register. Keeps its earlier value in cycle 0 of a
-                                       pass-1 flush or soft reset, then low from cycle 1 until the
-                                       cycle after the flush falls (cube ``o_col_valid`` is low over
-                                       the same cycles). A column taken in cycle 0 is discarded,
-                                       and every column taken after the flush is processed.
+                                       pass-1 flush or soft reset, is low from cycle 1 to cycle n
+                                       and rises in cycle n + 1 at the earliest (cube
+                                       ``o_col_valid`` is low over the same cycles). A column taken
+                                       in cycle 0 is discarded, and every column taken from cycle
+                                       n + 1 on is processed.
 cube ``o_wr_aw_valid``                 An AW may still rise in cycle 0 and is then held until
                                        taken. No new AW from cycle 1 until the cycle after the
                                        soft reset falls. Complete bursts whose AW was never
@@ -198,10 +201,11 @@ dbsm ``o_p2_done_valid``               From a register, a cycle after the frame 
                                        done decided before the flush can still show in cycle 0.
                                        None is decided in a flush cycle.
 dbf ``o_dec_ready``                    From a register. As without a flush in cycle 0, then low
-                                       from cycle 1 until the cycle after the flush falls (cfar is
-                                       flushed over the same cycles). A decision taken in cycle 0
-                                       is discarded, and every decision taken after the flush is
-                                       processed.
+                                       from cycle 1 to cycle n, rising in cycle n + 1 at the
+                                       earliest. cfar drops its held decisions from cycle 1, so
+                                       no decision waits on this ready across a flush. A decision
+                                       taken in cycle 0 is discarded, and every decision taken
+                                       from cycle n + 1 on is processed.
 dbf ``o_cm_w`` (strobes)               A beat first offered in cycle 0 keeps its strobes. Beats
                                        first offered from cycle 1 until the cycle after the
                                        flush falls have them off.

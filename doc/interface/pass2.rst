@@ -167,14 +167,16 @@ POSE_SRC  Name    Condition                    Pose speed, heading and yaw rate
 1         CAN     GOOD = 0, SPEED_FRESH = 1    SPEED and HEADING of the CAN velocity (v_x, v_y)
                                                of section 9.3, by the vectoring of that
                                                section, and ω of section 9.3
-2         KEPT    GOOD = 0, SPEED_FRESH = 0,   SPEED^P, HEADING^P and ω^P of the kept result
-                  P = 1                        (section 9.5.1)
+2         KEPT    GOOD = 0, SPEED_FRESH = 0,   SPEED^P and HEADING^P of the kept result
+                  P = 1                        (section 9.5.1), and ω of section 9.3
 3         NONE    Otherwise                    0, 0 and 0. The grid restarts on this frame
                                                (section 9.13)
 ========  ======  ===========================  =================================================
 
 The radar yaw rate of a frame that is not good never moves the pose,
-because its fit has failed a gate or has nothing to be checked against.
+because its fit has failed a gate or has nothing to be checked against. ω of
+section 9.3 is the CAN yaw rate whenever it is fresh, and ω^P or 0
+otherwise.
 
 9.5 Radar fit
 -------------
@@ -204,6 +206,8 @@ ACC_STEP      825        Growth of the jump gate, Q8.16 per 2^20 ns (about 12 m/
 AGE_SHIFT     20         Age unit of the jump gate, 2^20 ns (about 1.05 ms)
 AGE_MAX       65,535     Largest age in units of 2^AGE_SHIFT ns
 MOUNT_X_MIN   256        Smallest |m_x| for a radar yaw rate, Q8.8 m (1 m)
+YAW_MAX       128        Largest yaw rate allowed for in the gate of a CAN reference
+                         while CAN yaw is stale, Q8.8 rad/s (0.5 rad/s)
 ============  =========  ============================================================
 
 9.5.1 Prediction
@@ -243,15 +247,23 @@ vx10 and vy10 are rnd_6 of its two components.
 
 The consensus is held to a reference velocity (v_x^R, v_y^R) (Q8.16 m/s)
 within a gate G_R (Q8.8 m/s). The table gives both. A reference exists (R = 1)
-when C = 1 or H = 1.
+when C = 1, H = 1 or SPEED_FRESH = 1.
 
-=====  =====  ====================  ================================================
-C      H      (v_x^R, v_y^R)        G_R
-=====  =====  ====================  ================================================
-1      any    (v_x^C, v_y^C)        ``EGO_GATE``
-0      1      (v_x^P, v_y^P)        min(65,535, ``EGO_GATE`` + ((ACC_STEP·n) >> 8))
-0      0      none                  none
-=====  =====  ====================  ================================================
+=====  ===========  =====  ==============  =====================================================
+C      SPEED_FRESH  H      (v_x^R, v_y^R)  G_R
+=====  ===========  =====  ==============  =====================================================
+1      1            any    (v_x^C, v_y^C)  ``EGO_GATE``
+0      any          1      (v_x^P, v_y^P)  min(65,535, ``EGO_GATE`` + ((ACC_STEP·n) >> 8))
+0      1            0      (v_x^C, v_y^C)  min(65,535, ``EGO_GATE`` + ((YAW_MAX·(|m_x| + |m_y|)) >> 8))
+0      0            0      none            none
+=====  ===========  =====  ==============  =====================================================
+
+With a fresh CAN speed, a stale CAN yaw rate and no kept result, the CAN
+velocity is taken at the mount point for straight-line motion (section 9.3),
+and its gate grows by the lever arm of a yaw rate up to YAW_MAX. Without
+this reference a group of movers could win the consensus with a forward
+speed at the reference point equal to the CAN speed and pass DIS_S with a
+wrong heading.
 
 (v_x^C, v_y^C) is the CAN velocity of section 9.3. The kept result serves as
 the reference at any age, because its gate grows at the acceleration limit.
@@ -698,9 +710,12 @@ the old heading, then the heading turns:
 
 The alignment is bounded at the top level with CAN fresh throughout and
 three consecutive frames that are not good (the fit disagreeing with CAN
-beyond the gate) in the middle of a sequence. The grid cell of the
-strongest return of a fixed stationary object must stay within two cells
-(0.4 m) of the cell that the scene's true pose gives it, on every frame.
+beyond the gate) in the middle of a sequence. The pose (P_x, P_y) must stay
+within one cell (0.2 m) of the true sensor position on every frame, and
+the grid cell of the strongest return of a fixed stationary object within
+15 m of the sensor must stay within two cells (0.4 m) of the cell that the
+scene's true pose gives it. The range is limited because cells of a frame
+that is not good keep their coarse angle (section 9.10).
 
 9.14 Grid cells
 ---------------
