@@ -5,6 +5,10 @@
 SHELL       := /bin/bash
 .SHELLFLAGS := -eu -o pipefail -c
 
+# A recipe that fails leaves no target behind, so a part-written netlist is
+# never taken as up to date
+.DELETE_ON_ERROR:
+
 ROOT      := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 BUILD     := $(ROOT)/build
 VENV      := $(BUILD)/venv
@@ -54,7 +58,7 @@ STA_DIR     = $(BUILD)/syn/sta/$(DESIGN_NAME)
 PNR_REPORTS = $(BUILD)/syn/reports/asap7/$(DESIGN_NAME)/base
 GLS_NETLIST ?= $(BUILD)/syn/results/asap7/$(DESIGN_NAME)/base/6_final.v
 
-.PHONY: all lint elab test coverage coverage-ci fcov formal latency test-long mutants venv format format-check synth synth-glue sta pnr pnr-timing pnr-report gls gls-top clean
+.PHONY: all lint elab test coverage coverage-ci fcov formal latency test-long mutants venv format format-check synth synth-top synth-glue sta pnr pnr-timing pnr-report gls gls-top clean
 
 all: lint elab test
 
@@ -173,39 +177,106 @@ format-check:
 # ASAP7 flow (not part of CI)
 # =============================================================================
 # The whole block is synthesized unit by unit in parallel, the top with its
-# units as black boxes, and the netlists are then joined under the top
+# units as black boxes, and the netlists are then joined under the top. Every
+# netlist is a file target that depends on the files slang reads for it, so
+# only the units whose RTL changed are synthesized again.
 SYN_UNITS   := tdbs_ingest tdbs_itfm tdbs_rfft tdbs_cube tdbs_dfft tdbs_cfar \
                tdbs_dbf tdbs_ego tdbs_dbsm tdbs_grid tdbs_dma tdbs_ctl
 SYN_RESULTS  = $(BUILD)/syn/results/asap7
+SYN_DEPS     = $(BUILD)/syn/deps
+SYN_INPUTS   = $(SYN_LIST) syn/config.mk syn/constraint.sdc
+SYN_NETLISTS = $(foreach u,$(SYN_UNITS),$(SYN_RESULTS)/$(u)/base/1_2_yosys.v)
+GLUE_NETLIST = $(SYN_RESULTS)/tdbs_top_glue/base/1_2_yosys.v
+JOIN_NETLIST = $(SYN_RESULTS)/tdbs_top/base/1_2_yosys.v
 SYNTH_JOBS  ?= $(shell nproc)
 # The black-box cells carry their parameters, which OpenSTA does not read
 SYN_GLUE     = $(BUILD)/syn/tdbs_top_glue.v
 
+# Synthesis outputs of one design. They are removed before the design runs,
+# because the stock flow judges its own intermediates by the whole file list
+# and could otherwise keep a netlist of older RTL.
+syn-outputs = $(addprefix $(SYN_RESULTS)/$(1)/base/,1_* mem*.json clock_period.txt) \
+              $(BUILD)/syn/logs/asap7/$(1)/base/1_* $(BUILD)/syn/reports/asap7/$(1)/base/synth_*
+
+# Dependency file of one netlist from the list of files slang read for it.
+# Every file also gets an empty rule, so that a file taken out of the list
+# does not stop make.
+define syn-depfile
+@{ echo "$(1) $(2): $$(tr '\n' ' ' < $(3))"; sed 's/$$/:/' $(3); } > $(2).tmp
+@mv $(2).tmp $(2)
+endef
+
+# The glue also depends on the port and parameter header of every unit. The
+# header is written by the unit's dependency rule and only when it changes,
+# so that edits inside a unit leave the glue alone.
+define syn-ports
+@sed -n '/^module $(1)\b/,/^);/p' rtl/$(1).sv > $(SYN_DEPS)/$(1).ports.tmp
+@test -s $(SYN_DEPS)/$(1).ports.tmp
+@cmp -s $(SYN_DEPS)/$(1).ports.tmp $(SYN_DEPS)/$(1).ports \
+  && rm $(SYN_DEPS)/$(1).ports.tmp || mv $(SYN_DEPS)/$(1).ports.tmp $(SYN_DEPS)/$(1).ports
+endef
+
 ifeq ($(DESIGN_NAME),tdbs_top)
 synth:
 	mkdir -p $(BUILD)/syn
-	$(MAKE) -j$(SYNTH_JOBS) $(addprefix synth-unit-,$(SYN_UNITS)) synth-glue
-	perl -0pe 's/ #\(\n(?:    \.[^\n]*\n)*  \) (u_\w+) \(/ $$1 (/g' \
-	  $(SYN_RESULTS)/tdbs_top_glue/base/1_2_yosys.v > $(SYN_GLUE)
+	$(MAKE) -j$(SYNTH_JOBS) synth-top
+
+synth-top: $(JOIN_NETLIST)
+
+synth-glue: $(GLUE_NETLIST)
+
+synth-unit-%: $(SYN_RESULTS)/%/base/1_2_yosys.v ;
+
+# Dependency files, made before the netlist rules are read (make -n too)
+ifneq ($(filter synth-top synth-glue synth-unit-%,$(MAKECMDGOALS)),)
+include $(foreach u,$(SYN_UNITS) tdbs_top_glue,$(SYN_DEPS)/$(u).d)
+endif
+
+$(SYN_DEPS)/%.d: $(SYN_LIST)
+	@mkdir -p $(SYN_DEPS)
+	@echo "dependencies of $*"
+	@$(SLANG) -q -D SYNTHESIS -f $(SYN_LIST) --top $* --depfile-trim --Mall $(SYN_DEPS)/$*.files
+	$(call syn-depfile,$(SYN_RESULTS)/$*/base/1_2_yosys.v,$(SYN_DEPS)/$*.d,$(SYN_DEPS)/$*.files)
+	$(call syn-ports,$*)
+
+# The units' own top files are left out and every package is added, because
+# slang only sees the black boxes' names here
+$(SYN_DEPS)/tdbs_top_glue.d: $(SYN_LIST)
+	@mkdir -p $(SYN_DEPS)
+	@echo "dependencies of tdbs_top_glue"
+	@$(SLANG) -q -D SYNTHESIS --ignore-unknown-modules --top tdbs_top --depfile-trim \
+	  --Mall $(SYN_DEPS)/tdbs_top_glue.files \
+	  $(filter-out $(SYN_UNITS:%=rtl/%.sv),$(shell cat $(SYN_LIST))) 2> $(SYN_DEPS)/tdbs_top_glue.log \
+	  || { cat $(SYN_DEPS)/tdbs_top_glue.log; exit 1; }
+	@grep '_pkg\.sv$$' $(SYN_LIST) >> $(SYN_DEPS)/tdbs_top_glue.files
+	$(call syn-depfile,$(GLUE_NETLIST),$@,$(SYN_DEPS)/tdbs_top_glue.files)
+	@echo "$(GLUE_NETLIST): $(SYN_UNITS:%=$(SYN_DEPS)/%.ports)" >> $@
+	@printf '%s:\n' $(SYN_UNITS:%=$(SYN_DEPS)/%.ports) >> $@
+
+$(SYN_NETLISTS): $(SYN_RESULTS)/%/base/1_2_yosys.v: $(SYN_INPUTS)
+	rm -f $(call syn-outputs,$*)
+	TMPDIR=/tmp $(ORFS_MAKE) DESIGN_NAME=$* $@ NUM_CORES=1 > $(BUILD)/syn/synth_$*.log 2>&1 \
+	  || { tail -n 20 $(BUILD)/syn/synth_$*.log; exit 1; }
+
+$(GLUE_NETLIST): $(SYN_INPUTS)
+	rm -f $(call syn-outputs,tdbs_top_glue)
+	TMPDIR=/tmp $(ORFS_MAKE) DESIGN_NICKNAME=tdbs_top_glue SYNTH_HIERARCHICAL=0 \
+	  SYNTH_BLACKBOXES="$(SYN_UNITS)" $@ > $(BUILD)/syn/synth_glue.log 2>&1 \
+	  || { tail -n 20 $(BUILD)/syn/synth_glue.log; exit 1; }
+
+$(JOIN_NETLIST): $(GLUE_NETLIST) $(SYN_NETLISTS) $(SYN_INPUTS)
+	perl -0pe 's/ #\(\n(?:    \.[^\n]*\n)*  \) (u_\w+) \(/ $$1 (/g' $(GLUE_NETLIST) > $(SYN_GLUE)
 	test "$$(grep -c '#(' $(SYN_GLUE))" = 0
-	cat $(SYN_GLUE) $(foreach u,$(SYN_UNITS),$(SYN_RESULTS)/$(u)/base/1_2_yosys.v) \
-	  | sed -n 's/^module \([^ (]*\).*/\1/p' | sort | uniq -d > $(BUILD)/syn/duplicates.txt
+	cat $(SYN_GLUE) $(SYN_NETLISTS) | sed -n 's/^module \([^ (]*\).*/\1/p' | sort | uniq -d \
+	  > $(BUILD)/syn/duplicates.txt
 	test ! -s $(BUILD)/syn/duplicates.txt
-	rm -f $(SYN_RESULTS)/tdbs_top/base/1_2_yosys.v
-	TMPDIR=/tmp $(ORFS_MAKE) synth \
-	  SYNTH_NETLIST_FILES="$(SYN_GLUE) $(foreach u,$(SYN_UNITS),$(SYN_RESULTS)/$(u)/base/1_2_yosys.v)"
+	rm -f $(call syn-outputs,tdbs_top)
+	TMPDIR=/tmp $(ORFS_MAKE) $@ SYNTH_NETLIST_FILES="$(SYN_GLUE) $(SYN_NETLISTS)"
 else
 synth:
 	mkdir -p $(BUILD)/syn
 	TMPDIR=/tmp $(ORFS_MAKE) synth
 endif
-
-synth-unit-%:
-	TMPDIR=/tmp $(ORFS_MAKE) DESIGN_NAME=$* synth NUM_CORES=1 > $(BUILD)/syn/synth_$*.log 2>&1
-
-synth-glue:
-	TMPDIR=/tmp $(ORFS_MAKE) DESIGN_NICKNAME=tdbs_top_glue SYNTH_HIERARCHICAL=0 \
-	  SYNTH_BLACKBOXES="$(SYN_UNITS)" synth > $(BUILD)/syn/synth_glue.log 2>&1
 
 # Slow-corner timing of the synthesized netlist, before placement
 sta:
