@@ -37,8 +37,10 @@ BUILD_ARGS = [
 # =============================================================================
 # Coverage builds
 # =============================================================================
-# TDBS_COVERAGE=1 builds every testbench with line, branch and toggle coverage,
-# and every simulation writes its own counts file under build/coverage/data.
+# TDBS_COVERAGE=1 builds every testbench with line and branch coverage and
+# the assertions' cover points, and every simulation writes its own counts
+# file under build/coverage/data. Toggle coverage is left out, because it has
+# no goal and makes the builds and runs slower.
 # The Verilator class itself is wrapped, so that testbenches which call the
 # cocotb runner directly get their own file too.
 COVERAGE = bool(os.environ.get("TDBS_COVERAGE"))
@@ -56,7 +58,7 @@ def _coverage_file(kwargs):
 
 
 if COVERAGE:
-    BUILD_ARGS += ["--coverage-line", "--coverage-toggle", str(COVERAGE_CONFIG)]
+    BUILD_ARGS += ["--coverage-line", "--coverage-user", str(COVERAGE_CONFIG)]
     SIM_BUILD = COVERAGE_DIR / "sim"
     _plain_test = cocotb_runner.Verilator.test
 

@@ -143,7 +143,6 @@ def code_coverage():
     seen = set()
     lines = defaultdict(dict)           # unit -> {(file, line): count}
     arms = defaultdict(dict)            # unit -> {(file, line, column, comment): count}
-    toggles = defaultdict(dict)         # unit -> {(file, signal, edge): count}
     for keys, count in read_points(merged):
         unit = unit_of(keys["f"])
         if unit is None:
@@ -151,9 +150,8 @@ def code_coverage():
         rel = rtl_path(keys["f"])
         seen.add(rel)
         kind = keys["t"]
-        if kind == "toggle":
-            key = (rel, keys.get("o", ""), keys.get("l"))
-            toggles[unit][key] = toggles[unit].get(key, 0) + count
+        # assertion cover points and toggles have no goal in these figures
+        if kind in ("user", "toggle"):
             continue
         if kind not in ("line", "branch"):
             raise ReportError(f"{rel}:{keys['l']}: coverage point of unknown type {kind}")
@@ -166,7 +164,7 @@ def code_coverage():
     absent = [rel for rel in design_files() if rel not in seen]
     if absent:
         raise ReportError(f"RTL files without coverage data: {', '.join(absent)}")
-    return fold_lines(lines), arms, toggles
+    return fold_lines(lines), arms
 
 
 def design_files():
@@ -228,20 +226,19 @@ def raw_counts(lines):
     return {unit: {key: count for key, (count, _) in table.items()} for unit, table in lines.items()}
 
 
-def print_code(raw_lines, raw_arms, lines, arms, toggles, exclusions):
+def print_code(raw_lines, raw_arms, lines, arms, exclusions):
     missing = [u for u in UNITS if not raw_lines.get(u) or not raw_arms.get(u)]
     print("Code coverage (RTL only, every testbench of the folder merged)")
     print("Raw counts every point, net leaves out the listed exclusions")
     print(f"{'unit':8s} {'lines raw':>18s} {'lines net':>18s} {'branches raw':>18s} {'branches net':>18s}"
-          f" {'toggles':>20s} {'excluded':>8s}")
+          f" {'excluded':>8s}")
     below = []
-    for unit in UNITS + tuple(u for u in OPTIONAL if u in raw_lines or u in toggles):
+    for unit in UNITS + tuple(u for u in OPTIONAL if u in raw_lines):
         if unit in missing:
             print(f"{unit:8s} {'no coverage data':>18s}")
             continue
-        cells = [percent(table.get(unit, {})) for table in (raw_lines, lines, raw_arms, arms, toggles)]
-        text = " ".join(f"{hit:6d}/{total:<6d}{share:5.1f}%" for hit, total, share in cells[:4])
-        hit, total, share = cells[4]
+        cells = [percent(table.get(unit, {})) for table in (raw_lines, lines, raw_arms, arms)]
+        text = " ".join(f"{hit:6d}/{total:<6d}{share:5.1f}%" for hit, total, share in cells)
         mark = ""
         short = [f"{name} {cell[2]:.1f} %" for name, cell in (("lines", cells[1]), ("branches", cells[3]))
                  if cell[2] < GOAL]
@@ -249,7 +246,7 @@ def print_code(raw_lines, raw_arms, lines, arms, toggles, exclusions):
             mark = f"  below {GOAL:.0f} %"
             below.append(f"{unit} ({', '.join(short)})")
         listed = sum(len(ranges) for rel, ranges in exclusions.items() if unit_of(ROOT / rel) == unit)
-        print(f"{unit:8s} {text} {hit:7d}/{total:<7d}{share:5.1f}% {listed:8d}{mark}")
+        print(f"{unit:8s} {text} {listed:8d}{mark}")
 
     with open(COVERAGE / "uncovered.txt", "w") as out:
         for unit in UNITS + OPTIONAL:
@@ -280,11 +277,10 @@ def functional_coverage(folder=COVERAGE / "fcov"):
                 raise ReportError(f"{path.name}: undeclared bin {name!r}")
             hits[name] += count
 
-    # every top-level run that built an environment must have left its file
-    runs = COVERAGE / "dv" / "top" / "runs"
+    # every top-level run that built an environment must have left its file;
+    # the runs sit beside the folder (build/dv/top/runs for build/fcov)
+    runs = folder.parent / "dv" / "top" / "runs"
     silent = [d.name for d in sorted(runs.glob("*")) if d.is_dir() and d.name not in tests] if runs.exists() else []
-    if folder != COVERAGE / "fcov":
-        silent = []
     return hits, silent
 
 
@@ -305,17 +301,21 @@ def print_functional(hits, silent):
 def main():
     if FUNCTIONAL_ONLY:
         try:
-            empty = print_functional(*functional_coverage(COVERAGE))
+            hits, silent = functional_coverage(COVERAGE)
+            empty = print_functional(hits, silent)
         except ReportError as error:
             print(f"coverage: {error}", file=sys.stderr)
             return 1
-        return 1 if empty else 0
+        if silent:
+            print(f"coverage: top-level runs without a functional coverage file: {', '.join(silent)}",
+                  file=sys.stderr)
+        return 1 if empty or silent else 0
 
     try:
-        raw_lines, raw_arms, toggles = code_coverage()
+        raw_lines, raw_arms = code_coverage()
         exclusions = read_exclusions()
         lines, arms, stale = apply_exclusions(raw_lines, raw_arms, exclusions)
-        missing, below = print_code(raw_counts(raw_lines), raw_arms, lines, arms, toggles, exclusions)
+        missing, below = print_code(raw_counts(raw_lines), raw_arms, lines, arms, exclusions)
         silent = []
         if not CODE_ONLY:
             print()
