@@ -87,9 +87,10 @@ make latency     # end-of-frame latency at 128 x 64 x 12
 make test-long   # top-level cases and proofs too long for CI
 make coverage    # the tests on coverage builds, code and functional coverage
 make fcov        # functional bins alone, on plain builds of the top level
-make coverage-ci # CI form of make coverage
-make synth       # ASAP7 synthesis, units in parallel joined under the top
-                 # (DESIGN_NAME=tdbs_<unit> for one unit)
+make coverage-ci # CI form of make coverage, every test once
+make synth       # ASAP7 synthesis, units in parallel joined under the top,
+                 # only the units whose RTL changed again
+                 # (DESIGN_NAME=tdbs_<unit> for one unit alone)
 make sta         # slow-corner timing of the synthesized netlist
 make pnr         # OpenROAD layout of one unit (DESIGN_NAME=tdbs_<unit>)
 make pnr-report  # routed timing, size and DRC of that layout
@@ -101,8 +102,16 @@ The test command, which CI runs through `bash .ci/run` after installing what
 it needs, is:
 
 ```
-make lint elab test && make formal && make mutants MUTANT_JOBS=3
+make lint elab coverage-ci && make formal && make mutants MUTANT_JOBS=3
 ```
+
+`make coverage-ci` takes the place of `make test` in CI and runs each of its
+tests once. The unit and model tests run on line and branch coverage builds,
+and the top-level cases run on the plain build with their functional bins.
+The target fails on a failing test, on a unit below 90 % of its lines or
+branches after the exclusions, on a functional bin that no case hits, and on
+a missing coverage file, a unit without data or an exclusion that matches no
+coverage point.
 
 On a machine with fewer than three cores the mutants run with one job a
 core. Model builds copy Verilator's runtime objects from `build/objcache`
