@@ -105,20 +105,21 @@ test: $(VENV)/.done
 # code and functional coverage report. The report runs after failing tests too,
 # and the target fails if either does.
 coverage: $(VENV)/.done
-	rm -rf $(BUILD)/coverage/data $(BUILD)/coverage/fcov $(BUILD)/coverage/runs.txt
+	rm -rf $(BUILD)/coverage/data $(BUILD)/coverage/fcov $(BUILD)/coverage/runs.txt $(BUILD)/coverage/dv/top/runs
 	status=0; \
 	TDBS_COVERAGE=1 $(PYTHON) -m pytest $(CI_TESTS) || status=$$?; \
 	$(PYTHON) dv/coverage/report.py || status=$$?; \
 	exit $$status
 
-# CI form of make coverage, which does not fit the CI time on two cores: the
-# unit tests on coverage builds, then the top-level cases on the plain build
-# with their functional bins. The code coverage report judges every unit on
-# its unit testbenches alone.
+# CI form of make coverage, in place of make test, so every test runs once:
+# the unit and model tests on coverage builds, then the top-level cases on the
+# plain build with their functional bins. The code coverage report judges
+# every unit on its unit testbenches alone.
 COVERAGE_CI_DIRS = $(filter-out dv/formal dv/tb,$(patsubst %/,%,$(wildcard dv/*/)))
 
 coverage-ci: $(VENV)/.done
-	rm -rf $(BUILD)/coverage/data $(BUILD)/coverage/fcov $(BUILD)/coverage/runs.txt $(BUILD)/fcov
+	rm -rf $(BUILD)/coverage/data $(BUILD)/coverage/fcov $(BUILD)/coverage/runs.txt $(BUILD)/fcov \
+	  $(BUILD)/dv/top/runs
 	status=0; \
 	TDBS_COVERAGE=1 $(PYTHON) -m pytest -q -n $(TEST_JOBS) --dist loadgroup --no-loadscope-reorder \
 	  --durations=15 $(COVERAGE_CI_DIRS) || status=$$?; \
@@ -130,7 +131,7 @@ coverage-ci: $(VENV)/.done
 
 # Functional bins alone, recorded on plain builds of the top-level cases
 fcov: $(VENV)/.done
-	rm -rf $(BUILD)/fcov
+	rm -rf $(BUILD)/fcov $(BUILD)/dv/top/runs
 	TDBS_FCOV=1 $(PYTHON) -m pytest -q -n $(TEST_JOBS) --dist loadgroup --no-loadscope-reorder dv/tb
 	$(PYTHON) dv/coverage/report.py --functional $(BUILD)/fcov
 
