@@ -151,7 +151,8 @@ The table gives each figure with the make target that measured it.
        minutes; two cases failed there, were fixed and passed when run
        again alone), then proofs 10 minutes (19 core-minutes) and mutants
        15 minutes (52 core-minutes); about 80 minutes estimated on 2 cores
-       (section 3)
+       (section 3). Measured with ``make test``, before CI ran ``make
+       coverage-ci`` in its place
      - ``bash .ci/run``
 
 2.1 Synthesis and timing
@@ -164,6 +165,16 @@ block at the slow corner before placement with ``syn/constraint.sdc``, which
 applies the whole-block budget (600 ps of each port's cycle outside the
 block, data pins only) when the design is tdbs_top and the unit budget
 otherwise.
+
+Each unit netlist, the glue netlist of the top and the joined netlist are
+make targets whose prerequisites are the files that slang reads for them,
+together with the synthesis file list, ``syn/config.mk`` and the constraint
+file. The glue depends on the units' port headers and not on their bodies. A
+``make synth`` after an RTL change therefore synthesizes only the units whose
+files changed, and then joins the netlists again. The synthesis outputs of a
+unit are removed before it runs, because the stock flow judges its own
+intermediates by the whole file list. tdbs_ctl alone takes about 1 minute 20
+seconds on one core this way (45,166 cells).
 
 The last whole-block figure (worst slack +944 ps, TNS 0, no failing
 endpoint, 1,290,394 cells, 133,968 flops, 321,391 µm², 105 macros) comes from
@@ -359,15 +370,15 @@ built and weaknesses found by tests, probes or reasoning.
    * - Code coverage
      - The figures of section 2.2 predate this release's RTL changes to
        eleven units; after them the exclusions may be stale and the units
-       have not been measured again. ``make coverage`` is not in CI: a
-       full run takes about 80 minutes of tests on two cores (about 120
-       minutes for the whole CI), and ``make coverage-ci``, which runs the
-       unit testbenches on coverage builds and the top-level cases on the
-       plain build with their functional bins, is estimated at about 92
-       minutes, over the 90-minute budget. A variant without toggle
-       coverage (about 80 minutes) was not built or measured. CI therefore
-       runs ``make test`` and no coverage. Branches still uncovered in the
-       full run: the rfft saturation count holding past 65,535, the
+       have not been measured again. The exclusions were moved by their
+       text with the ctl and cfar splits and the itfm magnitude function,
+       and only the ingest and itfm ones were checked against coverage
+       data. CI runs ``make coverage-ci`` in place of ``make test``, so
+       every test runs once. It runs the unit and model tests on line and
+       branch coverage builds without toggle coverage, and the top-level
+       cases on the plain build with their functional bins. The whole
+       ``make coverage``, with every top-level case on a coverage build, is
+       not in CI. Branches still uncovered in the full run: the rfft saturation count holding past 65,535, the
        negative output saturation of dfft and the ego speed saturation.
        Functions that run only while the model is built (in tdbs_dfft and
        tdbs_ego) are not yet excluded. Toggle coverage has no goal.
@@ -407,8 +418,13 @@ built and weaknesses found by tests, probes or reasoning.
      - The CI steps used about 153 core-minutes in the last run on 8 cores
        (lint, elaboration and tests 82, proofs 19, mutants 52), which
        comes to about 80 minutes on two cores, close to the 90-minute
-       budget. The two-core figure is an estimate from the CPU time of the
-       run; it has not been measured on a two-core machine.
+       budget. ``make coverage-ci`` replaced ``make test`` after that run
+       and has not been timed. The unit tests are estimated at about a
+       third of the 82 core-minutes, and line and branch coverage made two
+       short unit benches 10 to 60 % slower on a loaded machine, so the
+       CI is estimated at 157 to 170 core-minutes, or 80 to 85 minutes on
+       two cores. The two-core figures are estimates from CPU time and
+       have not been measured on a two-core machine.
    * - Proof time limits
      - The proof and proof-simulation limits are wall-clock. On a machine
        loaded with about 22 other jobs the Verilator builds of the ctl
