@@ -234,6 +234,8 @@ module tdbs_ctl_seq
   logic                          fsm_ego_take;
   logic                          out_hit;
   logic                          grid_restart;
+  logic                          pose_none;
+  logic                          pose_restart_r;
   logic         [    TIME_W-1:0] ego_time;
 
   tdbs_ctl_stage #(
@@ -288,6 +290,21 @@ module tdbs_ctl_seq
       .o_p2_start_valid (o_p2_start_valid),
       .o_p2_flush       (o_p2_flush)
   );
+
+  // ===========================================================================
+  // Grid start without a pose velocity
+  // ===========================================================================
+  // The ego result is taken in the cycle before the pass-2 start, so the
+  // restart is registered to meet that start.
+  assign pose_none = i_ego.pose_src == POSE_NONE;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pose_restart_r <= 1'b0;
+    end else begin
+      pose_restart_r <= fsm_ego_take && pose_none;
+    end
+  end
 
   // ===========================================================================
   // Context events
@@ -408,7 +425,9 @@ module tdbs_ctl_seq
           rec_nxt[i].quality[Q_SPEED_RANGE] = !i_ego.in_range;
           rec_nxt[i].quality[Q_CAN_STALE] = !i_ego.health[HEALTH_SPEED_FRESH] ||
               !i_ego.health[HEALTH_YAW_FRESH];
-          rec_nxt[i].quality[Q_GRID_RESTART] = grid_restart;
+          rec_nxt[i].quality[Q_GRID_RESTART] = grid_restart || pose_none;
+          rec_nxt[i].quality[Q_POSE_CAN] = i_ego.pose_src == POSE_CAN;
+          rec_nxt[i].quality[Q_POSE_KEPT] = i_ego.pose_src == POSE_KEPT;
         end
         if (out_hit) begin
           rec_nxt[i].list_count             = i_list_count;
@@ -697,7 +716,7 @@ module tdbs_ctl_seq
   assign o_ego_time       = ego_time;
   assign o_p2_start_tag   = proc_tag;
   assign o_out_flush      = o_p2_flush;
-  assign o_grid_restart   = grid_restart;
+  assign o_grid_restart   = grid_restart || pose_restart_r;
   assign o_frame_time     = ego_time;
   assign o_frame_count    = frame_count_r;
   assign o_drop_count     = drop_count_r;
@@ -708,8 +727,9 @@ module tdbs_ctl_seq
   assign o_ring_err_info  = ring_err_info;
 
   logic unused_seq;
-  assign unused_seq = ^{i_p2_stat.tag, i_ego.vx, i_ego.vy, i_p2_stat.list_count, i_p2_stat.dbs_cells,
-                        alloc_now, free_now, release_now};
+  assign unused_seq = ^{i_p2_stat.tag, i_ego.vx, i_ego.vy, i_ego.yaw, i_ego.pose_speed,
+                        i_ego.pose_heading, i_ego.pose_yaw, i_p2_stat.list_count,
+                        i_p2_stat.dbs_cells, alloc_now, free_now, release_now};
 
   // ===========================================================================
   // Assertions
@@ -733,6 +753,8 @@ module tdbs_ctl_seq
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(holds_buf0));
   a_buffer_owner1 :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(holds_buf1));
+  a_pose_restart_at_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pose_restart_r |-> o_p2_start_valid);
   a_start_enabled_ok :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    o_start_ok |-> dec_reason_r == DROP_NONE && !dec_run_r);

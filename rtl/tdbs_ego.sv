@@ -55,6 +55,10 @@ module tdbs_ego
     ST_IDLE,
     ST_AGE,
     ST_FRESH,
+    ST_JUMP_STEP,
+    ST_JUMP_LIMIT,
+    ST_CAN_YAW,
+    ST_CAN_START,
     ST_CAN,
     ST_PREDICT,
     ST_FIT_START,
@@ -135,6 +139,7 @@ module tdbs_ego
   logic        [           31:0] max_age_r;
   logic signed [      VEL_W-1:0] can_speed_r;
   logic signed [      VEL_W-1:0] yaw_r;
+  logic signed [      VEL_W-1:0] can_yaw_r;
   logic signed [           15:0] mount_x_r;
   logic signed [           15:0] mount_y_r;
   logic        [           15:0] mount_yaw_r;
@@ -196,6 +201,8 @@ module tdbs_ego
   logic                          can_done;
   logic signed [      VEL_W-1:0] can_vx;
   logic signed [      VEL_W-1:0] can_vy;
+  logic        [      VEL_W-1:0] can_form_speed;
+  logic        [           15:0] can_form_heading;
   logic                          result_done;
   logic        [      VEL_W-1:0] speed;
   logic        [           15:0] heading;
@@ -207,6 +214,9 @@ module tdbs_ego
   logic                          prev_valid_r;
   logic signed [      VEL_W-1:0] prev_vx_r;
   logic signed [      VEL_W-1:0] prev_vy_r;
+  logic        [      VEL_W-1:0] prev_speed_r;
+  logic        [           15:0] prev_heading_r;
+  logic signed [      VEL_W-1:0] prev_yaw_r;
   logic        [     TIME_W-1:0] prev_time_r;
 
   // ===========================================================================
@@ -225,8 +235,12 @@ module tdbs_ego
         end
       end
 
-      ST_AGE:   state_nxt = ST_FRESH;
-      ST_FRESH: state_nxt = ST_CAN;
+      ST_AGE:        state_nxt = ST_FRESH;
+      ST_FRESH:      state_nxt = ST_JUMP_STEP;
+      ST_JUMP_STEP:  state_nxt = ST_JUMP_LIMIT;
+      ST_JUMP_LIMIT: state_nxt = ST_CAN_YAW;
+      ST_CAN_YAW:    state_nxt = ST_CAN_START;
+      ST_CAN_START:  state_nxt = ST_CAN;
 
       ST_CAN: begin
         if (can_done) begin
@@ -334,11 +348,27 @@ module tdbs_ego
       end
     end
 
-    // allowance grows at the acceleration limit, settled within ST_CAN
-    if (state_r == ST_CAN) begin
-      jump_step_r  <= STEP_W'(age_units_r) * STEP_W'(ACC_STEP);
+    // allowance grows at the acceleration limit
+    if (state_r == ST_JUMP_STEP) begin
+      jump_step_r <= STEP_W'(age_units_r) * STEP_W'(ACC_STEP);
+    end
+    if (state_r == ST_JUMP_LIMIT) begin
       jump_limit_r <= LIMIT_W'(JUMP_GATE) + LIMIT_W'(jump_step_r);
     end
+
+    // A stale CAN yaw rate is replaced before the lever arm uses it, so the
+    // kept result's usability is settled ahead of the CAN start.
+    if (state_r == ST_CAN_YAW) begin
+      prev_ok_r <= prev_usable;
+      if (yaw_fresh_r) begin
+        can_yaw_r <= yaw_r;
+      end else if (prev_usable) begin
+        can_yaw_r <= prev_yaw_r;
+      end else begin
+        can_yaw_r <= '0;
+      end
+    end
+
     if (state_r == ST_PREDICT) begin
       ref_x_r <= round_to_q8(ref_vx);
       ref_y_r <= round_to_q8(ref_vy);
@@ -351,12 +381,11 @@ module tdbs_ego
       end
     end
 
-    // prediction from CAN, else from the last good result while a quarter
-    // span still covers its jump gate
+    // prediction from the CAN speed, else from the last good result while a
+    // quarter span still covers its jump gate
     if (state_r == ST_PREDICT) begin
-      prev_ok_r <= prev_usable;
-      pred_r    <= can_fresh || prev_usable;
-      if (can_fresh) begin
+      pred_r <= speed_fresh_r || prev_ok_r;
+      if (speed_fresh_r) begin
         vx10_r <= round6(can_vx);
         vy10_r <= round6(can_vy);
       end else begin
@@ -404,12 +433,14 @@ module tdbs_ego
       .i_mount_x     (mount_x_r),
       .i_mount_y     (mount_y_r),
       .i_mount_yaw   (mount_yaw_r),
-      .i_can_start   (state_r == ST_FRESH && !flush),
+      .i_can_start   (state_r == ST_CAN_START && !flush),
       .i_can_speed   (can_speed_r),
-      .i_can_yaw     (yaw_r),
+      .i_can_yaw     (can_yaw_r),
       .o_can_done    (can_done),
       .o_can_vx      (can_vx),
       .o_can_vy      (can_vy),
+      .o_can_speed   (can_form_speed),
+      .o_can_heading (can_form_heading),
       .i_result_start(state_r == ST_JUDGE && !flush),
       .i_vx          (vx_r),
       .i_vy          (vy_r),
@@ -485,12 +516,13 @@ module tdbs_ego
   // ===========================================================================
   // Result
   // ===========================================================================
-  ego_t       ego_r;
-  logic       ego_valid_r;
-  logic       disagree;
-  logic       good;
-  logic       in_range;
-  logic [2:0] inlier_bucket;
+  ego_t                    ego_r;
+  logic                    ego_valid_r;
+  logic                    disagree;
+  logic                    good;
+  logic                    in_range;
+  logic        [      2:0] inlier_bucket;
+  logic signed [VEL_W-1:0] result_yaw;
 
   // with neither a fresh CAN speed nor a kept result nothing checks the fit
   always_comb begin
@@ -498,6 +530,13 @@ module tdbs_ego
     good = (fit_valid || can_fresh) && (speed_fresh_r || prev_valid_r) && !disagree && !jump_r;
     in_range = speed >= VEL_W'(SPEED_MIN) && speed <= VEL_W'(SPEED_MAX);
     inlier_bucket = (fit_inliers >= CNT_W'(112)) ? 3'd7 : fit_inliers[6:4];
+    if (yaw_fresh_r) begin
+      result_yaw = yaw_r;
+    end else if (radar_yaw_ok) begin
+      result_yaw = radar_yaw;
+    end else begin
+      result_yaw = '0;
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -507,18 +546,12 @@ module tdbs_ego
     end else begin
       ego_valid_r <= state_r == ST_DONE && !flush;
       if (state_r == ST_DONE && !flush) begin
-        ego_r.tag     <= tag_r;
-        ego_r.vx      <= vx_r;
-        ego_r.vy      <= vy_r;
-        ego_r.speed   <= speed;
-        ego_r.heading <= heading;
-        if (yaw_fresh_r) begin
-          ego_r.yaw <= yaw_r;
-        end else if (radar_yaw_ok) begin
-          ego_r.yaw <= radar_yaw;
-        end else begin
-          ego_r.yaw <= '0;
-        end
+        ego_r.tag                   <= tag_r;
+        ego_r.vx                    <= vx_r;
+        ego_r.vy                    <= vy_r;
+        ego_r.speed                 <= speed;
+        ego_r.heading               <= heading;
+        ego_r.yaw                   <= result_yaw;
         ego_r.health                <= '0;
         ego_r.health[H_GOOD]        <= good;
         ego_r.health[H_IN_RANGE]    <= in_range;
@@ -531,11 +564,34 @@ module tdbs_ego
         ego_r.health[H_FIT_VALID]   <= fit_valid;
         ego_r.health[H_DISAGREE]    <= disagree;
         ego_r.health[H_JUMP]        <= jump_r;
-        ego_r.health[H_PRED_CAN]    <= can_fresh;
-        ego_r.health[H_PRED_PREV]   <= !can_fresh && prev_ok_r;
+        ego_r.health[H_PRED_CAN]    <= speed_fresh_r;
+        ego_r.health[H_PRED_PREV]   <= !speed_fresh_r && prev_ok_r;
         ego_r.health[H_INLIERS+:3]  <= inlier_bucket;
         ego_r.good                  <= good;
         ego_r.in_range              <= in_range;
+
+        // pose velocity, the best one known when the result is not good
+        if (good) begin
+          ego_r.pose_src     <= POSE_RESULT;
+          ego_r.pose_speed   <= speed;
+          ego_r.pose_heading <= heading;
+          ego_r.pose_yaw     <= result_yaw;
+        end else if (speed_fresh_r) begin
+          ego_r.pose_src     <= POSE_CAN;
+          ego_r.pose_speed   <= can_form_speed;
+          ego_r.pose_heading <= can_form_heading;
+          ego_r.pose_yaw     <= can_yaw_r;
+        end else if (prev_ok_r) begin
+          ego_r.pose_src     <= POSE_KEPT;
+          ego_r.pose_speed   <= prev_speed_r;
+          ego_r.pose_heading <= prev_heading_r;
+          ego_r.pose_yaw     <= prev_yaw_r;
+        end else begin
+          ego_r.pose_src     <= POSE_NONE;
+          ego_r.pose_speed   <= '0;
+          ego_r.pose_heading <= '0;
+          ego_r.pose_yaw     <= '0;
+        end
       end
     end
   end
@@ -553,9 +609,12 @@ module tdbs_ego
 
   always_ff @(posedge i_clk) begin
     if (state_r == ST_DONE && !flush && good) begin
-      prev_vx_r   <= vx_r;
-      prev_vy_r   <= vy_r;
-      prev_time_r <= time_r;
+      prev_vx_r      <= vx_r;
+      prev_vy_r      <= vy_r;
+      prev_speed_r   <= speed;
+      prev_heading_r <= heading;
+      prev_yaw_r     <= result_yaw;
+      prev_time_r    <= time_r;
     end
   end
 
@@ -620,11 +679,36 @@ module tdbs_ego
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    state_r == ST_DONE && good |-> speed_fresh_r || prev_valid_r);
 
-  // the jump gate needs two cycles of ST_CAN to settle
-  a_can_settles :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == ST_CAN && $past(
-      state_r == ST_FRESH
-  ) |-> !can_done);
+  // P and the lever-arm yaw rate are settled before the CAN start
+  a_jump_settled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   state_r == ST_CAN_YAW |-> jump_limit_r == LIMIT_W'(JUMP_GATE) + LIMIT_W'(
+      jump_step_r
+  ));
+
+  // a stale CAN yaw rate never reaches the lever arm
+  a_stale_yaw_unused :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   state_r == ST_CAN_START && !yaw_fresh_r |->
+                   can_yaw_r == (prev_ok_r ? prev_yaw_r : '0));
+
+  a_pose_good :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_ego_valid |-> (o_ego.pose_src == POSE_RESULT) == o_ego.good);
+
+  a_pose_can_fresh :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_ego_valid && o_ego.pose_src == POSE_CAN |-> o_ego.health[H_SPEED_FRESH]);
+
+  a_pose_kept_predicts :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_ego_valid && o_ego.pose_src == POSE_KEPT |->
+                   !o_ego.health[H_SPEED_FRESH] && o_ego.health[H_PRED_PREV]);
+
+  a_pose_none_still :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_ego_valid && o_ego.pose_src == POSE_NONE |->
+                   o_ego.pose_speed == '0 && o_ego.pose_heading == '0 && o_ego.pose_yaw == '0);
 
   a_yaw_source :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

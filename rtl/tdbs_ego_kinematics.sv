@@ -17,6 +17,8 @@ module tdbs_ego_kinematics
     output logic                    o_can_done,
     output logic signed [VEL_W-1:0] o_can_vx,
     output logic signed [VEL_W-1:0] o_can_vy,
+    output logic        [VEL_W-1:0] o_can_speed,
+    output logic        [     15:0] o_can_heading,
     input  logic                    i_result_start,
     input  logic signed [VEL_W-1:0] i_vx,
     input  logic signed [VEL_W-1:0] i_vy,
@@ -53,6 +55,10 @@ module tdbs_ego_kinematics
     ST_COMP_X,
     ST_COMP_X_WAIT,
     ST_COMP_Y_WAIT,
+    ST_CAN_VECTOR,
+    ST_CAN_VECTOR_WAIT,
+    ST_CAN_COMP_S,
+    ST_CAN_COMP_S_WAIT,
     ST_YAW_ROTATE,
     ST_YAW_COMP,
     ST_YAW_COMP_WAIT,
@@ -205,6 +211,8 @@ module tdbs_ego_kinematics
   logic signed [VEL_W-1:0] mount_vy_r;
   logic signed [VEL_W-1:0] result_yaw;
   logic signed [CORDIC_W-1:0] forward_raw_r;
+  logic signed [VEL_W-1:0] can_vx_r;
+  logic signed [VEL_W-1:0] can_vy_r;
 
   always_comb begin
     rounded8      = (product + PROD_W'(128)) >>> 8;
@@ -283,6 +291,33 @@ module tdbs_ego_kinematics
       end
 
       ST_COMP_Y_WAIT: begin
+        if (mul_done) begin
+          state_nxt = ST_CAN_VECTOR;
+        end
+      end
+
+      // speed and heading of the CAN velocity, for the grid pose
+      ST_CAN_VECTOR: begin
+        cordic_start  = 1'b1;
+        cordic_vector = 1'b1;
+        cordic_x_in   = CORDIC_W'(can_vx_r) <<< GUARD;
+        cordic_y_in   = CORDIC_W'(can_vy_r) <<< GUARD;
+        state_nxt     = ST_CAN_VECTOR_WAIT;
+      end
+
+      ST_CAN_VECTOR_WAIT: begin
+        if (cordic_done) begin
+          state_nxt = ST_CAN_COMP_S;
+        end
+      end
+
+      ST_CAN_COMP_S: begin
+        mul_start = 1'b1;
+        mul_a     = cordic_x;
+        state_nxt = ST_CAN_COMP_S_WAIT;
+      end
+
+      ST_CAN_COMP_S_WAIT: begin
         if (mul_done) begin
           state_nxt = ST_IDLE;
         end
@@ -390,8 +425,9 @@ module tdbs_ego_kinematics
   logic signed [PROD_W-1:0] lever_sum;
   logic        [PROD_W-1:0] speed_raw;
   logic signed [   Z_W-1:0] heading_rounded;
-  logic signed [ VEL_W-1:0] can_vx_r;
-  logic signed [ VEL_W-1:0] can_vy_r;
+  logic        [ VEL_W-1:0] speed_sat;
+  logic        [ VEL_W-1:0] can_speed_r;
+  logic        [      15:0] can_heading_r;
   logic        [ VEL_W-1:0] speed_r;
   logic        [      15:0] heading_r;
   logic signed [ VEL_W-1:0] radar_yaw;
@@ -401,6 +437,7 @@ module tdbs_ego_kinematics
   always_comb begin
     lever_sum = PROD_W'(i_can_speed) - lever_y_r;
     speed_raw = PROD_W'(rounded22);
+    speed_sat = speed_raw >= PROD_W'(2 ** VEL_W - 1) ? '1 : VEL_W'(speed_raw);
     heading_rounded = (cordic_z + Z_W'(128)) >>> 8;
     radar_yaw       = (lateral_r[VEL_W-1] != i_mount_x[MOUNT_W-1]) ? -VEL_W'(yaw_mag_r) :
         VEL_W'(yaw_mag_r);
@@ -446,15 +483,21 @@ module tdbs_ego_kinematics
       forward_r <= FWD_W'(forward_x_r) + FWD_W'(rounded8);
     end
 
+    if (state_r == ST_CAN_COMP_S_WAIT && mul_done) begin
+      can_speed_r   <= speed_sat;
+      can_heading_r <= heading_rounded[15:0];
+    end
     if (state_r == ST_COMP_S_WAIT && mul_done) begin
-      speed_r   <= speed_raw >= PROD_W'(2 ** VEL_W - 1) ? '1 : VEL_W'(speed_raw);
+      speed_r   <= speed_sat;
       heading_r <= heading_rounded[15:0];
     end
   end
 
-  assign o_can_done    = state_r == ST_COMP_Y_WAIT && mul_done && !i_flush;
+  assign o_can_done    = state_r == ST_CAN_COMP_S_WAIT && mul_done && !i_flush;
   assign o_can_vx      = can_vx_r;
   assign o_can_vy      = can_vy_r;
+  assign o_can_speed   = can_speed_r;
+  assign o_can_heading = can_heading_r;
   assign o_result_done = state_r == ST_FWD_LEVER_WAIT && mul_done && !i_flush;
   assign o_speed       = speed_r;
   assign o_heading     = heading_r;

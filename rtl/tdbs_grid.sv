@@ -72,14 +72,12 @@ module tdbs_grid
   logic               out_done;
   logic               out_busy;
   logic               units_busy;
-  ego_t               unused_ego;
 
   assign stop       = i_flush || i_soft_reset;
   assign start      = state_r == ST_IDLE && i_p2_start_valid && !stop;
   assign accept     = i_pt_valid && ready_r;
   assign cell_in    = accept && state_r == ST_MERGE && !stop;
   assign units_busy = pose_busy || rot_busy || store_busy || out_busy;
-  assign unused_ego = i_ego;
 
   always_comb begin
     state_nxt         = state_r;
@@ -211,10 +209,9 @@ module tdbs_grid
       .i_start       (pose_start),
       .i_first       (start_pending_r || i_grid_restart),
       .i_time        (i_frame_time),
-      .i_speed       (i_ego.speed),
-      .i_heading     (i_ego.heading),
-      .i_good        (i_ego.good),
-      .i_yaw         (i_ego.yaw),
+      .i_speed       (i_ego.pose_speed),
+      .i_heading     (i_ego.pose_heading),
+      .i_yaw         (i_ego.pose_yaw),
       .i_mount_x     (i_ctx[i_p2_start_tag].cfg.mount_x),
       .i_mount_y     (i_ctx[i_p2_start_tag].cfg.mount_y),
       .i_mount_yaw   (i_ctx[i_p2_start_tag].cfg.mount_yaw),
@@ -323,6 +320,11 @@ module tdbs_grid
   assign o_grid_done_tag   = tag_r;
   assign o_idle            = state_r == ST_IDLE && !units_busy;
 
+  // the grid moves by the pose velocity alone
+  logic unused_ego;
+  assign unused_ego = ^{i_ego.tag, i_ego.vx, i_ego.vy, i_ego.speed, i_ego.heading, i_ego.yaw,
+                        i_ego.health, i_ego.good, i_ego.in_range, i_ego.pose_src};
+
   // ===========================================================================
   // Assertions
   // ===========================================================================
@@ -362,6 +364,11 @@ module tdbs_grid
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_grid_done_valid |-> $past(
       o_grid_valid && i_grid_ready && o_grid.last, 2
   ));
+
+  // ctl starts the grid on every frame without a pose velocity
+  a_no_pose_restarts :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   start && i_ego.pose_src == POSE_NONE |-> i_grid_restart);
 
   a_merge_after_decay :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -19,7 +19,6 @@ module tdbs_grid_pose
     input  logic        [TIME_W-1:0] i_time,
     input  logic        [      23:0] i_speed,
     input  logic        [      15:0] i_heading,
-    input  logic                     i_good,
     input  logic signed [      23:0] i_yaw,
     input  logic signed [      15:0] i_mount_x,
     input  logic signed [      15:0] i_mount_y,
@@ -97,8 +96,6 @@ module tdbs_grid_pose
   logic        [       26:0] speed5_nxt;
   logic        [       15:0] heading_r;
   logic        [       15:0] heading_nxt;
-  logic                      good_r;
-  logic                      good_nxt;
   logic signed [       23:0] yaw_r;
   logic signed [       23:0] yaw_nxt;
   logic signed [  ROT_W-1:0] delta_x_r;
@@ -202,7 +199,6 @@ module tdbs_grid_pose
     turn_nxt         = turn_r;
     speed5_nxt       = speed5_r;
     heading_nxt      = heading_r;
-    good_nxt         = good_r;
     yaw_nxt          = yaw_r;
     delta_x_nxt      = delta_x_r;
     delta_y_nxt      = delta_y_r;
@@ -226,7 +222,6 @@ module tdbs_grid_pose
           time_prev_nxt = i_time;
           speed5_nxt    = {3'd0, i_speed} + {1'b0, i_speed, 2'd0};
           heading_nxt   = i_heading;
-          good_nxt      = i_good;
           yaw_nxt       = i_yaw;
           diff_nxt      = {1'b0, i_time} - {1'b0, time_prev_r};
           if (i_first) begin
@@ -268,7 +263,7 @@ module tdbs_grid_pose
               step_nxt = STEP_DIST;
             end
             STEP_DIST: begin
-              dist_nxt = good_r ? DIST_W'(product_rnd) : '0;
+              dist_nxt = DIST_W'(product_rnd);
               step_nxt = STEP_YAW;
             end
             STEP_YAW: begin
@@ -276,7 +271,7 @@ module tdbs_grid_pose
               step_nxt    = STEP_TURN;
             end
             default: begin
-              turn_nxt  = good_r ? product_rnd[23:0] : '0;
+              turn_nxt  = product_rnd[23:0];
               state_nxt = ST_ROT;
             end
           endcase
@@ -353,7 +348,6 @@ module tdbs_grid_pose
     turn_r         <= turn_nxt;
     speed5_r       <= speed5_nxt;
     heading_r      <= heading_nxt;
-    good_r         <= good_nxt;
     yaw_r          <= yaw_nxt;
     delta_x_r      <= delta_x_nxt;
     delta_y_r      <= delta_y_nxt;

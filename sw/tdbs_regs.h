@@ -282,6 +282,8 @@
 #define TDBS_Q_SPEED_RANGE              11
 #define TDBS_Q_CAN_STALE                12
 #define TDBS_Q_GRID_RESTART             13
+#define TDBS_Q_POSE_CAN                 14
+#define TDBS_Q_POSE_KEPT                15
 
 /* ----------------------------------------------------------------------------
  * Descriptor and record byte offsets

@@ -18,6 +18,5 @@ lint_off -rule UNUSEDPARAM -file "*rtl/tdbs_*_pkg.sv"
 // empty named connection, which states the intent at the instance.
 lint_off -rule PINCONNECTEMPTY
 
-// The ego result's yaw rate is used by the grid only.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/tdbs_dbsm.sv" -match "*'i_ego'[41:18]*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/tdbs_ctl_seq.sv" -match "*'i_ego'[41:18]*"
+// Pass 2 needs neither the yaw rate nor the pose velocity of the ego result.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/tdbs_dbsm.sv" -match "*'i_ego'[107:84,65:0]*"

@@ -137,6 +137,8 @@ package tdbs_pkg;
   localparam int Q_SPEED_RANGE = 11;
   localparam int Q_CAN_STALE = 12;
   localparam int Q_GRID_RESTART = 13;
+  localparam int Q_POSE_CAN = 14;
+  localparam int Q_POSE_KEPT = 15;
   localparam int QUALITY_W = 16;
 
   // ===========================================================================
@@ -313,6 +315,14 @@ package tdbs_pkg;
     logic             last;
   } det_t;
 
+  // source of the velocity that moves the grid pose
+  typedef enum logic [1:0] {
+    POSE_RESULT = 2'd0,
+    POSE_CAN    = 2'd1,
+    POSE_KEPT   = 2'd2,
+    POSE_NONE   = 2'd3
+  } pose_src_e;
+
   // ego result, sensor frame
   typedef struct packed {
     logic [TAG_W-1:0]   tag;
@@ -324,6 +334,10 @@ package tdbs_pkg;
     logic [15:0]        health;
     logic               good;
     logic               in_range;
+    pose_src_e          pose_src;
+    logic [23:0]        pose_speed;
+    logic [15:0]        pose_heading;
+    logic signed [23:0] pose_yaw;
   } ego_t;
 
   // dbsm -> grid, one mapped cell
