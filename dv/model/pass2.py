@@ -147,6 +147,12 @@ H_PRED_CAN = 1 << 11
 H_PRED_PREV = 1 << 12
 H_INLIERS_LSB = 13
 
+# pose source of the result
+POSE_RESULT = 0
+POSE_CAN = 1
+POSE_KEPT = 2
+POSE_NONE = 3
+
 
 @dataclass
 class EgoResult:
@@ -159,10 +165,28 @@ class EgoResult:
     in_range: bool
     yaw: int
     fit: object = None
+    pose_src: int = None
+    pose_speed: int = None
+    pose_heading: int = None
+    pose_yaw: int = None
+
+    def __post_init__(self):
+        # results built without a pose move the grid only when good
+        if self.pose_src is None:
+            self.pose_src = POSE_RESULT if self.good else POSE_NONE
+        if self.pose_speed is None:
+            moved = self.pose_src == POSE_RESULT
+            self.pose_speed = self.speed if moved else 0
+            self.pose_heading = self.heading if moved else 0
+            self.pose_yaw = self.yaw if moved else 0
 
     def quality(self):
-        from .ingest import Q_CAN_STALE, Q_EGO_NOT_GOOD, Q_SPEED_RANGE
+        from .ingest import Q_CAN_STALE, Q_EGO_NOT_GOOD, Q_POSE_CAN, Q_POSE_KEPT, Q_SPEED_RANGE
         q = 0
+        if self.pose_src == POSE_CAN:
+            q |= 1 << Q_POSE_CAN
+        if self.pose_src == POSE_KEPT:
+            q |= 1 << Q_POSE_KEPT
         if not self.good:
             q |= 1 << Q_EGO_NOT_GOOD
         if not self.in_range:
@@ -178,6 +202,13 @@ class Previous:
     vx: int
     vy: int
     time: int
+    speed: int = None
+    heading: int = None
+    yaw: int = 0
+
+    def __post_init__(self):
+        if self.speed is None:
+            self.speed, self.heading = speed_heading(self.vx, self.vy)
 
 
 @dataclass
@@ -211,10 +242,14 @@ def fresh(ts, t, max_age):
     return distance <= max_age
 
 
-def can_velocity(cfg, can):
-    """Section 9.3: sensor velocity (v_x, v_y) from CAN, and the yaw rate."""
+def can_velocity(cfg, can, omega=None):
+    """Section 9.3: sensor velocity (v_x, v_y) from CAN, and the yaw rate.
+
+    omega replaces the CAN yaw rate when given (CAN_YAW stale).
+    """
     v_c = int(sat(signed(can["speed"], 32), 24))
-    omega = int(sat(signed(can["yaw"], 32), 24))
+    if omega is None:
+        omega = int(sat(signed(can["yaw"], 32), 24))
     u_x = int(sat(v_c - int(rnd(omega * cfg.mount_y, 8)), 24))
     u_y = int(sat(int(rnd(omega * cfg.mount_x, 8)), 24))
     x_r, y_r, _ = cordic_rot(16 * u_x, 16 * u_y, -256 * cfg.mount_yaw, 20)
@@ -427,7 +462,6 @@ def forward_speed(cfg, v_x, v_y, yaw):
 def ego(cfg, can, t_last, detections=(), seq=0, previous=None):
     """can: dict speed, speed_ts, yaw, yaw_ts (register values); t_last: frame T_LAST;
     detections: (r, d, word) in arrival order; previous: Previous or None."""
-    vx_can, vy_can, omega = can_velocity(cfg, can)
     v_c = int(sat(signed(can["speed"], 32), 24))
     speed_fresh = fresh(can["speed_ts"], t_last, cfg.can_max_age)
     yaw_fresh = fresh(can["yaw_ts"], t_last, cfg.can_max_age)
@@ -435,8 +469,15 @@ def ego(cfg, can, t_last, detections=(), seq=0, previous=None):
     kept = previous is not None
     prev_ok = predicts(t_last, previous, cfg.vel_span)
 
+    # a stale CAN yaw rate is replaced by the kept one, or by 0
+    if yaw_fresh:
+        omega = None
+    else:
+        omega = previous.yaw if prev_ok else 0
+    vx_can, vy_can, omega = can_velocity(cfg, can, omega)
+
     # prediction for the unwrap, reference and gate for the consensus
-    if can_ok:
+    if speed_fresh:
         prediction = (vx_can, vy_can)
     elif prev_ok:
         prediction = (previous.vx, previous.vy)
@@ -476,14 +517,26 @@ def ego(cfg, can, t_last, detections=(), seq=0, previous=None):
               | (H_YAW_FRESH * yaw_fresh) | (H_SRC_CAN * (not fit.valid)) | (H_SRC_RADAR * fit.valid)
               | (H_YAW_HELD * yaw_held) | (H_YAW_RADAR * yaw_radar)
               | (H_FIT_VALID * fit.valid) | (H_DISAGREE * disagree) | (H_JUMP * jump)
-              | (H_PRED_CAN * can_ok) | (H_PRED_PREV * (not can_ok and prev_ok))
+              | (H_PRED_CAN * speed_fresh) | (H_PRED_PREV * (not speed_fresh and prev_ok))
               | (min(7, fit.inliers >> 4) << H_INLIERS_LSB))
-    return EgoResult(v_x, v_y, speed, heading, health, good, in_range, yaw, fit)
+
+    # pose velocity of the grid
+    if good:
+        pose = (POSE_RESULT, speed, heading, yaw)
+    elif speed_fresh:
+        pose = (POSE_CAN, *speed_heading(vx_can, vy_can), omega)
+    elif prev_ok:
+        pose = (POSE_KEPT, previous.speed, previous.heading, previous.yaw)
+    else:
+        pose = (POSE_NONE, 0, 0, 0)
+    return EgoResult(v_x, v_y, speed, heading, health, good, in_range, yaw, fit, *pose)
 
 
 def next_previous(result, t_last, previous):
     """The kept previous result after a frame's ego stage."""
-    return Previous(result.vx, result.vy, t_last) if result.good else previous
+    if not result.good:
+        return previous
+    return Previous(result.vx, result.vy, t_last, result.speed, result.heading, result.yaw)
 
 
 # =============================================================================
@@ -670,6 +723,20 @@ def pose_turn(yaw, tau):
     return int(rnd(int(rnd(yaw * tau, 16)) * 2670177, 24))
 
 
+def pose_of(ego_result):
+    """(POSE_SRC, speed, heading, yaw rate) that move the grid pose.
+
+    An ego input without pose fields (the grid unit testbench) moves the pose
+    by its own velocity when good and holds it otherwise.
+    """
+    if hasattr(ego_result, "pose_src"):
+        return (ego_result.pose_src, ego_result.pose_speed, ego_result.pose_heading,
+                ego_result.pose_yaw)
+    if ego_result.good:
+        return POSE_RESULT, ego_result.speed, ego_result.heading, ego_result.yaw
+    return POSE_RESULT, 0, ego_result.heading, 0
+
+
 class Grid:
     """Grid pose and storage across frames."""
 
@@ -683,6 +750,9 @@ class Grid:
 
     def frame(self, cfg, ego_result, t_last, cells):
         """Advance, decay, map `cells` (r, θ_out, POWER arrays) and return the rows."""
+        source, speed, heading, yaw = pose_of(ego_result)
+        if source == POSE_NONE:
+            self.restart()
         first = not self.started
         restart_flag = first and self.restart_pending
         if first:
@@ -696,13 +766,9 @@ class Grid:
         else:
             old_wx, old_wy = self.origin()
             tau = pose_tau(t_last, self.t_prev)
-            if ego_result.good:
-                dist = int(rnd(5 * ego_result.speed * tau, 24))
-                dphi = pose_turn(ego_result.yaw, tau)
-            else:
-                dist = 0
-                dphi = 0
-            x, y, _ = cordic_rot(dist, 0, self.phi + 256 * ego_result.heading, 16)
+            dist = int(rnd(5 * speed * tau, 24))
+            dphi = pose_turn(yaw, tau)
+            x, y, _ = cordic_rot(dist, 0, self.phi + 256 * heading, 16)
             self.px += int(comp(x, 18))
             self.py += int(comp(y, 18))
             self.phi = (self.phi + dphi) & (TURN24 - 1)

@@ -47,7 +47,7 @@ RETURN_SLACK = 5000
 
 # quality bits that depend on section 9 (ego, mapper, grid)
 PASS2_QUALITY = ((1 << ing.Q_LIST_CAPPED) | (1 << ing.Q_EGO_NOT_GOOD) | (1 << ing.Q_SPEED_RANGE)
-                 | (1 << ing.Q_CAN_STALE))
+                 | (1 << ing.Q_CAN_STALE) | (1 << ing.Q_POSE_CAN) | (1 << ing.Q_POSE_KEPT))
 PASS2_FIELDS = {"list_count", "ego_speed", "ego_heading", "ego_health"}
 
 TABLE_RANGES = {

@@ -349,8 +349,8 @@ def test_turn_heading_bound(seed):
         can = ego_scene.can_values(speed, omega, t, yaw_age=0 if k < 3 else 200_000_000)
         res = pass2.ego(cfg, can, t, dets, seq=k, previous=previous)
         previous = pass2.next_previous(res, t, previous)
-        if k and res.good:
-            phi = (phi + pass2.pose_turn(res.yaw, pass2.pose_tau(t, t - 50_000_000))) % (1 << 24)
+        if k:
+            phi = (phi + pass2.pose_turn(res.pose_yaw, pass2.pose_tau(t, t - 50_000_000))) % (1 << 24)
         truth = cfg.mount_yaw * 360 / 65536 + math.degrees(omega * k * 0.05)
         error = (phi * 360 / (1 << 24) - truth + 180) % 360 - 180
         assert abs(error) <= 0.5, (k, error, hex(res.health))
@@ -373,7 +373,8 @@ def test_fresh_can_speed_gates_jam_with_stale_yaw():
         dets = jam_detections(rng, cfg, 10.0, 5.0)
         res = pass2.ego(cfg, can, t, dets, seq=seq)
         assert res.health & pass2.H_SPEED_FRESH and not res.health & pass2.H_YAW_FRESH
-        assert not res.health & (pass2.H_PRED_CAN | pass2.H_PRED_PREV | pass2.H_JUMP)
+        assert res.health & pass2.H_PRED_CAN
+        assert not res.health & (pass2.H_PRED_PREV | pass2.H_JUMP)
         if not res.fit.valid:
             continue
         beyond = abs(res.fit.forward - (10 << 16)) > 256 * cfg.ego_gate
@@ -515,13 +516,14 @@ def test_both_models_agree():
     unit = ego_fit_model.EgoModel()
     previous = None
     seen = set()
+    sources = set()
     t0 = 10_000_000_000
     omega = 0.05
     mx, my = cfg.mount_x / 256, cfg.mount_y / 256
     g = cfg.mount_yaw * 2 * math.pi / 65536
     ux, uy = 9.0 - omega * my, omega * mx
     vx, vy = ux * math.cos(g) + uy * math.sin(g), -ux * math.sin(g) + uy * math.cos(g)
-    plan = [(0, 0), (0, 300), (300, 300), (-60, 0), (300, 0), (300, 300), (300, 300), (0, -300),
+    plan = [(300, 300), (0, 0), (0, 300), (300, 300), (-60, 0), (300, 0), (300, 300), (300, 300), (0, -300),
             (-300, -300), (0, 0), (300, 300), (300, 300)]
     for k, (speed_age, yaw_age) in enumerate(plan):
         t = t0 + k * FRAME_NS
@@ -536,6 +538,167 @@ def test_both_models_agree():
         previous = pass2.next_previous(block, t, previous)
         got, _ = unit.frame(cfg, k, can, t, dets)
         seen.add((block.good, bool(block.health & pass2.H_DISAGREE), bool(block.health & pass2.H_PRED_PREV)))
-        assert (got.vx, got.vy, got.speed, got.heading, got.health, got.good, got.yaw) == \
-            (block.vx, block.vy, block.speed, block.heading, block.health, block.good, block.yaw), k
+        fields = ("vx", "vy", "speed", "heading", "health", "good", "yaw", "pose_src", "pose_speed",
+                  "pose_heading", "pose_yaw")
+        assert [getattr(got, f) for f in fields] == [getattr(block, f) for f in fields], k
+        sources.add(block.pose_src)
     assert {(True, False, False), (False, True, False)} <= seen and any(p for _, _, p in seen), seen
+    assert sources == {pass2.POSE_RESULT, pass2.POSE_CAN, pass2.POSE_KEPT, pass2.POSE_NONE}, sources
+
+
+# =============================================================================
+# Stale CAN yaw rate and the pose velocity
+# =============================================================================
+def stale_yaw(can, t, cfg):
+    can["yaw_ts"] = t - cfg.can_max_age - 1
+    return can
+
+
+def test_stale_yaw_rate_replaced_in_can_velocity():
+    """A stale CAN yaw rate is replaced by the kept one while it predicts, else by 0."""
+    cfg = Config(mount_x=922, mount_y=205, mount_yaw=8192)
+    t = 10_000_000_000
+    can = stale_yaw(can_of(12.0, yaw=0.3, ts=t), t, cfg)
+    raw = pass2.can_velocity(cfg, can)[:2]
+    straight = pass2.can_velocity(cfg, can, 0)[:2]
+    assert raw != straight
+
+    res = pass2.ego(cfg, can, t, [], seq=1)
+    assert (res.vx, res.vy) == straight and not res.good
+    assert res.health & pass2.H_PRED_CAN and not res.health & pass2.H_PRED_PREV
+    assert res.pose_src == pass2.POSE_CAN and res.pose_yaw == 0
+
+    kept_yaw = int(0.1 * 65536)
+    previous = pass2.Previous(12 << 16, 0, t - FRAME_NS, yaw=kept_yaw)
+    res = pass2.ego(cfg, can, t, [], seq=1, previous=previous)
+    assert (res.vx, res.vy) == pass2.can_velocity(cfg, can, kept_yaw)[:2]
+    assert res.pose_src == pass2.POSE_CAN and res.pose_yaw == kept_yaw
+
+    # a kept result past its prediction age no longer lends its yaw rate
+    old = pass2.Previous(12 << 16, 0, t - 4_000_000_000, yaw=kept_yaw)
+    assert not pass2.predicts(t, old, cfg.vel_span)
+    res = pass2.ego(cfg, can, t, [], seq=1, previous=old)
+    assert (res.vx, res.vy) == straight and res.pose_yaw == 0
+
+
+def test_pose_source_by_preference():
+    rng = np.random.default_rng(RNG_SEED + 17)
+    cfg = Config(n_s=512, n_l=256, n_tx=3, mount_yaw=0, ego_gate=0x80)
+    t = 10_000_000_000
+    q_can, q_kept, q_not_good = 1 << 14, 1 << 15, 1 << 10
+
+    # good result moves the pose itself
+    res = pass2.ego(cfg, can_of(10.0, yaw=0.05, ts=t), t, [], seq=0)
+    assert res.good and res.pose_src == pass2.POSE_RESULT
+    assert (res.pose_speed, res.pose_heading, res.pose_yaw) == (res.speed, res.heading, res.yaw)
+    assert not res.quality() & (q_can | q_kept)
+
+    # a fit beyond the gate of a fresh CAN speed: the CAN velocity moves the pose
+    dets = fit_frame(rng, cfg, 10.0, 0.0)
+    can = can_of(14.0, yaw=0.05, ts=t)
+    res = pass2.ego(cfg, can, t, dets, seq=3)
+    assert res.fit.valid and not res.good and res.health & pass2.H_DISAGREE
+    vx_c, vy_c, omega = pass2.can_velocity(cfg, can)
+    assert res.pose_src == pass2.POSE_CAN and res.pose_yaw == omega
+    assert (res.pose_speed, res.pose_heading) == pass2.speed_heading(vx_c, vy_c)
+    assert abs(res.speed / 65536 - 10.0) < 0.2 and abs(res.pose_speed / 65536 - 14.0) < 0.01
+    assert res.quality() & (q_can | q_kept | q_not_good) == q_can | q_not_good
+
+    # stale CAN, kept result predicting: the kept result moves the pose
+    stale = can_of(10.0, ts=t - cfg.can_max_age - 1)
+    previous = pass2.Previous(9 << 16, 1 << 15, t - FRAME_NS, yaw=-3000)
+    res = pass2.ego(cfg, stale, t, [], seq=4, previous=previous)
+    assert not res.good and res.pose_src == pass2.POSE_KEPT
+    assert (res.pose_speed, res.pose_heading, res.pose_yaw) == \
+        (previous.speed, previous.heading, previous.yaw)
+    assert (previous.speed, previous.heading) == pass2.speed_heading(9 << 16, 1 << 15)
+    assert res.quality() & (q_can | q_kept) == q_kept
+
+    # nothing to move the pose
+    for kept in (None, pass2.Previous(9 << 16, 0, t - 4_000_000_000)):
+        res = pass2.ego(cfg, stale, t, [], seq=4, previous=kept)
+        assert not res.good and res.pose_src == pass2.POSE_NONE
+        assert (res.pose_speed, res.pose_heading, res.pose_yaw) == (0, 0, 0)
+        assert not res.quality() & (q_can | q_kept)
+
+
+def test_kept_result_holds_pose_velocity():
+    cfg = Config(mount_x=922, mount_y=205, mount_yaw=8192)
+    t = 10_000_000_000
+    res = pass2.ego(cfg, can_of(11.0, yaw=0.2, ts=t), t, [], seq=0)
+    kept = pass2.next_previous(res, t, None)
+    assert (kept.vx, kept.vy, kept.speed, kept.heading, kept.yaw, kept.time) == \
+        (res.vx, res.vy, res.speed, res.heading, res.yaw, t)
+
+
+def test_one_tx_above_span_with_stale_yaw_from_reset():
+    """N_tx 1 at 25 m/s unwraps from the first frame with only the CAN speed fresh."""
+    rng = np.random.default_rng(RNG_SEED + 18)
+    cfg = Config(n_s=512, n_l=256, n_tx=1, mount_yaw=0, ego_gate=0x80)
+    speed = 25.0
+    assert speed > cfg.vel_span / 65536 / 2
+    t0 = 10_000_000_000
+    previous = None
+    for k in range(6):
+        t = t0 + k * FRAME_NS
+        can = can_of(speed, yaw=0.4, ts=t)
+        can["yaw_ts"] = 0
+        res = pass2.ego(cfg, can, t, wrapped_detections(rng, cfg, speed), seq=k, previous=previous)
+        previous = pass2.next_previous(res, t, previous)
+        assert res.health & pass2.H_PRED_CAN and not res.health & pass2.H_YAW_FRESH
+        assert res.fit.valid and res.good, (k, hex(res.health))
+        assert abs(res.speed / 65536 - speed) <= 0.1 and abs(res.vy / 65536) < 0.2
+
+
+# =============================================================================
+# Grid pose on frames that are not good
+# =============================================================================
+def pose_result(speed, heading=0, yaw=0, source=pass2.POSE_RESULT):
+    good = source == pass2.POSE_RESULT
+    return pass2.EgoResult(speed << 16 if good else 0, 0, speed << 16 if good else 0, 0,
+                           0x1F if good else 0x1E, good, good, 0, None, source,
+                           speed << 16, heading, yaw)
+
+
+def no_cells():
+    return (np.array([], dtype=np.int64),) * 3
+
+
+def test_grid_pose_moves_with_every_source():
+    cfg = Config(mount_x=0, mount_y=0, mount_yaw=0, grid_decay=0x40)
+    point = (np.array([50]), np.array([0]), np.array([4000]))
+    reference = pass2.Grid()
+    for n, source in enumerate((pass2.POSE_RESULT, pass2.POSE_CAN, pass2.POSE_KEPT)):
+        grid = pass2.Grid()
+        ego0 = pose_result(10, yaw=6554)
+        grid.frame(cfg, ego0, 0, point)
+        if n == 0:
+            reference.frame(cfg, ego0, 0, point)
+            want, _ = reference.frame(cfg, pose_result(10, yaw=6554), 100_000_000, no_cells())
+        rows, restart = grid.frame(cfg, pose_result(10, yaw=6554, source=source), 100_000_000,
+                                   no_cells())
+        assert not restart
+        assert (grid.px, grid.py, grid.phi) == (reference.px, reference.py, reference.phi)
+        assert np.array_equal(rows, want)
+        # one metre forward is five cells
+        assert grid.px >> 16 == 5 and rows[:, 128 + 20].max() == 4000 - 0x40
+
+
+def test_grid_restarts_without_pose_velocity():
+    cfg = Config(mount_x=512, mount_y=-256, mount_yaw=4096, grid_decay=0x40)
+    point = (np.array([50]), np.array([0]), np.array([4000]))
+    grid = pass2.Grid()
+    _, restart = grid.frame(cfg, pose_result(10), 0, point)
+    assert not restart
+    grid.frame(cfg, pose_result(10), 50_000_000, point)
+    before = (grid.px, grid.py, grid.phi)
+    rows, restart = grid.frame(cfg, pose_result(0, source=pass2.POSE_NONE), 100_000_000, no_cells())
+    assert restart and not rows.any()
+    assert (grid.px, grid.py, grid.phi) == (1280 * 512, 1280 * -256, 256 * 4096) != before
+    rows, restart = grid.frame(cfg, pose_result(10), 150_000_000, point)
+    assert not restart and rows.max() == 4000
+
+    # a grid start that has no pose velocity is also reported
+    fresh_grid = pass2.Grid()
+    rows, restart = fresh_grid.frame(cfg, pose_result(0, source=pass2.POSE_NONE), 0, point)
+    assert restart and rows.max() == 4000

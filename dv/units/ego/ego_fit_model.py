@@ -42,6 +42,11 @@ H_JUMP = 1 << 10
 H_PRED_CAN = 1 << 11
 H_PRED_PREV = 1 << 12
 
+POSE_RESULT = 0
+POSE_CAN = 1
+POSE_KEPT = 2
+POSE_NONE = 3
+
 
 def s12(value):
     value = np.asarray(value, dtype=np.int64) & 0xFFF
@@ -180,6 +185,10 @@ class EgoResult:
     good: bool
     in_range: bool
     yaw: int
+    pose_src: int = POSE_NONE
+    pose_speed: int = 0
+    pose_heading: int = 0
+    pose_yaw: int = 0
 
 
 @dataclass
@@ -279,9 +288,12 @@ def radar_fit(c, s, w, seq, ref=None, gate=0):
 # =============================================================================
 # Ego with the radar fit (sections 9.3 to 9.5)
 # =============================================================================
-def can_velocity(cfg, can):
-    """CAN speed and yaw rate moved to the mount point, sensor frame (section 9.3)."""
-    omega = int(sat(pass2.signed(can["yaw"], 32), 24))
+def can_velocity(cfg, can, held_yaw=None):
+    """CAN speed and yaw rate moved to the mount point, sensor frame (section 9.3).
+
+    held_yaw stands in for the CAN yaw rate when that is stale.
+    """
+    omega = int(sat(pass2.signed(can["yaw"], 32), 24)) if held_yaw is None else held_yaw
     v_c = int(sat(pass2.signed(can["speed"], 32), 24))
     u_x = int(sat(v_c - int(rnd(omega * cfg.mount_y, 8)), 24))
     u_y = int(sat(int(rnd(omega * cfg.mount_x, 8)), 24))
@@ -303,6 +315,12 @@ def radar_yaw(cfg, vx, vy):
     _, lateral = vehicle_frame(cfg, vx, vy)
     mag = min(YAW_MAX, (abs(lateral) << 8) // abs(cfg.mount_x))
     return mag if (lateral >= 0) == (cfg.mount_x >= 0) or mag == 0 else -mag
+
+
+def vectoring(vx, vy):
+    """Speed and heading of a velocity (section 9.3)."""
+    x_v, z_v = pass2.cordic_vec(16 * vx, 16 * vy, 20)
+    return min((1 << 24) - 1, int(pass2.comp(x_v, 22))), int(rnd(int(z_v), 8)) % 65536
 
 
 def can_fresh(ts, t_last, max_age):
@@ -329,7 +347,6 @@ class EgoModel:
         self.prev = None
 
     def frame(self, cfg, seq, can, t_last, dets):
-        can_res = can_velocity(cfg, can)
         speed_fresh = can_fresh(can["speed_ts"], t_last, cfg.can_max_age)
         yaw_fresh = can_fresh(can["yaw_ts"], t_last, cfg.can_max_age)
         can_ok = speed_fresh and yaw_fresh
@@ -338,8 +355,12 @@ class EgoModel:
         if self.prev is not None:
             jump_gate = JUMP_GATE + ACC_STEP * age_count(t_last, self.prev["t"])
             prev_ok = 4 * jump_gate < cfg.vel_span
+        held_yaw = None
+        if not yaw_fresh:
+            held_yaw = self.prev["yaw"] if prev_ok else 0
+        can_res = can_velocity(cfg, can, held_yaw)
 
-        if can_ok:
+        if speed_fresh:
             pred = (int(rnd(can_res.vx, 6)), int(rnd(can_res.vy, 6)))
         elif prev_ok:
             pred = (int(rnd(self.prev["vx"], 6)), int(rnd(self.prev["vy"], 6)))
@@ -389,18 +410,27 @@ class EgoModel:
         good = (fit.valid or can_ok) and (speed_fresh or self.prev is not None) \
             and not disagree and not jump
 
-        x_v, z_v = pass2.cordic_vec(16 * vx, 16 * vy, 20)
-        speed = min((1 << 24) - 1, int(pass2.comp(x_v, 22)))
-        heading = int(rnd(int(z_v), 8)) % 65536
+        speed, heading = vectoring(vx, vy)
         in_range = pass2.SPEED_MIN <= speed <= pass2.SPEED_MAX
         health = (H_GOOD * good) | (H_IN_RANGE * in_range) \
             | (H_SPEED_FRESH * speed_fresh) | (H_YAW_FRESH * yaw_fresh) \
             | (H_YAW_HELD * (not yaw_fresh and not yaw_radar)) | (H_YAW_RADAR * yaw_radar) \
             | (H_SRC_RADAR if fit.valid else H_SRC_CAN) | (H_FIT_VALID * fit.valid) \
             | (H_DISAGREE * disagree) | (H_JUMP * jump) \
-            | (H_PRED_CAN * can_ok) | (H_PRED_PREV * (prev_ok and not can_ok)) \
+            | (H_PRED_CAN * speed_fresh) | (H_PRED_PREV * (prev_ok and not speed_fresh)) \
             | (min(7, fit.count >> 4) << 13)
         result = EgoResult(vx, vy, speed, heading, health, good, in_range, yaw)
+
+        # pose velocity, best source first
         if good:
-            self.prev = dict(vx=vx, vy=vy, t=t_last)
+            pose = (POSE_RESULT, speed, heading, yaw)
+        elif speed_fresh:
+            pose = (POSE_CAN, *vectoring(can_res.vx, can_res.vy), can_res.yaw)
+        elif prev_ok:
+            pose = (POSE_KEPT, self.prev["speed"], self.prev["heading"], self.prev["yaw"])
+        else:
+            pose = (POSE_NONE, 0, 0, 0)
+        result.pose_src, result.pose_speed, result.pose_heading, result.pose_yaw = pose
+        if good:
+            self.prev = dict(vx=vx, vy=vy, t=t_last, speed=speed, heading=heading, yaw=yaw)
         return result, SimpleNamespace(fit=fit, prep=prep, can=can_res, pred=pred)
