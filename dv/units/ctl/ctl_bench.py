@@ -49,7 +49,8 @@ P1_STAT_FIELDS = [("tag", 2), ("det_count", 11), ("det_over", 16)]
 P2_STAT_FIELDS = [("tag", 2), ("list_count", 16), ("list_over", 16), ("dbs_cells", 16)]
 EGO_FIELDS = [
     ("tag", 2), ("vx", 24), ("vy", 24), ("speed", 24), ("heading", 16), ("yaw", 24), ("health", 16),
-    ("good", 1), ("in_range", 1),
+    ("good", 1), ("in_range", 1), ("pose_src", 2), ("pose_speed", 24), ("pose_heading", 16),
+    ("pose_yaw", 24),
 ]
 TBL_WR_FIELDS = [("sel", 2), ("bank", 1), ("index", 9), ("data", 32)]
 

@@ -2,10 +2,14 @@
 # test_ctl.py : tdbs_ctl unit tests
 # =============================================================================
 
+from types import SimpleNamespace
+
 import cocotb
+import numpy as np
 from cocotb.triggers import ClockCycles, FallingEdge
 
 from dv.common.runner import run
+from dv.model import pass2
 from dv.units.ctl.ctl_bench import REGS, CtlBench, ROOT
 
 SLVERR = 2
@@ -703,6 +707,45 @@ async def test_watchdog_and_errors(dut):
     start["expect_reason"] = DROP_MISSING
     await drain(bench)
     assert bench.dma.records[-1]["missing"] == 40
+    check_records(bench)
+
+
+@cocotb.test()
+async def test_pose_quality(dut):
+    """POSE_CAN and POSE_KEPT follow the ego result's pose source, and a result without a
+    pose velocity restarts that frame's grid and sets GRID_RESTART."""
+    bench = await make_bench(dut, seed=13)
+    await bench.setup_ring(32, doorbell=32)
+    await bench.enable()
+    grid = pass2.Grid()
+    cfg = SimpleNamespace(mount_x=0, mount_y=0, mount_yaw=0, grid_decay=0x40, range_bin=0x199A)
+    no_cells = tuple(np.zeros(0, dtype=np.int64) for _ in range(3))
+    fresh = pass2.H_SPEED_FRESH | pass2.H_YAW_FRESH | pass2.H_IN_RANGE
+    health = {pass2.POSE_RESULT: fresh | pass2.H_GOOD, pass2.POSE_CAN: fresh | pass2.H_DISAGREE,
+              pass2.POSE_KEPT: pass2.H_IN_RANGE | pass2.H_PRED_PREV,
+              pass2.POSE_NONE: pass2.H_IN_RANGE}
+    plan = [pass2.POSE_RESULT, pass2.POSE_CAN, pass2.POSE_KEPT, pass2.POSE_NONE,
+            pass2.POSE_RESULT, pass2.POSE_NONE, pass2.POSE_NONE, pass2.POSE_KEPT, pass2.POSE_CAN,
+            pass2.POSE_RESULT]
+    mask = sum(1 << bit for bit in range(10, 16))
+    for index, source in enumerate(plan):
+        moved = source != pass2.POSE_NONE
+        ego = pass2.EgoResult(vx=0, vy=0, speed=0x0E_0000, heading=0x1000, health=health[source],
+                              good=source == pass2.POSE_RESULT, in_range=True, yaw=0x3000,
+                              pose_src=source, pose_speed=0x0E_4000 * moved,
+                              pose_heading=0x1200 * moved, pose_yaw=0x2000 * moved)
+        start = bench.frame_start(acq_cycles=20, stat={"ego": dict(
+            speed=ego.speed, heading=ego.heading, health=ego.health, yaw=ego.yaw,
+            good=int(ego.good), in_range=1, pose_src=source, pose_speed=ego.pose_speed,
+            pose_heading=ego.pose_heading, pose_yaw=ego.pose_yaw)})
+        start["expect_reason"] = 0
+        await drain(bench)
+        frame = bench.pipe.frames[start["tag"]]
+        _, restart = grid.frame(cfg, ego, frame["frame_time"], no_cells)
+        want = ego.quality() | (int(restart) << Q_GRID_RESTART)
+        got = bench.dma.records[-1]["quality"]
+        assert got & mask == want & mask, f"frame {index}: quality {got:#06x}, model {want:#06x}"
+        assert frame["grid_restart"] == int(restart), f"frame {index}: grid restart"
     check_records(bench)
 
 

@@ -40,6 +40,10 @@ module tb_ego
     output logic [      23:0] o_ego_yaw,
     output logic              o_ego_good,
     output logic              o_ego_in_range,
+    output logic [       1:0] o_ego_pose_src,
+    output logic [      23:0] o_ego_pose_speed,
+    output logic [      15:0] o_ego_pose_heading,
+    output logic [      23:0] o_ego_pose_yaw,
     output logic              o_idle
 );
 
@@ -88,14 +92,18 @@ module tb_ego
       .o_idle           (o_idle)
   );
 
-  assign o_ego_tag      = ego.tag;
-  assign o_ego_vx       = ego.vx;
-  assign o_ego_vy       = ego.vy;
-  assign o_ego_speed    = ego.speed;
-  assign o_ego_heading  = ego.heading;
-  assign o_ego_health   = ego.health;
-  assign o_ego_yaw      = ego.yaw;
-  assign o_ego_good     = ego.good;
-  assign o_ego_in_range = ego.in_range;
+  assign o_ego_tag          = ego.tag;
+  assign o_ego_vx           = ego.vx;
+  assign o_ego_vy           = ego.vy;
+  assign o_ego_speed        = ego.speed;
+  assign o_ego_heading      = ego.heading;
+  assign o_ego_health       = ego.health;
+  assign o_ego_yaw          = ego.yaw;
+  assign o_ego_good         = ego.good;
+  assign o_ego_in_range     = ego.in_range;
+  assign o_ego_pose_src     = ego.pose_src;
+  assign o_ego_pose_speed   = ego.pose_speed;
+  assign o_ego_pose_heading = ego.pose_heading;
+  assign o_ego_pose_yaw     = ego.pose_yaw;
 
 endmodule

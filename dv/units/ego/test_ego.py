@@ -26,6 +26,7 @@ RMS_FRAMES = int(os.environ.get("EGO_RMS_FRAMES", "200"))
 JAM_FRAMES = 40
 JAM_STALE_FRAMES = 20
 TURN_FRAMES = 20
+STALE_YAW_FRAMES = 30
 # grid heading bound of the stale-yaw turn, degrees
 TURN_HEADING_BOUND = 0.5
 # speed bias beside a crawling jam, as measured when the second refit was designed
@@ -86,13 +87,18 @@ async def ego_frame(dut, cfg, seq, can, t_last, dets, tag=0):
                   vy=s24(int(dut.o_ego_vy.value)), speed=int(dut.o_ego_speed.value),
                   heading=int(dut.o_ego_heading.value), health=int(dut.o_ego_health.value),
                   yaw=s24(int(dut.o_ego_yaw.value)), good=int(dut.o_ego_good.value),
-                  in_range=int(dut.o_ego_in_range.value), cycles=cycles)
+                  in_range=int(dut.o_ego_in_range.value),
+                  pose_src=int(dut.o_ego_pose_src.value),
+                  pose_speed=int(dut.o_ego_pose_speed.value),
+                  pose_heading=int(dut.o_ego_pose_heading.value),
+                  pose_yaw=s24(int(dut.o_ego_pose_yaw.value)), cycles=cycles)
     await FallingEdge(dut.i_clk)
     return result
 
 
 def compare(got, want, label):
-    for name in ("vx", "vy", "speed", "heading", "health", "yaw"):
+    for name in ("vx", "vy", "speed", "heading", "health", "yaw", "pose_src", "pose_speed",
+                 "pose_heading", "pose_yaw"):
         assert got[name] == getattr(want, name), (label, name, got, want)
     assert got["good"] == int(want.good) and got["in_range"] == int(want.in_range), (label, got)
 
@@ -145,11 +151,12 @@ async def test_ego_against_model(dut):
         got, info = await bench.frame(cfg, index, can, t_last, dets, index, tag=index % 4)
         assert got["tag"] == index % 4
 
-        # independent check of the geometry in double precision
+        # independent check of the geometry in double precision, with the lever-arm
+        # yaw rate of the first form, which replaces a stale CAN yaw rate
         if got["health"] & fitmodel.H_SRC_CAN and 0 < got["speed"] < (100 << 16) \
-                and abs(case["yaw"]) < (10 << 16):
+                and abs(info.can.yaw) < (10 << 16):
             v = (case["speed"] - (1 << 32 if case["speed"] >> 31 else 0)) / 65536
-            w = (case["yaw"] - (1 << 32 if case["yaw"] >> 31 else 0)) / 65536
+            w = info.can.yaw / 65536
             sx, sy = scene.sensor_velocity(cfg, v, w)
             assert abs(got["speed"] / 65536 - math.hypot(sx, sy)) < 0.001
             if math.hypot(sx, sy) > 0.5:
@@ -703,6 +710,84 @@ async def test_stale_can_alias_recovery(dut):
     can = scene.can_values(speed, 0.0, t_last, age=3 * MAX_AGE)
     got, _ = await bench.frame(cfg, 10, can, t_last, dets, ("alias", "lapsed"))
     assert not got["health"] & fitmodel.H_PRED_PREV, hex(got["health"])
+
+
+@cocotb.test()
+async def test_one_tx_stale_yaw(dut):
+    """One TX, front mount, 25 m/s, CAN speed fresh and CAN yaw stale from reset: the fresh
+    speed predicts the unwrap with the kept or a zero yaw rate, so every frame from the
+    first good one is good and the speed stays within the RMS target."""
+    await setup(dut)
+    bench = Bench(dut)
+    rng = np.random.default_rng(61)
+    cfg = scene.config(n_tx=1, mount_x=921, mount_y=0, mount_yaw=0)
+    t_last = T_LAST
+    speed_errs, first_good = [], None
+    for step in range(STALE_YAW_FRAMES):
+        speed = 25.0 + 0.05 * step
+        dets, truth = scene.frame(rng, cfg, speed, 0.03, int(rng.integers(40, 100)))
+        can = scene.can_values(speed, 0.3, t_last, yaw_age=3 * MAX_AGE)
+        got, _ = await bench.frame(cfg, step, can, t_last, dets, ("one tx", step))
+        assert got["health"] & fitmodel.H_PRED_CAN and not got["health"] & fitmodel.H_YAW_FRESH
+        if got["good"] and first_good is None:
+            first_good = step
+        if first_good is not None:
+            assert got["good"], (step, hex(got["health"]))
+            speed_errs.append(scene.errors(as_result(got), truth)[0])
+        t_last += scene.FRAME_NS
+    assert first_good is not None, "no frame was good"
+    speed_rms = float(np.sqrt(np.mean(np.square(speed_errs))))
+    dut._log.info("one TX at 25 m/s, CAN yaw stale: first good frame %d, speed RMS %.4f m/s "
+                  "over %d frames", first_good, speed_rms, len(speed_errs))
+    assert speed_rms <= 0.1, speed_rms
+
+
+@cocotb.test()
+async def test_pose_sources(dut):
+    """The pose velocity of each source: the result when good, the CAN velocity when the
+    CAN speed is fresh, the kept result while it predicts, and none otherwise."""
+    await setup(dut)
+    await soft_reset(dut)
+    bench = Bench(dut)
+    rng = np.random.default_rng(62)
+    cfg = scene.config()
+    t_last = T_LAST
+    stale = 3 * MAX_AGE
+    # (label, CAN speed offset, CAN speed age, CAN yaw age, stationary count, extra gap, source)
+    plan = [
+        ("no velocity", 0.0, stale, stale, 60, 0, fitmodel.POSE_NONE),
+        ("good", 0.0, 0, 0, 60, 0, fitmodel.POSE_RESULT),
+        ("CAN disagrees", 3.0, 0, 0, 60, 0, fitmodel.POSE_CAN),
+        ("kept", 0.0, stale, stale, 4, 0, fitmodel.POSE_KEPT),
+        ("kept too old", 0.0, stale, stale, 4, 600_000_000, fitmodel.POSE_NONE),
+        ("good in a turn", 0.0, 0, 0, 60, 0, fitmodel.POSE_RESULT),
+        ("CAN, yaw stale", 3.0, 0, stale, 60, 0, fitmodel.POSE_CAN),
+        ("kept in a turn", 0.0, stale, stale, 4, 0, fitmodel.POSE_KEPT),
+    ]
+    kept = None
+    for step, (label, offset, age, yaw_age, count, gap, source) in enumerate(plan):
+        t_last += gap
+        dets, _ = scene.frame(rng, cfg, 14.0, 0.2, count)
+        # a stale yaw register holds a value far from the turn, which must never be used
+        can = scene.can_values(14.0 + offset, 0.9 if yaw_age else 0.2, t_last, age=age,
+                               yaw_age=yaw_age)
+        got, info = await bench.frame(cfg, step, can, t_last, dets, ("pose", label))
+        assert got["pose_src"] == source, (label, got)
+        if source == fitmodel.POSE_RESULT:
+            assert (got["pose_speed"], got["pose_heading"], got["pose_yaw"]) == \
+                (got["speed"], got["heading"], got["yaw"]), (label, got)
+            kept = got
+        elif source == fitmodel.POSE_KEPT:
+            assert (got["pose_speed"], got["pose_heading"], got["pose_yaw"]) == \
+                (kept["speed"], kept["heading"], kept["yaw"]), (label, got)
+        elif source == fitmodel.POSE_CAN:
+            # a stale CAN yaw rate gives way to the kept one
+            assert got["pose_yaw"] == (kept["yaw"] if yaw_age else scene.q16(0.2)), (label, got)
+            vx, vy = scene.sensor_velocity(cfg, 17.0, got["pose_yaw"] / 65536)
+            assert abs(got["pose_speed"] / 65536 - math.hypot(vx, vy)) < 0.001, (label, got)
+        else:
+            assert got["pose_speed"] == got["pose_heading"] == got["pose_yaw"] == 0
+        t_last += scene.FRAME_NS
 
 
 # =============================================================================

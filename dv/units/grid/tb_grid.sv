@@ -16,11 +16,11 @@ module tb_grid
     input logic [     15:0] i_grid_decay,
     input logic [     15:0] i_range_bin,
 
-    // ego result
-    input logic [23:0] i_ego_speed,
-    input logic [15:0] i_ego_heading,
-    input logic        i_ego_good,
-    input logic [23:0] i_ego_yaw,
+    // pose velocity of the ego result
+    input logic [ 1:0] i_ego_pose_src,
+    input logic [23:0] i_ego_pose_speed,
+    input logic [15:0] i_ego_pose_heading,
+    input logic [23:0] i_ego_pose_yaw,
 
     input logic              i_soft_reset,
     input logic              i_flush,
@@ -73,20 +73,25 @@ module tb_grid
       end
     end
 
-    ego          = '0;
-    ego.speed    = i_ego_speed;
-    ego.heading  = i_ego_heading;
-    ego.good     = i_ego_good;
-    ego.yaw      = i_ego_yaw;
-    ego.vx       = 24'h5A5A5A;
-    ego.vy       = 24'hA5A5A5;
+    // the result velocity is junk, because only the pose velocity moves the grid
+    ego              = '0;
+    ego.pose_src     = pose_src_e'(i_ego_pose_src);
+    ego.pose_speed   = i_ego_pose_speed;
+    ego.pose_heading = i_ego_pose_heading;
+    ego.pose_yaw     = i_ego_pose_yaw;
+    ego.speed        = 24'h3C3C3C;
+    ego.heading      = 16'hC3C3;
+    ego.yaw          = 24'h0F0F0F;
+    ego.good         = 1'b1;
+    ego.vx           = 24'h5A5A5A;
+    ego.vy           = 24'hA5A5A5;
 
-    pt           = '0;
-    pt.tag       = i_pt_tag;
-    pt.range_bin = i_pt_range;
-    pt.azimuth   = i_pt_azimuth;
-    pt.power     = i_pt_power;
-    pt.last      = i_pt_last;
+    pt               = '0;
+    pt.tag           = i_pt_tag;
+    pt.range_bin     = i_pt_range;
+    pt.azimuth       = i_pt_azimuth;
+    pt.power         = i_pt_power;
+    pt.last          = i_pt_last;
   end
 
   tdbs_grid u_grid (

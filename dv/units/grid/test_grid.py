@@ -12,7 +12,7 @@ from cocotb.triggers import FallingEdge, ReadOnly
 
 from dv.common.runner import ROOT, common_files, run
 from dv.common.tb import reset, start_clock
-from dv.model.pass2 import Grid
+from dv.model.pass2 import POSE_CAN, POSE_KEPT, POSE_NONE, POSE_RESULT, Grid, pose_of
 
 RTL = [
     "rtl/tdbs_grid_mul_iter.sv",
@@ -71,12 +71,21 @@ def make_cells(rng, count, near=300):
 
 
 def frame_spec(tag, time_ns, cells, speed=0.0, heading=0.0, yaw=0.0, good=True, restart=0,
-               mount=(1.2, -0.6, 35.0), decay=0x40, range_bin=0.1):
+               mount=(1.2, -0.6, 35.0), decay=0x40, range_bin=0.1, pose=None):
+    """One grid frame. `pose` (POSE_SRC, m/s, degrees, rad/s) gives the ego result a pose
+    velocity of its own; without it the model moves the pose by the result when good."""
     cfg = SimpleNamespace(mount_x=q88(mount[0]), mount_y=q88(mount[1]),
                           mount_yaw=angle16(mount[2]), grid_decay=decay,
                           range_bin=int(round(range_bin * 65536)))
     ego = SimpleNamespace(speed=min(q816(speed), (1 << 24) - 1), heading=angle16(heading),
                           yaw=q816(yaw), good=good)
+    if pose is not None:
+        ego.pose_src = pose[0]
+        ego.pose_speed = min(q816(pose[1]), (1 << 24) - 1)
+        ego.pose_heading = angle16(pose[2])
+        ego.pose_yaw = q816(pose[3])
+        # ctl restarts the grid on a frame without a pose velocity
+        restart = restart or int(pose[0] == POSE_NONE)
     return SimpleNamespace(tag=tag, time=time_ns, cells=cells, cfg=cfg, ego=ego,
                            restart=restart)
 
@@ -117,7 +126,8 @@ class Bench:
     async def start(self):
         start_clock(self.dut)
         for name in ("i_cfg_tag", "i_mount_x", "i_mount_y", "i_mount_yaw", "i_grid_decay",
-                     "i_range_bin", "i_ego_speed", "i_ego_heading", "i_ego_good", "i_ego_yaw",
+                     "i_range_bin", "i_ego_pose_src", "i_ego_pose_speed", "i_ego_pose_heading",
+                     "i_ego_pose_yaw",
                      "i_soft_reset", "i_flush", "i_start", "i_start_tag", "i_grid_restart",
                      "i_frame_time", "i_pt_valid", "i_pt_tag", "i_pt_range", "i_pt_azimuth",
                      "i_pt_power", "i_pt_last", "i_grid_ready"):
@@ -140,10 +150,11 @@ class Bench:
         self.later("i_mount_yaw", cfg.mount_yaw)
         self.later("i_grid_decay", cfg.grid_decay)
         self.later("i_range_bin", cfg.range_bin)
-        self.later("i_ego_speed", ego.speed)
-        self.later("i_ego_heading", ego.heading)
-        self.later("i_ego_good", int(ego.good))
-        self.later("i_ego_yaw", ego.yaw & 0xFFFFFF)
+        source, speed, heading, yaw = pose_of(ego)
+        self.later("i_ego_pose_src", source)
+        self.later("i_ego_pose_speed", speed)
+        self.later("i_ego_pose_heading", heading)
+        self.later("i_ego_pose_yaw", yaw & 0xFFFFFF)
         self.later("i_frame_time", frame.time & ((1 << 64) - 1))
         self.start_next = frame
         self.beats = []
@@ -361,6 +372,45 @@ async def test_motion(dut):
     await run_frame(bench, model, frame_spec(2, t, make_cells(rng, 800), speed=25.0,
                                              heading=-30.0, yaw=-0.7, mount=(-2.5, 3.75, -140.0),
                                              decay=0x123, range_bin=0.05), dut._log)
+    await bench.idle(5)
+    assert int(dut.o_idle.value), "o_idle low after the frames"
+
+
+@cocotb.test()
+async def test_pose_sources(dut):
+    """Frames that are not good move the pose by the CAN or the kept velocity, and a frame
+    without a pose velocity starts the grid again at the mount."""
+    bench = Bench(dut, 41)
+    await bench.start()
+    rng = random.Random(42)
+    model = Grid()
+    t = 2_000 * MS
+    mount = (3.6, 0.8, 45.0)
+    plan = [
+        (POSE_RESULT, 14.0, 20.0, 0.2),
+        (POSE_CAN, 14.5, 18.0, 0.25),
+        (POSE_CAN, 15.0, 16.5, -0.1),
+        (POSE_KEPT, 14.0, 20.0, 0.2),
+        (POSE_RESULT, 13.0, -30.0, 0.4),
+        (POSE_NONE, 0.0, 0.0, 0.0),
+        (POSE_KEPT, 22.0, 95.0, -0.6),
+        (POSE_NONE, 0.0, 0.0, 0.0),
+        (POSE_NONE, 0.0, 0.0, 0.0),
+        (POSE_CAN, 31.0, -170.0, 0.05),
+    ]
+    for index, pose in enumerate(plan):
+        t += 50 * MS + rng.randrange(-MS, MS)
+        # the result velocity of a frame that is not good must not move the pose
+        frame = frame_spec(index % 4, t, make_cells(rng, 700), speed=39.0, heading=-90.0,
+                           yaw=1.5, good=pose[0] == POSE_RESULT, mount=mount, pose=pose)
+        before = (model.px, model.py, model.phi) if model.started else None
+        await run_frame(bench, model, frame, dut._log)
+        after = (model.px, model.py, model.phi)
+        if pose[0] == POSE_NONE:
+            assert after == (1280 * frame.cfg.mount_x, 1280 * frame.cfg.mount_y,
+                             256 * frame.cfg.mount_yaw), f"frame {index}: pose {after}"
+        elif before is not None:
+            assert after[:2] != before[:2], f"frame {index}: pose did not move"
     await bench.idle(5)
     assert int(dut.o_idle.value), "o_idle low after the frames"
 
