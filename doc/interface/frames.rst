@@ -158,7 +158,9 @@ their remaining beats with strobes off and every outstanding response is
 received and discarded. A stage takes its next frame only when all its
 outstanding requests have returned. A drop after the grid pass of the frame
 has begun restarts the grid: the next frame's decay pass clears every grid
-cell to 0 and that frame's record sets quality bit GRID_RESTART.
+cell to 0 and that frame's record sets quality bit GRID_RESTART. A frame
+whose ego result has no pose velocity (``POSE_SRC`` = NONE, section 9.4)
+restarts the grid in the same way on that frame itself.
 
 An AXI error on a descriptor read or a record write is not a drop. It sets
 ``RING_ERROR``, records the index in ``RING_ERROR_INFO`` and raises

@@ -477,11 +477,11 @@ advanced from the result's yaw rate over each stale frame, must stay within
 ~~~~~~~~~~~~~~
 
 The result is delivered at most 40,000 cycles after the ego start with 1,024
-detections, the radar yaw rate and f^F included. The fit list is built at one
-detection a cycle. Each hypothesis
-is solved by iterative division and then tested against two fit entries a
-cycle, so the consensus at M = 1,024 takes 64 × 512 = 32,768 cycles plus
-about 40 a hypothesis. Each refit pass reads two entries a cycle, and its
+detections, the radar yaw rate, f^F and the pose velocity included. The fit
+list is built at one detection a cycle. Each hypothesis is solved by
+iterative division and then tested against two fit entries a cycle, so the
+consensus at M = 1,024 takes 64 × 512 = 32,768 cycles plus about 40 a
+hypothesis. Each refit pass reads two entries a cycle, and its
 normal equations are solved by iterative multiplication and division.
 
 9.6 Pass-2 frame constants
@@ -676,7 +676,8 @@ used.
 
 The grid starts after a hardware or soft reset, at every grid restart
 after a drop (section 5.4), and on every frame whose ego result has
-``POSE_SRC`` = NONE, because no velocity is then known to move the pose. Its first frame has
+``POSE_SRC`` = NONE, because no velocity is then known to move the pose.
+Its first frame has
 
    P_x = 1280·m_x,  P_y = 1280·m_y,  φ = 256·γ,  Δt = 0
 
