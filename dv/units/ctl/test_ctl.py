@@ -9,7 +9,7 @@ import numpy as np
 from cocotb.triggers import ClockCycles, FallingEdge
 
 from dv.common.runner import run
-from dv.model import pass2
+from dv.model import ingest, pass2
 from dv.units.ctl.ctl_bench import REGS, CtlBench, ROOT
 
 SLVERR = 2
@@ -728,6 +728,7 @@ async def test_pose_quality(dut):
             pass2.POSE_RESULT, pass2.POSE_NONE, pass2.POSE_NONE, pass2.POSE_KEPT, pass2.POSE_CAN,
             pass2.POSE_RESULT]
     mask = sum(1 << bit for bit in range(10, 16))
+    assert (reg("Q_POSE_CAN"), reg("Q_POSE_KEPT")) == (ingest.Q_POSE_CAN, ingest.Q_POSE_KEPT)
     for index, source in enumerate(plan):
         moved = source != pass2.POSE_NONE
         ego = pass2.EgoResult(vx=0, vy=0, speed=0x0E_0000, heading=0x1000, health=health[source],
