@@ -250,3 +250,43 @@ The top-level tests record functional bins (``dv/tb/fcov.py``), reported by
      - 10
      - Withheld response on each write client (record body and word 0
        apart) and each read client
+
+7. Grid pose and CAN-speed prediction
+=====================================
+
+``test_top_pose.py`` holds the cases for the pose velocity and the prediction
+from a fresh CAN speed (interface specification, sections 9.3, 9.4, 9.5.1 and
+9.13). Every frame is checked against the model bit for bit, and each case
+also checks the scene's truth. The table names each test with the case it
+runs.
+
+.. list-table:: Pose and prediction cases
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Case
+   * - ``test_pose_grid_aligned``
+     - 512 × 32 × 1 at 10 m/s, CAN fresh and accurate, six frames 50 ms
+       apart. On frames 2 to 4 the stationary points are hidden and a convoy
+       of 40 movers at 4 m/s wins the consensus, so the fit disagrees with
+       CAN. Those records must show EGO_NOT_GOOD and POSE_CAN, and the others
+       neither. ``RANGE_BIN`` matches the scene (0x6400) and ``GRID_DECAY``
+       is 0x0400. The window origin of each grid is taken from the grid
+       start and the move of the decayed content between consecutive
+       grids, so it comes from the block's output alone and must equal the
+       model's. The highest grid value within 10 cells of a fixed target
+       10 m from the sensor must lie within two cells of its true world
+       cell on every frame. The same frames with the pose held while not
+       good must exceed that bound.
+   * - ``test_pose_fast_yaw_stale``
+     - 128 × 128 × 1 at 25 m/s, above half the velocity span, four frames.
+       CAN speed fresh and accurate, CAN yaw stale from reset with a wrong
+       value (0.2 rad/s). Every record must show PRED_CAN, and every frame
+       after the first must be good with a speed within 0.1 m/s of the scene.
+   * - ``test_pose_none_restart``
+     - 128 × 32 × 1 at 10 m/s, frames at 0, 50, 1,150 and 1,200 ms. Frame 0
+       has CAN stale from reset. Frame 2 has CAN stale, a kept result too old
+       to predict and a scene of two points, so no fit is valid. Both must
+       set GRID_RESTART, and frame 2's grid must equal a grid started on that
+       frame alone. Frames 1 and 3 (CAN fresh) must not set it.

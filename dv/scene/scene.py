@@ -2,7 +2,7 @@
 # scene.py : targets, ego motion and mount pose to ADC samples
 # =============================================================================
 
-from dataclasses import dataclass, field
+from dataclasses import dataclass, field, replace
 
 import numpy as np
 
@@ -94,6 +94,28 @@ class Scene:
         noise = rng.normal(size=out.shape + (2,)) * self.noise_rms
         out += noise[..., 0] + 1j * noise[..., 1]
         return out
+
+    # motion
+    def vehicle_pose(self, time):
+        """Vehicle reference point (x, y) and heading after `time` seconds of
+        constant speed and yaw rate, in the vehicle frame at time 0."""
+        v, w = self.ego.speed, self.ego.yaw_rate
+        heading = w * time
+        if abs(w) < 1e-9:
+            return v * time, 0.0, heading
+        return v / w * np.sin(heading), v / w * (1.0 - np.cos(heading)), heading
+
+    def moved(self, time, seed=None):
+        """The scene seen `time` seconds later, every scatterer moved on at its own
+        velocity and placed in the vehicle frame of that time."""
+        x0, y0, heading = self.vehicle_pose(time)
+        c, s = np.cos(-heading), np.sin(-heading)
+        later = replace(self, scatterers=[], seed=self.seed if seed is None else seed)
+        for sc in self.scatterers:
+            dx, dy = sc.x + sc.vx * time - x0, sc.y + sc.vy * time - y0
+            later.scatterers.append(replace(sc, x=c * dx - s * dy, y=s * dx + c * dy,
+                                            vx=c * sc.vx - s * sc.vy, vy=s * sc.vx + c * sc.vy))
+        return later
 
     def can(self, time_ns):
         """CAN speed and yaw rate in Q16.16 with their timestamp."""
