@@ -230,6 +230,9 @@ The top-level tests record functional bins (``dv/tb/fcov.py``), reported by
    * - Ego health
      - 12
      - Health bits of kept records
+   * - Pose source
+     - 4
+     - Pose source of the model's ego result on kept frames
    * - Alias index
      - 4
      - Detection alias codes and unwrap overrides of the model
@@ -285,8 +288,11 @@ runs.
        value (0.2 rad/s). Every record must show PRED_CAN, and every frame
        after the first must be good with a speed within 0.1 m/s of the scene.
    * - ``test_pose_none_restart``
-     - 128 × 32 × 1 at 10 m/s, frames at 0, 50, 1,150 and 1,200 ms. Frame 0
-       has CAN stale from reset. Frame 2 has CAN stale, a kept result too old
-       to predict and a scene of two points, so no fit is valid. Both must
-       set GRID_RESTART, and frame 2's grid must equal a grid started on that
-       frame alone. Frames 1 and 3 (CAN fresh) must not set it.
+     - 128 × 32 × 1 at 10 m/s, frames at 0, 50, 100, 1,200 and 1,250 ms.
+       Frame 0 has CAN stale from reset, so it has no pose velocity. Frames 2
+       and 3 have CAN stale and a scene of two points, so no fit is valid.
+       Frame 2 moves by the kept result of frame 1 (POSE_KEPT), and on frame 3
+       that result is too old to predict, so it has no pose velocity either.
+       Frames 0 and 3 must set GRID_RESTART, and frame 3's grid must equal a
+       grid started on that frame alone. Frames 1 and 4 (CAN fresh) set none
+       of GRID_RESTART, POSE_CAN and POSE_KEPT.

@@ -70,6 +70,9 @@ HEALTH_BITS = {
     "PRED_PREV": p2.H_PRED_PREV,
 }
 
+POSE_SOURCES = {"RESULT": p2.POSE_RESULT, "CAN": p2.POSE_CAN, "KEPT": p2.POSE_KEPT,
+                "NONE": p2.POSE_NONE}
+
 FAULTS = ("missing", "duplicate", "backward", "short", "long", "CRC", "clipped", "interference",
           "whole-chirp burst")
 
@@ -87,6 +90,7 @@ BINS = (
     + [f"drop {b}" for b in DROP_BINS]
     + [f"chirp {f}" for f in FAULTS]
     + [f"health {name}" for name in HEALTH_BITS]
+    + [f"pose {name}" for name in POSE_SOURCES]
     + ["alias index -1", "alias index 0", "alias index +1", "alias index overridden by unwrap"]
     + ["TABLE_BUSY table write refused", "staged write refused"]
     + [f"soft reset in {s}" for s in ("idle",) + STAGE_NAMES]
@@ -259,6 +263,17 @@ def sample_alias(hits, model):
             hits["alias index overridden by unwrap"] += int(np.count_nonzero(det & (mapped.k != k_s)))
 
 
+def sample_pose(hits, model):
+    if model is None:
+        return
+    for frame in model.kept():
+        ego = frame._expect.get("pass2", {}).get("ego")
+        if ego is None:
+            continue
+        for name, source in POSE_SOURCES.items():
+            hits[f"pose {name}"] += ego.pose_src == source
+
+
 def sample_registers(hits, env, model):
     staged = {REG[name] for name in STAGED}
     for _, addr, _, resp in env.reg_log:
@@ -367,6 +382,7 @@ def sample(env):
     sample_chirps(hits, env, model)
     sample_health(hits, env)
     sample_alias(hits, model)
+    sample_pose(hits, model)
     sample_registers(hits, env, model)
     sample_axi(hits, env)
     sample_lost(hits, env)

@@ -34,7 +34,8 @@ CASES = {
     "fast": dict(MOUNT, name="pose_fast_yaw_stale", n_s=128, n_l=128, n_tx=1, seed=81,
                  speed=25.0, frames=4, stale_yaw=0.2),
     "restart": dict(MOUNT, name="pose_none_restart", n_s=128, n_l=32, n_tx=1, seed=91,
-                    speed=10.0, frame_ms=(0, 50, 1150, 1200), stale=(0, 2), sparse=2, blind=2),
+                    speed=10.0, frame_ms=(0, 50, 100, 1200, 1250), stale=(0, 2, 3), blind=(2, 3),
+                    sparse=2, sources=("NONE", "RESULT", "KEPT", "NONE", "RESULT")),
 }
 
 
@@ -91,7 +92,7 @@ def frame_scenes(case):
     for k, ms in enumerate(frame_ms(case)):
         scene = world.moved(ms / 1000, seed=case["seed"] + k)
         # a sensor that sees almost nothing makes no valid fit
-        if k == case.get("blind"):
+        if k in case.get("blind", ()):
             scene.scatterers = scene.scatterers[:case["sparse"]]
         scenes.append(scene)
     return world, scenes
@@ -300,20 +301,21 @@ async def none_restart(dut):
     report = Report(env)
     check_all(env, model, report, BASES)
     kept = check_kept(model, report, len(frame_ms(case)))
-    restart = 1 << ing.Q_GRID_RESTART
-    for n, frame in enumerate(kept):
+    bits = {"NONE": 1 << ing.Q_GRID_RESTART, "KEPT": 1 << ing.Q_POSE_KEPT, "CAN": 1 << ing.Q_POSE_CAN,
+            "RESULT": 0}
+    pose_bits = sum(bits.values())
+    for n, (frame, source) in enumerate(zip(kept, case["sources"])):
         out = frame._expect["pass2"]
         ego = out["ego"]
-        none = n in case["stale"]
-        if (ego.pose_src == p2.POSE_NONE) != none:
-            report.fail(f"frame {frame.seq}: model POSE_SRC {ego.pose_src}, the case is meant to "
-                        f"{'leave no' if none else 'give a'} pose velocity")
+        if ego.pose_src != getattr(p2, f"POSE_{source}"):
+            report.fail(f"frame {frame.seq}: model POSE_SRC {ego.pose_src} (health {ego.health:#06x}), "
+                        f"the case is meant to give {source}")
         quality = record_of(env, frame.seq)["quality"]
-        env.note(f"frame {frame.seq}: health {ego.health:#06x}, quality {quality:#06x}")
-        if bool(quality & restart) != none:
-            report.fail(f"frame {frame.seq}: quality {quality:#06x}, expected GRID_RESTART "
-                        f"{'set' if none else 'clear'}")
-        if not none or n == 0:
+        env.note(f"frame {frame.seq}: health {ego.health:#06x}, quality {quality:#06x}, pose {source}")
+        if quality & pose_bits != bits[source]:
+            report.fail(f"frame {frame.seq}: quality {quality:#06x}, expected GRID_RESTART, POSE_KEPT "
+                        f"and POSE_CAN as {bits[source]:#06x} for pose {source}")
+        if source != "NONE" or n == 0:
             continue
 
         # the grid holds this frame's cells alone, placed from the mount pose
