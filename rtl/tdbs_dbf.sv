@@ -71,6 +71,7 @@ module tdbs_dbf
   logic [ CNT_W-1:0] in_count_r;
   logic [ CNT_W-1:0] in_count_nxt;
   logic [ CNT_W-1:0] written_r;
+  logic [ CNT_W-1:0] written_nxt;
   logic [ CNT_W-1:0] merged_r;
   logic [ CNT_W-1:0] merged_nxt;
   logic [SLOT_W-1:0] write_slot_r;
@@ -79,6 +80,7 @@ module tdbs_dbf
   logic              col_open_r;
   logic              block_merged;
   logic              block_written;
+  logic              block_avail_nxt;
   logic              front_busy;
   logic              beam_busy;
   logic              pick_busy;
@@ -91,6 +93,7 @@ module tdbs_dbf
 
   always_comb begin
     in_count_nxt = in_count_r + CNT_W'(col_end);
+    written_nxt  = written_r + CNT_W'(block_written);
     merged_nxt   = merged_r + CNT_W'(block_merged);
     drain_nxt    = drain_r;
     if (frame_end) begin
@@ -98,6 +101,7 @@ module tdbs_dbf
     end else if (drain_r && !pipe_busy) begin
       drain_nxt = 1'b0;
     end
+    block_avail_nxt = !flush && written_nxt != merged_nxt;
   end
 
   always_ff @(posedge i_clk) begin
@@ -110,7 +114,7 @@ module tdbs_dbf
       drain_r      <= 1'b0;
       col_open_r   <= 1'b0;
     end else if (flush) begin
-      ready_r      <= 1'b1;
+      ready_r      <= 1'b0;
       in_count_r   <= '0;
       written_r    <= '0;
       merged_r     <= '0;
@@ -120,13 +124,13 @@ module tdbs_dbf
     end else begin
       ready_r    <= !drain_nxt && CNT_W'(in_count_nxt - merged_nxt) < CNT_W'(SLOTS);
       in_count_r <= in_count_nxt;
+      written_r  <= written_nxt;
       merged_r   <= merged_nxt;
       drain_r    <= drain_nxt;
       if (accept) begin
         col_open_r <= !i_dop.last;
       end
       if (block_written) begin
-        written_r    <= written_r + 1'b1;
         write_slot_r <= (write_slot_r == SLOT_W'(SLOTS - 1)) ? '0 : write_slot_r + 1'b1;
       end
     end
@@ -231,35 +235,35 @@ module tdbs_dbf
   logic merge_idle;
 
   tdbs_dbf_merge u_merge (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_flush        (flush),
-      .i_ctx          (i_ctx),
-      .i_res_valid    (pick_valid),
-      .i_res_slot     (write_slot_r),
-      .i_res_rsub     (pick_cell.rsub),
-      .i_res_dop      (pick_cell.dop),
-      .i_res          (pick_res),
-      .i_block_avail  (written_r != merged_r),
-      .o_block_merged (block_merged),
-      .i_dec_valid    (i_dec_valid),
-      .o_dec_ready    (o_dec_ready),
-      .i_dec          (i_dec),
-      .o_cm_aw_valid  (o_cm_aw_valid),
-      .i_cm_aw_ready  (i_cm_aw_ready),
-      .o_cm_aw        (o_cm_aw),
-      .o_cm_w_valid   (o_cm_w_valid),
-      .i_cm_w_ready   (i_cm_w_ready),
-      .o_cm_w         (o_cm_w),
-      .i_cm_b_valid   (i_cm_b_valid),
-      .i_cm_b_resp    (i_cm_b_resp),
-      .o_det_valid    (o_det_valid),
-      .i_det_ready    (i_det_ready),
-      .o_det          (o_det),
-      .o_p1_done_valid(o_p1_done_valid),
-      .o_p1_done_tag  (o_p1_done_tag),
-      .o_p1_done_err  (o_p1_done_err),
-      .o_idle         (merge_idle)
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_flush          (flush),
+      .i_ctx            (i_ctx),
+      .i_res_valid      (pick_valid),
+      .i_res_slot       (write_slot_r),
+      .i_res_rsub       (pick_cell.rsub),
+      .i_res_dop        (pick_cell.dop),
+      .i_res            (pick_res),
+      .i_block_avail_nxt(block_avail_nxt),
+      .o_block_merged   (block_merged),
+      .i_dec_valid      (i_dec_valid),
+      .o_dec_ready      (o_dec_ready),
+      .i_dec            (i_dec),
+      .o_cm_aw_valid    (o_cm_aw_valid),
+      .i_cm_aw_ready    (i_cm_aw_ready),
+      .o_cm_aw          (o_cm_aw),
+      .o_cm_w_valid     (o_cm_w_valid),
+      .i_cm_w_ready     (i_cm_w_ready),
+      .o_cm_w           (o_cm_w),
+      .i_cm_b_valid     (i_cm_b_valid),
+      .i_cm_b_resp      (i_cm_b_resp),
+      .o_det_valid      (o_det_valid),
+      .i_det_ready      (i_det_ready),
+      .o_det            (o_det),
+      .o_p1_done_valid  (o_p1_done_valid),
+      .o_p1_done_tag    (o_p1_done_tag),
+      .o_p1_done_err    (o_p1_done_err),
+      .o_idle           (merge_idle)
   );
 
   assign o_idle = merge_idle && !pipe_busy && !drain_r && !col_open_r && in_count_r == merged_r;
@@ -288,12 +292,16 @@ module tdbs_dbf
   assert property (@(posedge i_clk) disable iff (!i_rst_n || flush)
                    CNT_W'(in_count_r - written_r) <= CNT_W'(SLOTS));
 
+  a_ready_low_after_flush :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) flush |=> !o_dop_ready);
+
   a_ntx_legal :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) accept |-> n_tx != 2'd0);
 
+  // dfft drops its queued samples from the second flush cycle on
   a_dop_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   i_dop_valid && !o_dop_ready |=> i_dop_valid && $stable(
+                   i_dop_valid && !o_dop_ready && !flush |=> i_dop_valid && $stable(
       i_dop
   ));
 `endif

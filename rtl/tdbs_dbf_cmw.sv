@@ -12,7 +12,7 @@ module tdbs_dbf_cmw
     input  logic    [AXI_ADDR_W-1:0] i_base,
     input  logic                     i_cell_valid,
     input  cell_t                    i_cell,
-    output logic                     o_room,
+    output logic                     o_room_nxt,
     output logic                     o_aw_valid,
     input  logic                     i_aw_ready,
     output dma_aw_t                  o_aw,
@@ -69,6 +69,7 @@ module tdbs_dbf_cmw
   logic [      PTR_W-1:0] wr_ptr_r;
   logic [      PTR_W-1:0] rd_ptr_r;
   logic [      CNT_W-1:0] count_r;
+  logic [      CNT_W-1:0] count_nxt;
   logic [      CNT_W-1:0] unclaimed_r;
   logic [      CNT_W-1:0] owed_r;
   logic [            3:0] beat_r;
@@ -92,6 +93,7 @@ module tdbs_dbf_cmw
   // A flushed buffer keeps the beats it owes, so it empties only once every
   // granted burst has gone out.
   assign clear_buffer = i_flush && owed_r == '0 && !aw_valid_r;
+  assign count_nxt    = clear_buffer ? '0 : count_r + CNT_W'(push) - CNT_W'(w_fire);
 
   always_ff @(posedge i_clk) begin
     if (push) begin
@@ -112,7 +114,7 @@ module tdbs_dbf_cmw
       if (w_fire) begin
         rd_ptr_r <= rd_ptr_r + 1'b1;
       end
-      count_r     <= count_r + CNT_W'(push) - CNT_W'(w_fire);
+      count_r     <= count_nxt;
       unclaimed_r <= unclaimed_r + CNT_W'(push) - (raise ? BURST : '0);
     end
   end
@@ -194,7 +196,7 @@ module tdbs_dbf_cmw
   assign o_w.data = mem_r[rd_ptr_r];
   assign o_w.strb = strb_off ? '0 : '1;
   assign o_w.last = beat_r == 4'(BURST_BEATS - 1);
-  assign o_room = count_r < CNT_W'(ROOM_LIMIT);
+  assign o_room_nxt = count_nxt < CNT_W'(ROOM_LIMIT);
   assign o_err = err_r;
   assign o_idle     = !aw_valid_r && owed_r == '0 && outstanding_r == '0 && count_r == '0 &&
       pack_count_r == '0;

@@ -19,7 +19,7 @@ module tdbs_dbf_merge
     input beam_res_t              i_res      [LANES],
 
     // block hand-over
-    input  logic i_block_avail,
+    input  logic i_block_avail_nxt,
     output logic o_block_merged,
 
     // CFAR decisions
@@ -112,52 +112,62 @@ module tdbs_dbf_merge
   // Decision acceptance
   // ===========================================================================
   state_e                    state_r;
+  state_e                    state_nxt;
+  logic                      dec_ready_r;
   logic      [    TAG_W-1:0] tag_r;
   logic                      m1_valid_r;
   cfar_dec_t                 m1_dec_r;
   logic                      row_end;
   logic                      block_end;
   logic      [    DOP_W-1:0] last_dop;
-  logic                      cmw_room;
+  logic                      cmw_room_nxt;
   logic                      cmw_idle;
   logic                      cmw_err;
-  logic                      det_room;
+  logic                      det_room_nxt;
   logic      [DET_CNT_W-1:0] det_count;
+  logic      [DET_CNT_W-1:0] det_count_nxt;
   logic                      done;
-  logic                      flush_r;
 
   assign last_dop    = DOP_W'((1 << i_ctx[i_dec.tag].log2_nd) - 1);
   assign row_end     = i_dec.dop == last_dop;
   assign block_end   = row_end && i_dec.range_bin[2:0] == 3'd7;
 
-  // Ready sees a flush a cycle late, so no input reaches o_dec_ready without a
-  // register. A decision taken from the flush cycle to the cycle after the
-  // flush ends is discarded.
-  assign o_dec_ready = flush_r || (state_r != ST_CLOSE && i_block_avail && cmw_room && det_room);
-  assign accept      = i_dec_valid && o_dec_ready && !i_flush && !flush_r;
+  // Ready is set a cycle ahead from the next state of everything it waits
+  // for, so it sees a flush a cycle late. A decision taken in the first
+  // flush cycle is discarded.
+  assign o_dec_ready = dec_ready_r;
+  assign accept      = i_dec_valid && o_dec_ready && !i_flush;
+
+  always_comb begin
+    state_nxt = state_r;
+    if (i_flush) begin
+      state_nxt = ST_IDLE;
+    end else if (accept) begin
+      state_nxt = i_dec.last ? ST_CLOSE : ST_RUN;
+    end else if (done) begin
+      state_nxt = ST_IDLE;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      flush_r <= 1'b0;
+      state_r     <= ST_IDLE;
+      dec_ready_r <= 1'b0;
     end else begin
-      flush_r <= i_flush;
+      state_r <= state_nxt;
+      dec_ready_r <= !i_flush && state_nxt != ST_CLOSE && i_block_avail_nxt && cmw_room_nxt &&
+          det_room_nxt;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
-      state_r    <= ST_IDLE;
       slot_r     <= '0;
       m1_valid_r <= 1'b0;
     end else begin
       m1_valid_r <= accept;
-      if (accept) begin
-        if (block_end) begin
-          slot_r <= (slot_r == SLOT_W'(SLOTS - 1)) ? '0 : slot_r + 1'b1;
-        end
-        state_r <= i_dec.last ? ST_CLOSE : ST_RUN;
-      end else if (done) begin
-        state_r <= ST_IDLE;
+      if (accept && block_end) begin
+        slot_r <= (slot_r == SLOT_W'(SLOTS - 1)) ? '0 : slot_r + 1'b1;
       end
     end
   end
@@ -194,7 +204,7 @@ module tdbs_dbf_merge
       .i_base      (i_ctx[i_dec.tag].cfg.cmap_base),
       .i_cell_valid(m1_valid_r),
       .i_cell      (word),
-      .o_room      (cmw_room),
+      .o_room_nxt  (cmw_room_nxt),
       .o_aw_valid  (o_cm_aw_valid),
       .i_aw_ready  (i_cm_aw_ready),
       .o_aw        (o_cm_aw),
@@ -274,7 +284,17 @@ module tdbs_dbf_merge
       .o_count(det_count)
   );
 
-  assign det_room = det_count <= DET_CNT_W'(DET_DEPTH - 2);
+  always_comb begin
+    det_count_nxt = det_count;
+    if ((push_held || push_final) && fifo_ready) begin
+      det_count_nxt = det_count_nxt + 1'b1;
+    end
+    if (o_det_valid && i_det_ready) begin
+      det_count_nxt = det_count_nxt - 1'b1;
+    end
+    det_room_nxt = det_count_nxt <= DET_CNT_W'(DET_DEPTH - 2);
+  end
+
   assign unused_fifo_ready = fifo_ready;
 
   // ===========================================================================
@@ -347,11 +367,19 @@ module tdbs_dbf_merge
                    accept && state_r == ST_RUN |->
                    {i_dec.range_bin, i_dec.dop} != {m1_dec_r.range_bin, m1_dec_r.dop});
 
+  // cfar drops its queued decisions from the second flush cycle on
   a_dec_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   i_dec_valid && !o_dec_ready |=> i_dec_valid && $stable(
+                   i_dec_valid && !o_dec_ready && !i_flush |=> i_dec_valid && $stable(
       i_dec
   ));
+
+  a_ready_low_after_flush :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_flush |=> !o_dec_ready);
+
+  a_ready_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_dec_ready |-> state_r != ST_CLOSE && det_count <= DET_CNT_W'(DET_DEPTH - 2));
 
   a_det_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -111,6 +111,7 @@ module tdbs_dfft
   logic                     frame_end;
   logic                     drain_end;
   logic                     out_ready;
+  logic                     out_ready_nxt;
   logic   [      LAT_W-1:0] adv_r;
   logic   [      LAT_W-1:0] drain_r;
 
@@ -478,26 +479,25 @@ module tdbs_dfft
       .i_y        (stage_x[STAGES]),
       .i_pos      (stage_pos[STAGES]),
       .o_ready    (out_ready),
+      .o_ready_nxt(out_ready_nxt),
       .o_sat      (out_sat_r),
       .o_dop_valid(o_dop_valid),
       .i_dop_ready(i_dop_ready),
       .o_dop      (o_dop)
   );
 
-  // Registered flush, so no input reaches the ready combinationally. A
-  // column taken in the cycle after a flush is still discarded, because the
-  // state is idle then.
-  logic clear_r;
+  // Column ready
+  logic col_ready_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      clear_r <= 1'b0;
+      col_ready_r <= 1'b0;
     end else begin
-      clear_r <= clear;
+      col_ready_r <= !clear && state_nxt == ST_RUN && out_ready_nxt;
     end
   end
 
-  assign o_col_ready = clear_r || (state_r == ST_RUN && out_ready);
+  assign o_col_ready = col_ready_r;
   assign o_idle      = state_r == ST_IDLE && !o_dop_valid;
 
   // ===========================================================================
@@ -560,11 +560,19 @@ module tdbs_dfft
                    accept && state_r == ST_RUN |->
                    i_col.first == (in_loop_r == '0 && in_stream_r == '0));
 
+  // The cube drops its queued columns from the second flush cycle on
   a_col_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   i_col_valid && !o_col_ready |=> i_col_valid && $stable(
+                   i_col_valid && !o_col_ready && !clear |=> i_col_valid && $stable(
       i_col
   ));
+
+  a_ready_in_run :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_col_ready |-> state_r == ST_RUN && out_ready);
+
+  a_ready_low_after_clear :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) clear |=> !o_col_ready);
 
   a_drain_only_after_run :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -21,6 +21,7 @@ module tdbs_dfft_out
     input  logic     [ WORD_W-1:0] i_y,
     input  logic     [  DOP_W-1:0] i_pos,
     output logic                   o_ready,
+    output logic                   o_ready_nxt,
     output logic     [        2:0] o_sat,
     output logic                   o_dop_valid,
     input  logic                   i_dop_ready,
@@ -29,6 +30,7 @@ module tdbs_dfft_out
 
   localparam int unsigned WIDE_W = DATA_W + 4;
   localparam int unsigned OUT_DEPTH = DEPTH;
+  localparam int unsigned COUNT_W = $clog2(OUT_DEPTH + 1);
 
   typedef logic signed [DATA_W-1:0] data_t;
   typedef data_t [1:0] cplx_t;
@@ -37,17 +39,17 @@ module tdbs_dfft_out
   // ===========================================================================
   // Rounding and order
   // ===========================================================================
-  lanes_t                                out_lanes;
-  logic        [             CPLX_W-1:0] out_words   [2];
-  logic        [                    2:0] out_sat;
-  logic        [              DOP_W-1:0] out_pos_r;
-  logic        [                    1:0] out_rsub_r;
-  logic        [               CH_W-1:0] out_ch_r;
-  logic        [              COL_W-1:0] out_col_r;
-  dop_smp_t                              out_smp;
-  logic                                  fifo_rst_n;
-  logic        [$clog2(OUT_DEPTH+1)-1:0] fifo_count;
-  logic signed [             WIDE_W-1:0] out_rounded;
+  lanes_t                    out_lanes;
+  logic        [ CPLX_W-1:0] out_words   [2];
+  logic        [        2:0] out_sat;
+  logic        [  DOP_W-1:0] out_pos_r;
+  logic        [        1:0] out_rsub_r;
+  logic        [   CH_W-1:0] out_ch_r;
+  logic        [  COL_W-1:0] out_col_r;
+  dop_smp_t                  out_smp;
+  logic                      fifo_rst_n;
+  logic        [COUNT_W-1:0] fifo_count;
+  logic signed [ WIDE_W-1:0] out_rounded;
 
   assign out_lanes = lanes_t'(i_y);
 
@@ -105,6 +107,20 @@ module tdbs_dfft_out
 
   assign fifo_rst_n = i_rst_n && !i_clear;
 
+  // Queue ready of the next cycle, for the registered column ready
+  logic [COUNT_W-1:0] fifo_count_nxt;
+
+  always_comb begin
+    fifo_count_nxt = fifo_count;
+    if (i_push && o_ready) begin
+      fifo_count_nxt = fifo_count_nxt + 1'b1;
+    end
+    if (o_dop_valid && i_dop_ready) begin
+      fifo_count_nxt = fifo_count_nxt - 1'b1;
+    end
+    o_ready_nxt = !i_clear && fifo_count_nxt != COUNT_W'(OUT_DEPTH);
+  end
+
   tdbs_fifo #(
       .WIDTH($bits(dop_smp_t)),
       .DEPTH(OUT_DEPTH)
@@ -141,6 +157,13 @@ module tdbs_dfft_out
 
   a_fifo_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(fifo_count) <= OUT_DEPTH);
+
+  a_ready_nxt :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) |-> o_ready == $past(
+      o_ready_nxt
+  ));
 `endif
 
 endmodule

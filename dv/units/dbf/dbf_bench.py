@@ -334,6 +334,11 @@ class Bench:
         self.refresh_busy += int(dut.o_tbl_refresh_busy.value)
         self.dec_fire = bool(self.dec_valid and int(dut.o_dec_ready.value))
 
+        # dfft and cfar drop their queued samples from the second cycle of a
+        # flush or soft reset, and the unit discards what it takes in the first
+        if self.flush or int(dut.i_soft_reset.value):
+            self.drop_traffic()
+
         self._memory()
         self._detections()
         if int(dut.o_p1_done_valid.value):

@@ -143,7 +143,7 @@ async def test_flush(dut):
 
 @cocotb.test()
 async def test_flush_cycle_decision(dut):
-    """A decision taken in the flush cycle is discarded. Ready is high from the next cycle
+    """A decision taken in the flush cycle is discarded. Ready is low from the next cycle
     until the cycle after the flush ends, and a clean frame follows."""
     bench = await start(dut, 19)
     rng = bench.rng
@@ -156,13 +156,13 @@ async def test_flush_cycle_decision(dut):
     dut.i_flush.value = 1
     await bench.tick()
     for _ in range(20):
-        assert int(dut.o_dec_ready.value), "ready low during the flush"
+        assert not int(dut.o_dec_ready.value), "ready high during the flush"
         await bench.tick()
     await bench.run_until(lambda: bench.idle and not bench.b_pending and not bench.aw_fifo
                           and bench.w_burst is None, 20_000, "idle under flush")
     bench.flush = 0
     await bench.tick()
-    assert int(dut.o_dec_ready.value), "ready low in the cycle after the flush"
+    assert not int(dut.o_dec_ready.value), "ready high in the cycle after the flush"
     assert not bench.done, "p1_done for a flushed frame"
     bench.drop_traffic()
     bench.mem = {}
