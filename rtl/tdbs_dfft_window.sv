@@ -24,75 +24,67 @@ module tdbs_dfft_window
   // ===========================================================================
   // Bank access
   // ===========================================================================
-  logic                     rd_en_r;
-  logic        [      15:0] win_rdata      [2];
-  logic                     win_wen        [2];
-  logic        [ADDR_W-1:0] win_waddr      [2];
-  logic        [      15:0] win_wdata      [2];
-  logic                     win_ren        [2];
-  logic        [ADDR_W-1:0] win_raddr      [2];
-  logic signed [      15:0] win_coef;
-  logic signed [      15:0] win_hold_r;
+  // Both banks share one array with the bank in the top address bit, so they
+  // map to a register file. Its single read port serves the FFT first, and the
+  // refresh copies a word in any cycle the FFT leaves free.
+  localparam int unsigned ARRAY_DEPTH = 2 * DEPTH;
+  localparam int unsigned ARRAY_ADDR_W = ADDR_W + 1;
 
-  logic                     refresh_busy_r;
-  logic                     refresh_bank_r;
-  logic        [ADDR_W-1:0] refresh_ptr_r;
-  logic                     refresh_done_r;
-  logic                     refresh_read;
-  logic                     refresh_read_r;
-  logic        [ADDR_W-1:0] refresh_addr_r;
-  logic                     host_write;
+  logic                           rd_en_r;
+  logic                           win_wen;
+  logic        [ARRAY_ADDR_W-1:0] win_waddr;
+  logic        [            15:0] win_wdata;
+  logic                           win_ren;
+  logic        [ARRAY_ADDR_W-1:0] win_raddr;
+  logic        [            15:0] win_rdata;
+  logic signed [            15:0] win_coef;
+  logic signed [            15:0] win_hold_r;
+
+  logic                           refresh_busy_r;
+  logic                           refresh_bank_r;
+  logic        [      ADDR_W-1:0] refresh_ptr_r;
+  logic                           refresh_done_r;
+  logic                           refresh_read;
+  logic                           refresh_read_r;
+  logic        [      ADDR_W-1:0] refresh_addr_r;
+  logic                           host_write;
 
   always_comb begin
     host_write   = i_tbl_wr_valid && i_tbl_wr.sel == TBL_DWIN;
-    refresh_read = refresh_busy_r && !refresh_done_r && !(i_rd_en && i_rd_bank != refresh_bank_r);
+    refresh_read = refresh_busy_r && !refresh_done_r && !i_rd_en;
 
-    for (int b = 0; b < 2; b++) begin
-      win_ren[b]   = 1'b0;
-      win_raddr[b] = i_rd_index;
-      if (i_rd_en && i_rd_bank == 1'(b)) begin
-        win_ren[b] = 1'b1;
-      end else if (refresh_read && refresh_bank_r != 1'(b)) begin
-        win_ren[b]   = 1'b1;
-        win_raddr[b] = refresh_ptr_r;
-      end
+    win_ren      = i_rd_en || refresh_read;
+    win_raddr    = i_rd_en ? {i_rd_bank, i_rd_index} : {!refresh_bank_r, refresh_ptr_r};
 
-      win_wen[b]   = 1'b0;
-      win_waddr[b] = i_tbl_wr.index[ADDR_W-1:0];
-      win_wdata[b] = i_tbl_wr.data[15:0];
-      if (refresh_read_r && refresh_bank_r == 1'(b)) begin
-        win_wen[b]   = 1'b1;
-        win_waddr[b] = refresh_addr_r;
-        win_wdata[b] = win_rdata[1-b];
-      end else if (host_write && i_tbl_wr.bank == 1'(b)) begin
-        win_wen[b] = 1'b1;
-      end
+    win_wen      = refresh_read_r || host_write;
+    win_waddr    = {i_tbl_wr.bank, i_tbl_wr.index[ADDR_W-1:0]};
+    win_wdata    = i_tbl_wr.data[15:0];
+    if (refresh_read_r) begin
+      win_waddr = {refresh_bank_r, refresh_addr_r};
+      win_wdata = win_rdata;
     end
 
-    win_coef = rd_en_r ? win_rdata[i_rd_bank] : win_hold_r;
+    win_coef = rd_en_r ? win_rdata : win_hold_r;
   end
 
-  for (genvar b = 0; b < 2; b++) begin : g_window
-    tdbs_ram_1r1w #(
-        .DEPTH(DEPTH),
-        .WIDTH(16)
-    ) u_bank (
-        .i_clk  (i_clk),
-        .i_wen  (win_wen[b]),
-        .i_waddr(win_waddr[b]),
-        .i_wdata(win_wdata[b]),
-        .i_ren  (win_ren[b]),
-        .i_raddr(win_raddr[b]),
-        .o_rdata(win_rdata[b])
-    );
-  end
+  tdbs_ram_1r1w #(
+      .DEPTH(ARRAY_DEPTH),
+      .WIDTH(16)
+  ) u_banks (
+      .i_clk  (i_clk),
+      .i_wen  (win_wen),
+      .i_waddr(win_waddr),
+      .i_wdata(win_wdata),
+      .i_ren  (win_ren),
+      .i_raddr(win_raddr),
+      .o_rdata(win_rdata)
+  );
 
   always_ff @(posedge i_clk) begin
     win_hold_r <= win_coef;
   end
 
-  // Refresh copies word by word into the named bank whenever the other
-  // bank's read port is free this cycle.
+  // Refresh copies word by word into the named bank
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       rd_en_r        <= 1'b0;
@@ -131,9 +123,14 @@ module tdbs_dfft_window
   // Assertions
   // ===========================================================================
 `ifndef SYNTHESIS
-  a_refresh_no_host_collision :
+  // Table writes are refused during a refresh, so the shared write port is
+  // never contended
+  a_refresh_no_host_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) refresh_read_r |-> !host_write);
+
+  a_refresh_not_read_bank :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   refresh_read_r |-> !(host_write && i_tbl_wr.bank == refresh_bank_r));
+                   refresh_busy_r && i_rd_en |-> i_rd_bank != refresh_bank_r);
 `endif
 
 endmodule
