@@ -177,6 +177,9 @@ dfft ``o_col_ready``                   From a register. Keeps its earlier value 
                                        cycle after the flush falls (cube ``o_col_valid`` is low over
                                        the same cycles). A column taken in cycle 0 is discarded,
                                        and every column taken after the flush is processed.
+dfft ``o_dop_valid``                   Follows the output queue in cycle 0, where a sample may be
+                                       taken. Low from cycle 1 until the cycle after the flush
+                                       falls, while the queued samples are dropped.
 cube ``o_wr_aw_valid``                 An AW may still rise in cycle 0 and is then held until
                                        taken. No new AW from cycle 1 until the cycle after the
                                        soft reset falls. Complete bursts whose AW was never
@@ -197,6 +200,9 @@ dbsm stream valids                     ``o_pt_valid``, ``o_list_valid`` and ``o_
 dbsm ``o_p2_done_valid``               From a register, a cycle after the frame completes. A
                                        done decided before the flush can still show in cycle 0.
                                        None is decided in a flush cycle.
+dbf ``o_dop_ready``                    From a register. Keeps its earlier value in cycle 0, then
+                                       low from cycle 1 until the cycle after the flush falls. A
+                                       sample taken in cycle 0 is discarded.
 dbf ``o_dec_ready``                    From a register. As without a flush in cycle 0, then low
                                        from cycle 1 until the cycle after the flush falls (cfar is
                                        flushed over the same cycles). A decision taken in cycle 0
