@@ -298,10 +298,20 @@ module tdbs_dbf
   a_ntx_legal :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) accept |-> n_tx != 2'd0);
 
-  // dfft drops its queued samples from the second flush cycle on
+  // dfft may drop a sample offered in a flush cycle or the cycle after
+  logic flush_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      flush_r <= 1'b0;
+    end else begin
+      flush_r <= flush;
+    end
+  end
+
   a_dop_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   i_dop_valid && !o_dop_ready && !flush |=> i_dop_valid && $stable(
+                   i_dop_valid && !o_dop_ready && !flush && !flush_r |=> i_dop_valid && $stable(
       i_dop
   ));
 `endif

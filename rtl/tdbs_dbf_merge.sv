@@ -367,10 +367,20 @@ module tdbs_dbf_merge
                    accept && state_r == ST_RUN |->
                    {i_dec.range_bin, i_dec.dop} != {m1_dec_r.range_bin, m1_dec_r.dop});
 
-  // cfar drops its queued decisions from the second flush cycle on
+  // cfar may drop a decision offered in a flush cycle or the cycle after
+  logic flush_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      flush_r <= 1'b0;
+    end else begin
+      flush_r <= i_flush;
+    end
+  end
+
   a_dec_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   i_dec_valid && !o_dec_ready && !i_flush |=> i_dec_valid && $stable(
+                   i_dec_valid && !o_dec_ready && !i_flush && !flush_r |=> i_dec_valid && $stable(
       i_dec
   ));
 

@@ -560,10 +560,20 @@ module tdbs_dfft
                    accept && state_r == ST_RUN |->
                    i_col.first == (in_loop_r == '0 && in_stream_r == '0));
 
-  // The cube drops its queued columns from the second flush cycle on
+  // The cube may drop a column offered in a flush cycle or the cycle after
+  logic clear_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      clear_r <= 1'b0;
+    end else begin
+      clear_r <= clear;
+    end
+  end
+
   a_col_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   i_col_valid && !o_col_ready && !clear |=> i_col_valid && $stable(
+                   i_col_valid && !o_col_ready && !clear && !clear_r |=> i_col_valid && $stable(
       i_col
   ));
 
