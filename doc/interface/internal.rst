@@ -180,6 +180,9 @@ dfft ``o_col_ready``                   From a register. Keeps its earlier value 
                                        ``o_col_valid`` is low over the same cycles). A column taken
                                        in cycle 0 is discarded, and every column taken from cycle
                                        n + 1 on is processed.
+dfft ``o_dop_valid``                   Follows the output queue in cycle 0, where a sample may be
+                                       taken. Low from cycle 1 to cycle n, while the queued samples
+                                       are dropped.
 cube ``o_wr_aw_valid``                 An AW may still rise in cycle 0 and is then held until
                                        taken. No new AW from cycle 1 until the cycle after the
                                        soft reset falls. Complete bursts whose AW was never
@@ -200,6 +203,9 @@ dbsm stream valids                     ``o_pt_valid``, ``o_list_valid`` and ``o_
 dbsm ``o_p2_done_valid``               From a register, a cycle after the frame completes. A
                                        done decided before the flush can still show in cycle 0.
                                        None is decided in a flush cycle.
+dbf ``o_dop_ready``                    From a register. Keeps its earlier value in cycle 0, then
+                                       low from cycle 1 to cycle n. A sample taken in cycle 0 is
+                                       discarded.
 dbf ``o_dec_ready``                    From a register. As without a flush in cycle 0, then low
                                        from cycle 1 to cycle n, rising in cycle n + 1 at the
                                        earliest. cfar drops its held decisions from cycle 1, so
