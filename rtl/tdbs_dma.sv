@@ -309,7 +309,8 @@ module tdbs_dma
   // Output beats pass a skid buffer each, so every ready is a register. The
   // skids clear at the end of each flush cycle, because the pass-2 units drop
   // a stalled beat in that cycle. A beat offered after the flush waits for the
-  // skid's ready, which rises in the second cycle after the flush.
+  // skid's ready, which rises in the second cycle after the flush, and stays
+  // in the skid while the writers still hold the flush.
   logic       stream_rst_n;
   logic       img_valid;
   logic       img_ready;

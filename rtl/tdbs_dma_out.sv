@@ -76,6 +76,25 @@ module tdbs_dma_out
   end
 
   // ===========================================================================
+  // Held flush
+  // ===========================================================================
+  // A flush is held until all three writers are idle, so a burst left open by
+  // a short flush, with its header queue full, still closes before the next
+  // frame's first beat. In cycles of the input flush the writers discard what
+  // the skids offer, because the skids clear there. While only the held flush
+  // is high they take nothing, and the skids keep the next frame's beats.
+  logic flush_held_r;
+  logic flush;
+  logic drained;
+
+  assign flush = i_flush || flush_held_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) flush_held_r <= 1'b0;
+    else flush_held_r <= flush && !drained;
+  end
+
+  // ===========================================================================
   // Frame state
   // ===========================================================================
   logic                        open_r;
@@ -87,16 +106,15 @@ module tdbs_dma_out
   logic [      2:0]            wbuf_empty;
   logic [      2:0][CNT_W-1:0] pending_r;
   logic                        all_ended;
-  logic                        drained;
   logic                        done;
   logic                        first_beat;
   logic [TAG_W-1:0]            first_tag;
 
-  assign first_beat = !open_r && !i_flush && (i_img_valid || i_grid_valid || i_list_valid);
+  assign first_beat = !open_r && !flush && (i_img_valid || i_grid_valid || i_list_valid);
   assign first_tag  = i_img_valid ? i_img.tag : (i_grid_valid ? i_grid.tag : i_list.tag);
   assign all_ended  = img_end_r && grid_end_r && list_end_r;
   assign drained    = (&wbuf_empty) && (pending_r == '0);
-  assign done       = open_r && all_ended && drained && !i_flush;
+  assign done       = open_r && all_ended && drained && !flush;
 
   // ===========================================================================
   // Image writer
@@ -112,13 +130,13 @@ module tdbs_dma_out
 
   assign img_fill = (img_beat_r >= 7'(IMG_DATA_BEATS));
   assign img_row_addr = open_r ? img_row_addr_r : img_base_r[first_tag];
-  assign img_push_valid = !i_flush && !img_end_r && (img_fill || i_img_valid);
-  assign o_img_ready = i_flush || (!img_end_r && !img_fill && img_push_ready);
+  assign img_push_valid = !flush && !img_end_r && (img_fill || i_img_valid);
+  assign o_img_ready = i_flush || (!flush_held_r && !img_end_r && !img_fill && img_push_ready);
   assign img_push_last_beat = img_push_valid && img_push_ready &&
                               (img_beat_r == 7'(IMG_ROW_BEATS - 1));
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_flush || done) begin
+    if (!i_rst_n || flush || done) begin
       img_beat_r     <= '0;
       img_last_row_r <= 1'b0;
     end else if (img_push_valid && img_push_ready) begin
@@ -135,7 +153,7 @@ module tdbs_dma_out
   tdbs_dma_wbuf u_img_buf (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
-      .i_flush   (i_flush),
+      .i_flush   (flush),
       .i_valid   (img_push_valid),
       .o_ready   (img_push_ready),
       .i_addr    (img_row_addr + AXI_ADDR_W'({img_beat_r[6:4], 8'd0})),
@@ -161,11 +179,11 @@ module tdbs_dma_out
   logic                  grid_take;
 
   assign grid_row_addr = open_r ? grid_row_addr_r : grid_base_r[first_tag];
-  assign o_grid_ready  = i_flush || (!grid_end_r && grid_push_ready);
-  assign grid_take     = i_grid_valid && !i_flush && !grid_end_r && grid_push_ready;
+  assign o_grid_ready  = i_flush || (!flush_held_r && !grid_end_r && grid_push_ready);
+  assign grid_take     = i_grid_valid && !flush && !grid_end_r && grid_push_ready;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_flush || done) grid_beat_r <= '0;
+    if (!i_rst_n || flush || done) grid_beat_r <= '0;
     else if (grid_take) grid_beat_r <= grid_beat_r + 1'b1;
   end
 
@@ -178,8 +196,8 @@ module tdbs_dma_out
   tdbs_dma_wbuf u_grid_buf (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
-      .i_flush   (i_flush),
-      .i_valid   (i_grid_valid && !grid_end_r && !i_flush),
+      .i_flush   (flush),
+      .i_valid   (i_grid_valid && !grid_end_r && !flush),
       .o_ready   (grid_push_ready),
       .i_addr    (grid_row_addr + AXI_ADDR_W'({grid_beat_r[4], 8'd0})),
       .i_data    (i_grid.data),
@@ -224,21 +242,21 @@ module tdbs_dma_out
 
   assign list_closes = list_keep || i_list.last;
   assign list_release    = held_r && (held_final_r ||
-                                      (i_list_valid && !i_flush && !list_end_r && list_closes));
+                                      (i_list_valid && !flush && !list_end_r && list_closes));
   assign list_push_valid = list_release;
   assign list_push_last = held_boundary_r || held_final_r || (i_list.last && !list_keep);
 
   always_comb begin
     if (i_flush) o_list_ready = 1'b1;
-    else if (list_end_r || held_final_r) o_list_ready = 1'b0;
+    else if (flush_held_r || list_end_r || held_final_r) o_list_ready = 1'b0;
     else if (list_closes) o_list_ready = !held_r || list_push_ready;
     else o_list_ready = 1'b1;
   end
 
-  assign list_take = i_list_valid && o_list_ready && !i_flush;
+  assign list_take = i_list_valid && o_list_ready && !flush;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_flush || done) begin
+    if (!i_rst_n || flush || done) begin
       held_r         <= 1'b0;
       held_final_r   <= 1'b0;
       list_written_r <= '0;
@@ -266,7 +284,7 @@ module tdbs_dma_out
   tdbs_dma_wbuf u_list_buf (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
-      .i_flush   (i_flush),
+      .i_flush   (flush),
       .i_valid   (list_push_valid),
       .o_ready   (list_push_ready),
       .i_addr    (held_addr_r),
@@ -293,7 +311,7 @@ module tdbs_dma_out
                           (held_final_r && list_push_valid && list_push_ready);
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_flush || done) begin
+    if (!i_rst_n || flush || done) begin
       open_r     <= 1'b0;
       img_end_r  <= 1'b0;
       grid_end_r <= 1'b0;
@@ -346,17 +364,29 @@ module tdbs_dma_out
 `ifndef SYNTHESIS
   a_img_row_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   i_img_valid && o_img_ready && !i_flush && open_r |-> i_img.tag == tag_r);
+                   i_img_valid && o_img_ready && !flush && open_r |-> i_img.tag == tag_r);
   a_grid_tag :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   i_grid_valid && o_grid_ready && !i_flush && open_r |-> i_grid.tag == tag_r);
+                   i_grid_valid && o_grid_ready && !flush && open_r |-> i_grid.tag == tag_r);
   a_list_tag :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   i_list_valid && o_list_ready && !i_flush && open_r |-> i_list.tag == tag_r);
+                   i_list_valid && o_list_ready && !flush && open_r |-> i_list.tag == tag_r);
   a_pending_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    (pending_r[0] <= CNT_W'(MAX_OUTSTANDING)) && (pending_r[1] <= CNT_W'(MAX_OUTSTANDING)) &&
                    (pending_r[2] <= CNT_W'(MAX_OUTSTANDING)));
+
+  // Flush and the next frame
+  a_held_takes_nothing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   flush_held_r && !i_flush |-> !o_img_ready && !o_grid_ready && !o_list_ready);
+  a_idle_after_flush :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   flush ##1 !flush |-> !open_r && (&wbuf_empty) && (pending_r == '0));
+  a_first_burst_whole :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) first_beat |-> &wbuf_empty);
+  a_idle_ends_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_idle |=> !flush_held_r);
 `endif
 
 endmodule

@@ -178,6 +178,8 @@ module tdbs_dma_wbuf
   ));
   a_w_has_grant :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) w_take |-> grant_valid);
+  a_flush_closes_open :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_flush ##1 !i_flush |-> !open_r);
 `endif
 
 endmodule
