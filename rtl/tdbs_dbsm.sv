@@ -38,6 +38,8 @@ module tdbs_dbsm
   localparam int PT_DEPTH = 64;
   localparam int LIST_DEPTH = 64;
   localparam int PT_CNT_W = $clog2(PT_DEPTH + 1);
+  localparam int PT_RAM_DEPTH = 128;
+  localparam int PT_RAM_CNT_W = $clog2(PT_RAM_DEPTH + 1);
   localparam int LIST_CNT_W = $clog2(LIST_DEPTH + 1);
   localparam int STAT_W = 16;
 
@@ -261,10 +263,10 @@ module tdbs_dbsm
   // ===========================================================================
   // Polar cells to the grid
   // ===========================================================================
-  polar_t                pt_in;
-  logic                  pt_in_ready;
-  logic                  pt_out_valid;
-  logic   [PT_CNT_W-1:0] pt_count;
+  polar_t                    pt_in;
+  logic                      pt_in_ready;
+  logic                      pt_out_valid;
+  logic   [PT_RAM_CNT_W-1:0] pt_count;
 
   always_comb begin
     pt_in.tag       = tag_r;
@@ -274,9 +276,12 @@ module tdbs_dbsm
     pt_in.last      = mapped.frame_last;
   end
 
+  // The queue is one 128 x 64 register file deep, because the RAM wrapper
+  // keeps arrays of up to 4,096 bits in flops. Admission still reserves at
+  // most PT_DEPTH entries, so it never holds more than half its depth.
   tdbs_fifo_ram #(
       .WIDTH($bits(polar_t)),
-      .DEPTH(PT_DEPTH)
+      .DEPTH(PT_RAM_DEPTH)
   ) u_pt (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
@@ -533,6 +538,9 @@ module tdbs_dbsm
 
   a_list_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) item_push |-> item_in_ready);
+
+  a_pt_depth :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pt_count <= PT_RAM_CNT_W'(PT_DEPTH));
 
   a_pt_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
