@@ -205,5 +205,33 @@ dbf ``o_dec_ready``                    From a register. As without a flush in cy
 dbf ``o_cm_w`` (strobes)               A beat first offered in cycle 0 keeps its strobes. Beats
                                        first offered from cycle 1 until the cycle after the
                                        flush falls have them off.
+dma image, grid and list writers       Latch a pass-2 flush or soft reset in cycle 0. Let cycle
+                                       i be the first cycle from cycle 0 on in which the three
+                                       writers are idle (no open burst, no burst waiting for
+                                       its AW or W beats, no B outstanding). The writers act on
+                                       the flush from cycle 0 to cycle i, or to the last cycle
+                                       of the input flush if that is later.
+dma writer AW and W                    A burst open in cycle 0 closes in the first flush cycle
+                                       in which its header queue has room, with a length that
+                                       covers every beat it holds. Bursts whose AW is taken in
+                                       a flush cycle of the writers have all strobes off, and
+                                       bursts granted earlier keep theirs.
+dma stream readies                     ``o_img_ready``, ``o_grid_ready`` and ``o_list_ready``
+                                       behave as in section 11.2. The writers take no beat from
+                                       the skids while only the held flush is high, so each
+                                       skid keeps at most two beats of the next frame until
+                                       then. The first of them opens a burst at the start of
+                                       its frame's buffer.
+dma ``o_out_done_valid``               From a register. A done decided before the flush can
+                                       still show in cycle 0. None is decided in a flush cycle
+                                       of the writers.
+dma ``o_idle``                         High only in a cycle in which the writers are idle, so
+                                       the held flush is low from the next cycle. ctl ends the
+                                       pass-2 flush or soft reset only after a cycle with
+                                       ``o_idle`` high (section 11.3), so in the block the held
+                                       flush falls with it or earlier and adds no cycle. The
+                                       exception is a soft reset that ends with responses
+                                       missing (section 3.2), after which the writers keep the
+                                       flush until those responses return.
 =====================================  ========================================================
 
