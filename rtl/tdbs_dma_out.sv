@@ -78,11 +78,11 @@ module tdbs_dma_out
   // ===========================================================================
   // Held flush
   // ===========================================================================
-  // A flush is held until all three writers are idle, so a burst left open by
-  // a short flush, with its header queue full, still closes before the next
-  // frame's first beat. In cycles of the input flush the writers discard what
-  // the skids offer, because the skids clear there. While only the held flush
-  // is high they take nothing, and the skids keep the next frame's beats.
+  // A flush is held until all three writers are idle, so a burst open at a
+  // short flush is still filled and sent before the next frame's first beat.
+  // In cycles of the input flush the writers discard what the skids offer,
+  // because the skids clear there. While only the held flush is high they take
+  // nothing, and the skids keep the next frame's beats.
   logic flush_held_r;
   logic flush;
   logic drained;

@@ -31,6 +31,7 @@ module tdbs_dma_wbuf
   localparam int BEAT_W = AXI_DATA_W + AXI_STRB_W;
   localparam int HDR_W = AXI_ADDR_W + BEAT_LEN_W + 1;
   localparam int GRANT_W = BEAT_LEN_W + 1;
+  localparam int BURST_BYTES_W = $clog2(BURST_BEATS * AXI_STRB_W);
 
   // ===========================================================================
   // Burst assembly
@@ -43,19 +44,25 @@ module tdbs_dma_wbuf
   logic                  hdr_push;
   logic [     HDR_W-1:0] hdr_in;
   logic                  beat_push;
-  logic                  kill_open;
+  logic                  pad_push;
+  logic                  pad_last;
+  logic                  fill_push;
 
-  // A burst's header is pushed with its last beat, so AW never precedes data
-  assign kill_open = i_flush && open_r && hdr_ready;
+  // A burst's header is pushed with its last beat, so AW never precedes data.
+  // A flush fills an open burst to its full length with blank beats, and the
+  // burst is then written with its strobes off.
+  assign pad_last  = open_count_r == (BEAT_LEN_W + 1)'(BURST_BEATS - 1);
+  assign pad_push  = i_flush && open_r && data_ready && hdr_ready;
   assign o_ready   = i_flush ? !open_r || hdr_ready : data_ready && hdr_ready;
   assign beat_push = i_valid && !i_flush && data_ready && hdr_ready;
+  assign fill_push = beat_push || pad_push;
 
   always_comb begin
     hdr_push = 1'b0;
     hdr_in   = '0;
-    if (kill_open) begin
+    if (pad_push && pad_last) begin
       hdr_push = 1'b1;
-      hdr_in   = {open_addr_r, BEAT_LEN_W'(open_count_r - 1'b1), 1'b1};
+      hdr_in   = {open_addr_r, BEAT_LEN_W'(open_count_r), 1'b1};
     end else if (beat_push && i_last) begin
       hdr_push = 1'b1;
       hdr_in   = {open_r ? open_addr_r : i_addr, BEAT_LEN_W'(open_count_r), 1'b0};
@@ -66,9 +73,9 @@ module tdbs_dma_wbuf
     if (!i_rst_n) begin
       open_r       <= 1'b0;
       open_count_r <= '0;
-    end else if (kill_open) begin
-      open_r       <= 1'b0;
-      open_count_r <= '0;
+    end else if (pad_push) begin
+      open_r       <= !pad_last;
+      open_count_r <= pad_last ? '0 : open_count_r + 1'b1;
     end else if (beat_push) begin
       open_r       <= !i_last;
       open_count_r <= i_last ? '0 : open_count_r + 1'b1;
@@ -100,9 +107,9 @@ module tdbs_dma_wbuf
   ) u_data (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(beat_push),
+      .i_valid(fill_push),
       .o_ready(data_ready),
-      .i_data ({i_data, i_strb}),
+      .i_data (pad_push ? '0 : {i_data, i_strb}),
       .o_valid(data_valid),
       .i_ready(w_take),
       .o_data (data_out),
@@ -178,6 +185,9 @@ module tdbs_dma_wbuf
   ));
   a_w_has_grant :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) w_take |-> grant_valid);
+  a_pad_aligned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   pad_push |-> open_addr_r[BURST_BYTES_W-1:0] == '0);
   a_flush_closes_open :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_flush ##1 !i_flush |-> !open_r);
 `endif

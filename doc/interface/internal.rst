@@ -211,11 +211,12 @@ dma image, grid and list writers       Latch a pass-2 flush or soft reset in cyc
                                        its AW or W beats, no B outstanding). The writers act on
                                        the flush from cycle 0 to cycle i, or to the last cycle
                                        of the input flush if that is later.
-dma writer AW and W                    A burst open in cycle 0 closes in the first flush cycle
-                                       in which its header queue has room, with a length that
-                                       covers every beat it holds. Bursts whose AW is taken in
-                                       a flush cycle of the writers have all strobes off, and
-                                       bursts granted earlier keep theirs.
+dma writer AW and W                    A burst open in cycle 0 is filled to its full 16 beats
+                                       with blank beats, one in each flush cycle in which its
+                                       writer's data and header queues have room, and closes
+                                       with AWLEN 15. Bursts whose AW is taken in a flush cycle
+                                       of the writers have all strobes off, and bursts granted
+                                       earlier keep theirs.
 dma stream readies                     ``o_img_ready``, ``o_grid_ready`` and ``o_list_ready``
                                        behave as in section 11.2. The writers take no beat from
                                        the skids while only the held flush is high, so each
