@@ -122,7 +122,7 @@ class HoldSlave(AxiSlave):
                 self.b_pending.append((when, burst["id"], 0))
 
 
-def check_bus(slave, old, new):
+def check_bus(slave, old, new, start):
     """Every AXI-side rule of the output writes; returns the violations found."""
     wrong = []
 
@@ -153,7 +153,7 @@ def check_bus(slave, old, new):
         if addr < OLD["img"]:
             continue
         owner = old if addr in old.bursts else new if addr in new.bursts else None
-        where = f"burst {index} at {addr:#x} (cycle {burst['cycle']})"
+        where = f"burst {index} at {addr:#x} (AW in cycle {burst['cycle'] - start})"
         if owner is None:
             wrong.append(f"{where} is no burst of either frame")
             continue
@@ -318,7 +318,7 @@ async def flush_case(dut, seed, length, trigger, stall_aw=False, stall_w=False, 
                 wrong.append(f"{name} ready high in flush cycles {low[:4]} (cycle n = {length})")
             if not ready[name][n + 1]:
                 wrong.append(f"{name} ready low in cycle n + 1")
-    wrong += check_bus(slave, old, new)
+    wrong += check_bus(slave, old, new, start)
     kept = min(NEW["entries"], NEW["cap"])
     if done != (NEW["tag"], 0, kept, 0):
         wrong.append(f"out_done {done}, expected ({NEW['tag']}, 0, {kept}, 0)")

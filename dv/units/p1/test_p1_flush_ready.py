@@ -269,9 +269,11 @@ async def dfft_ready_low_before(dut):
 class DbfFlush:
     """Frame A is cut while its decisions are offered, and frame B follows.
 
-    Frame A's held decision and Doppler sample stay offered through cycle n,
-    as a flushed producer keeps a raised valid. Frame B's samples start in
-    cycle n + 1 and its decisions follow its column ends.
+    Frame A's decision and Doppler sample are offered up to cycle 0. Both
+    valids are low from cycle 1 to cycle n, because cfar and dfft are flushed
+    over those cycles, and a decision offered there would have to be held
+    and would be taken as a stale one in cycle n + 1. Frame B's samples start
+    in cycle n + 1 and its decisions follow its column ends.
     """
 
     def __init__(self, dut, seed=41):
@@ -333,8 +335,6 @@ class DbfFlush:
         w_burst = None
         errors = []
         detections, done = [], []
-        taken_in_flush = []
-        held_dop = None
         end = None if start is None else start + length
         cycle = 0
         settle = SETTLE
@@ -360,13 +360,13 @@ class DbfFlush:
                 decisions = []
                 dop_pos = dec_pos = 0
 
-            # a flushed producer keeps only the sample it had raised
-            dop_valid = dop_pos < len(samples) and not (end is not None and start < cycle <= end
-                                                        and dop_pos > held_dop)
+            # producers are flushed from cycle 1 to cycle n
+            quiet = end is not None and start < cycle <= end
+            dop_valid = dop_pos < len(samples) and not quiet
             dut.i_dop_valid.value = int(dop_valid)
             if dop_valid:
                 dut.i_dop.value = samples[dop_pos][0]
-            dec_valid = dec_pos < len(decisions)
+            dec_valid = dec_pos < len(decisions) and not quiet
             dut.i_dec_valid.value = int(dec_valid)
             if dec_valid:
                 dut.i_dec.value = decisions[dec_pos]
@@ -385,8 +385,6 @@ class DbfFlush:
             ready = int(dut.o_dec_ready.value)
             trace.append(ready)
             offered.append(dec_valid)
-            if cycle == start:
-                held_dop = dop_pos
             if dop_valid and int(dut.o_dop_ready.value):
                 _, column = samples[dop_pos]
                 dop_pos += 1
@@ -395,8 +393,6 @@ class DbfFlush:
                     if start is None:
                         self.column_ends.append(cycle)
             if dec_valid and ready:
-                if end is not None and start < cycle <= end:
-                    taken_in_flush.append(cycle - start)
                 dec_pos += 1
             if aw_ready and int(dut.o_cm_aw_valid.value):
                 aw = unpack(AW_FIELDS, int(dut.o_cm_aw.value))
@@ -440,9 +436,9 @@ class DbfFlush:
             return []
 
         length = end - start
-        errors += ready_errors(trace, self.baseline, start, length, offered)
-        if taken_in_flush:
-            errors.append(f"decisions taken in flush cycles {taken_in_flush[:6]}")
+        errors += ready_errors(trace, self.baseline, start, length)
+        if not offered[start]:
+            errors.append("bench offered no decision in cycle 0")
         if done != [(self.frame_b.tag, 0)]:
             errors.append(f"p1_done {done}, expected [({self.frame_b.tag}, 0)]")
         wrong = []
@@ -493,12 +489,13 @@ async def dbf_sweep(dut, cases, signal=FLUSH):
 
 
 # Column 0's decisions are refused for about 30 cycles after they are first
-# offered and then taken one a cycle; column 1's are taken at once.
+# offered, then taken one a cycle. Its first cell-map burst is sent about 95
+# to 115 cycles after that first offer. Column 1's decisions are taken at once.
 @cocotb.test()
 async def dbf_flush_sweep(dut):
     """One-cycle flushes over windows where decisions are refused, start to be
-    taken and are taken back to back."""
-    offsets = [(0, k) for k in [0, 1, 2] + list(range(27, 37)) + [60, 100]]
+    taken, are taken back to back and while a cell-map burst is sent."""
+    offsets = [(0, k) for k in [0, 1, 2] + list(range(27, 37)) + [60, 95, 98, 100, 101, 104]]
     offsets += [(1, k) for k in list(range(0, 8)) + [100, 200]]
     await dbf_sweep(dut, [(column, k, 1, False) for column, k in offsets])
 
@@ -508,7 +505,7 @@ async def dbf_flush_lengths(dut):
     """Flushes of 2 and 6 cycles, and flushes held until dbf is idle."""
     cases = [(0, k, 2, False) for k in (29, 30, 31, 32)] + [(1, k, 2, False) for k in (0, 1, 50)]
     cases += [(0, 26, 6, False), (0, 31, 6, False), (0, 90, 6, False), (1, 3, 6, False)]
-    cases += [(0, 31, 1, True), (1, 10, 1, True)]
+    cases += [(0, 104, 2, False), (0, 31, 1, True), (0, 104, 1, True), (1, 10, 1, True)]
     await dbf_sweep(dut, cases)
 
 
@@ -516,7 +513,7 @@ async def dbf_flush_lengths(dut):
 async def dbf_soft_reset(dut):
     """Soft resets of 1 and 4 cycles while decisions are offered."""
     cases = [(0, 2, 1, False), (0, 30, 1, False), (0, 31, 1, False), (1, 5, 1, False),
-             (0, 28, 4, False), (1, 40, 4, False), (1, 60, 1, True)]
+             (0, 104, 1, False), (0, 28, 4, False), (1, 40, 4, False), (1, 60, 1, True)]
     await dbf_sweep(dut, cases, signal=SOFT)
 
 
