@@ -199,6 +199,9 @@ class HoldBench(Bench):
         d = self.dut
         if clock:
             cocotb.start_soon(Clock(d.i_clk, 3, unit="ns").start())
+        else:
+            # the previous case ends in ReadOnly, where inputs cannot be set
+            await FallingEdge(d.i_clk)
         for name in INPUTS_ZERO + ["i_m_axi_awready", "i_m_axi_wready", "i_m_axi_bvalid",
                                    "i_m_axi_arready", "i_m_axi_rvalid"]:
             getattr(d, name).value = 0
