@@ -217,13 +217,14 @@ tdbs_rfft    fakeram7_256x32 (window),                       7        2,202
              fakeregfile_128x64 (delays)
 tdbs_cube    fakeram7_256x256 (staging),                    12       23,116
              fakeregfile_128x64 (reorder buffer)
-tdbs_dfft    fakeram7_2048x39, fakeram7_256x256,            22       59,307
-             fakeram7_128x64, fakeram7_64x256
+tdbs_dfft    fakeram7_2048x39, fakeram7_256x256,            26       60,408
+             fakeram7_128x64, fakeram7_64x256,
+             fakeregfile_128x64 (window)
 tdbs_cfar    fakeram_256x128                                 3        4,128
 tdbs_dbf     fakeram_256x128                                 3        4,128
 tdbs_ego     fakeram_256x64, fakeram_256x128                 6        5,504
-tdbs_dbsm    fakeregfile_128x64, fakeregfile_64x64          20        5,320
+tdbs_dbsm    fakeregfile_128x64, fakeregfile_64x64          21        5,595
 tdbs_grid    fakeram7_256x256                               16       44,030
 tdbs_dma     fakeregfile_32x46                              12          989
-total                                                      105      159,731
+total                                                      110      161,107
 ===========  ==========================================  =====  ===========

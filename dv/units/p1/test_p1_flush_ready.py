@@ -493,13 +493,11 @@ async def dbf_sweep(dut, cases, signal=FLUSH):
 # to 115 cycles after that first offer. Column 1's decisions are taken at once.
 @cocotb.test()
 async def dbf_flush_sweep(dut):
-    """Flushes over windows where decisions are refused, start to be taken, are
-    taken back to back and while a cell-map burst is sent. Each is held until dbf
-    is idle, as the stage control requires, because a cell-map burst can still be
-    open when a one-cycle flush falls."""
+    """One-cycle flushes over windows where decisions are refused, start to be
+    taken, are taken back to back and while a cell-map burst is sent."""
     offsets = [(0, k) for k in [0, 1, 2] + list(range(27, 37)) + [60, 95, 98, 100, 101, 104]]
     offsets += [(1, k) for k in list(range(0, 8)) + [100, 200]]
-    await dbf_sweep(dut, [(column, k, 1, True) for column, k in offsets])
+    await dbf_sweep(dut, [(column, k, 1, False) for column, k in offsets])
 
 
 @cocotb.test()
