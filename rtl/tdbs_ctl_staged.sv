@@ -176,7 +176,7 @@ module tdbs_ctl_staged
       staged_r.itfm_factor   <= 8'h70;
       staged_r.itfm_whole    <= 4'd11;
       staged_r.wdog_acq      <= 24'h01_0000;
-      staged_r.wdog_ego      <= 24'h02_0000;
+      staged_r.wdog_ego      <= 24'h04_0000;
       staged_r.wdog_pass2    <= 24'h20_0000;
     end else begin
       staged_r <= staged_nxt;

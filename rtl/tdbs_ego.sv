@@ -50,6 +50,9 @@ module tdbs_ego
   localparam int AGE_TOP = AGE_SHIFT + AGE_UNITS_W;
   localparam int STEP_W = LIMIT_W;
   localparam int WIDE_GATE_W = STEP_W - 8 + 2;
+  localparam int MOUNT_SUM_W = 17;
+  localparam int LEVER_W = MOUNT_SUM_W + 8;
+  localparam int GATE_SUM_W = MOUNT_SUM_W;
 
   typedef enum logic [4:0] {
     ST_IDLE,
@@ -84,6 +87,12 @@ module tdbs_ego
 
   function automatic logic signed [V10_W-1:0] round6(input logic signed [VEL_W-1:0] value);
     return V10_W'((V10_W + 6)'(value) + (V10_W + 6)'(32) >>> 6);
+  endfunction
+
+  function automatic logic [MOUNT_SUM_W-1:0] mount_abs(input logic signed [15:0] value);
+    logic signed [MOUNT_SUM_W-1:0] wide;
+    wide = MOUNT_SUM_W'(value);
+    return wide[MOUNT_SUM_W-1] ? -wide : wide;
   endfunction
 
   function automatic logic [DIFF_W-1:0] abs_diff(input logic signed [VEL_W-1:0] a,
@@ -173,6 +182,10 @@ module tdbs_ego
   logic signed [        U_W-1:0] ref_x_r;
   logic signed [        U_W-1:0] ref_y_r;
   logic        [           15:0] ref_gate_r;
+  logic        [MOUNT_SUM_W-1:0] mount_sum_r;
+  logic        [    LEVER_W-1:0] lever_step;
+  logic        [ GATE_SUM_W-1:0] lever_gate;
+  logic        [           15:0] lever_gate_r;
   logic        [      FWD_W-1:0] forward_diff_r;
   logic                          speed_disagree_r;
 
@@ -181,6 +194,7 @@ module tdbs_ego
   logic                          radar_yaw_ok;
   logic                          prev_usable;
   logic                          ref_valid;
+  logic                          ref_can;
   logic signed [      VEL_W-1:0] ref_vx;
   logic signed [      VEL_W-1:0] ref_vy;
   logic        [WIDE_GATE_W-1:0] wide_gate;
@@ -322,6 +336,7 @@ module tdbs_ego
     end
 
     if (state_r == ST_AGE) begin
+      mount_sum_r  <= mount_abs(mount_x_r) + mount_abs(mount_y_r);
       speed_age_r  <= AGE_W'(time_r) - AGE_W'(speed_ts_r);
       yaw_age_r    <= AGE_W'(time_r) - AGE_W'(yaw_ts_r);
       speed_lead_r <= speed_ts_r - time_r;
@@ -335,6 +350,11 @@ module tdbs_ego
           speed_age_r[TIME_W-1:0] <= TIME_W'(max_age_r);
       yaw_fresh_r <= yaw_age_r[AGE_W-1] ? yaw_lead_r <= TIME_W'(max_age_r) :
           yaw_age_r[TIME_W-1:0] <= TIME_W'(max_age_r);
+    end
+
+    // gate of a CAN reference taken without a yaw rate
+    if (state_r == ST_FRESH) begin
+      lever_gate_r <= (lever_gate > GATE_SUM_W'(16'hFFFF)) ? 16'hFFFF : lever_gate[15:0];
     end
 
     // age of the kept result in 2^20 ns units, 0 when it lies in the future
@@ -376,8 +396,10 @@ module tdbs_ego
     if (state_r == ST_FIT_START) begin
       if (can_fresh) begin
         ref_gate_r <= gate_r;
-      end else begin
+      end else if (prev_valid_r) begin
         ref_gate_r <= (wide_gate > WIDE_GATE_W'(16'hFFFF)) ? 16'hFFFF : wide_gate[15:0];
+      end else begin
+        ref_gate_r <= lever_gate_r;
       end
     end
 
@@ -458,13 +480,19 @@ module tdbs_ego
   // Radar fit
   // ===========================================================================
   // With stale CAN the last good result is the reference at any age, its gate
-  // widened by the allowance of the jump gate.
+  // widened by the allowance of the jump gate. A fresh CAN speed with neither
+  // a CAN yaw rate nor a kept result gives the straight-line CAN velocity, its
+  // gate widened by the lever arm of a yaw rate up to YAW_MAX. Without it a
+  // queue of movers can win the consensus with a wrong heading.
   assign can_fresh = speed_fresh_r && yaw_fresh_r;
-  assign ref_valid = can_fresh || prev_valid_r;
+  assign ref_valid = can_fresh || prev_valid_r || speed_fresh_r;
+  assign ref_can = can_fresh || (speed_fresh_r && !prev_valid_r);
   assign prev_usable = prev_valid_r && {jump_limit_r, 2'b00} < (LIMIT_W + 2)'(span_r);
-  assign ref_vx = can_fresh ? can_vx : prev_vx_r;
-  assign ref_vy = can_fresh ? can_vy : prev_vy_r;
+  assign ref_vx = ref_can ? can_vx : prev_vx_r;
+  assign ref_vy = ref_can ? can_vy : prev_vy_r;
   assign wide_gate = WIDE_GATE_W'(gate_r) + WIDE_GATE_W'(jump_step_r >> 8);
+  assign lever_step = LEVER_W'(YAW_MAX) * LEVER_W'(mount_sum_r);
+  assign lever_gate = GATE_SUM_W'(gate_r) + GATE_SUM_W'(lever_step >> 8);
   assign fit_start = state_r == ST_FIT_START && !flush;
   assign radar_yaw_ok = fit_valid &&
       (mount_x_r >= 16'(MOUNT_X_MIN) || mount_x_r <= -16'(MOUNT_X_MIN));
@@ -585,7 +613,7 @@ module tdbs_ego
           ego_r.pose_src     <= POSE_KEPT;
           ego_r.pose_speed   <= prev_speed_r;
           ego_r.pose_heading <= prev_heading_r;
-          ego_r.pose_yaw     <= prev_yaw_r;
+          ego_r.pose_yaw     <= can_yaw_r;
         end else begin
           ego_r.pose_src     <= POSE_NONE;
           ego_r.pose_speed   <= '0;
@@ -704,6 +732,28 @@ module tdbs_ego
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    o_ego_valid && o_ego.pose_src == POSE_KEPT |->
                    !o_ego.health[H_SPEED_FRESH] && o_ego.health[H_PRED_PREV]);
+
+  // a kept pose turns at the fresh CAN yaw rate
+  a_pose_kept_yaw :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_ego_valid && o_ego.pose_src == POSE_KEPT && o_ego.health[H_YAW_FRESH] |->
+                   o_ego.pose_yaw == o_ego.yaw);
+
+  // a straight-line CAN reference has the lever-arm gate
+  logic [31:0] lever_gate_check;
+
+  always_comb begin
+    lever_gate_check = 32'(gate_r) +
+        (32'(YAW_MAX) * (32'(mount_abs(mount_x_r)) + 32'(mount_abs(mount_y_r))) >> 8);
+    if (lever_gate_check > 32'hFFFF) begin
+      lever_gate_check = 32'hFFFF;
+    end
+  end
+
+  a_can_reference_gate :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   state_r == ST_FIT && speed_fresh_r && !yaw_fresh_r && !prev_valid_r |->
+                   ref_valid && ref_can && 32'(ref_gate_r) == lever_gate_check);
 
   a_pose_none_still :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -41,6 +41,7 @@ package tdbs_ego_pkg;
   localparam int AGE_UNITS_W = 16;
   localparam int LIMIT_W = 26;
   localparam int MOUNT_X_MIN = 256;
+  localparam int YAW_MAX = 128;
   localparam logic [31:0] LFSR_TAPS = 32'h8020_0003;
 
   // ===========================================================================

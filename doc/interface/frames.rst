@@ -285,15 +285,15 @@ drop during acquisition. A frame that was already dropped is not timed.
 The reset values are at least four times the stage times of the largest
 frame (512 × 256 × 12) with 200-cycle memory latency and 30 % stalls. The
 table gives the times measured by the full-size acquisition case of
-``make test-long``, except the ego time, which is scaled to 1,024 detections
-from a 653-detection frame (about 32 cycles a detection).
+``make test-long``, except the ego time, which is the schedule of section
+9.5.8 at 1,024 detections (the fit list, the consensus and both refits).
 
 ==========  =========  ====================================================  ======
 Register    Reset      Stage time at 512 × 256 × 12 (cycles)                 Margin
 ==========  =========  ====================================================  ======
 WDOG_ACQ    65,536     5,871                                                 11×
 WDOG_PASS1  4,194,304  802,310                                               5.2×
-WDOG_EGO    131,072    about 33,000 at 1,024 detections (40,000 budget)      4×
+WDOG_EGO    262,144    about 37,400 at 1,024 detections (40,000 budget)      7×
 WDOG_PASS2  2,097,152  282,362                                               7.4×
 ==========  =========  ====================================================  ======
 

@@ -186,11 +186,12 @@ The radar fit estimates the sensor velocity from the frame's detections with
 refits, the first on the inliers of the best hypothesis and the second on a
 narrower band around the first refit. The consensus is held to a reference
 velocity, which is the CAN velocity when CAN is fresh and the last good
-result when it is stale, so a group of movers travelling together (a traffic
-jam) cannot outvote the stationary world. The fit is fused with the CAN
-velocity of section 9.3 and gated before the vectoring, and it also gives a
-yaw rate for use while CAN yaw is stale. The table lists the constants of
-the fit.
+result when it is stale. With only the CAN speed fresh and no result kept, it
+is the CAN velocity for straight-line motion. A group of movers travelling
+together (a traffic jam) therefore cannot outvote the stationary world. The
+fit is fused with the CAN velocity of section 9.3 and gated before the
+vectoring, and it also gives a yaw rate for use while CAN yaw is stale. The
+table lists the constants of the fit.
 
 ============  =========  ============================================================
 Constant      Value      Meaning
@@ -416,15 +417,16 @@ the gates are
 
 with the reference, G_R and J of section 9.5.1, v_c of section 9.3 and the
 forward speed f^F of the fit at the vehicle reference point of section
-9.5.7. A fresh CAN speed gates the fit whatever YAW_FRESH is, so a jam that
-wins the consensus while CAN yaw is stale is never reported good. With a
-stale CAN speed a result is good only when the fit lies within G_R of the
-last good result and within J of it. With neither a fresh CAN speed nor a
-kept result there is nothing to check the fit against, and the result is
-not good. A result is therefore kept only after it has passed a gate, or
-when it is the CAN velocity itself. J never lapses, and it bounds the change
-when ``EGO_GATE`` exceeds JUMP_GATE. With fresh CAN the jump gate does not
-apply, because the disagreement gate already holds the result to CAN.
+9.5.7. A fresh CAN speed gates the fit whatever YAW_FRESH is, and without a
+kept result the CAN velocity is also the reference, so a jam that wins the
+consensus while CAN yaw is stale is never reported good. With a stale CAN speed a result is
+good only when the fit lies within G_R of the last good result and within J
+of it. With neither a fresh CAN speed nor a kept result there is nothing to
+check the fit against, and the result is not good. A result is therefore
+kept only after it has passed a gate, or when it is the CAN velocity itself.
+J never lapses, and it bounds the change when ``EGO_GATE`` exceeds JUMP_GATE.
+With fresh CAN the jump gate does not apply, because the disagreement gate
+already holds the result to CAN.
 
 The sum of the component differences is never below the difference of the
 two speeds, so with fresh CAN GOOD is 0 whenever both sources are valid and

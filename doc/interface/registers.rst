@@ -49,7 +49,7 @@ Offset  Name                 Access  Reset       Class
 0x0A4   RANGE_BIN            RW      0000_199A   staged
 0x0A8   ITFM_CTRL            RW      000B_7021   staged
 0x0AC   WDOG_ACQ             RW      0001_0000   staged
-0x0B0   WDOG_EGO             RW      0002_0000   staged
+0x0B0   WDOG_EGO             RW      0004_0000   staged
 0x0B4   WDOG_PASS2           RW      0020_0000   staged
 0x100   CAN_SPEED_TS_LO      RW      0000_0000   live
 0x104   CAN_SPEED_TS_HI      RW      0000_0000   live
