@@ -27,6 +27,8 @@ JAM_FRAMES = 40
 JAM_STALE_FRAMES = 20
 TURN_FRAMES = 20
 STALE_YAW_FRAMES = 30
+QUEUE_FRAMES = 12
+QUEUE_HEADING_BOUND = 0.5
 # grid heading bound of the stale-yaw turn, degrees
 TURN_HEADING_BOUND = 0.5
 # speed bias beside a crawling jam, as measured when the second refit was designed
@@ -588,8 +590,9 @@ async def soft_reset(dut):
 @cocotb.test()
 async def test_jam_stale_yaw_no_kept(dut):
     """No kept result, fresh CAN speed, stale CAN yaw, beside a queue at 3 m/s with 60%
-    movers: a fit on the queue is never good, because the CAN speed gates the fit's
-    forward speed. With both CAN values stale and no kept result nothing is good."""
+    movers: a fit on the queue is never good, because the straight-line CAN velocity
+    holds the consensus and the CAN speed gates the fit's forward speed. With both CAN
+    values stale and no kept result nothing is good."""
     await setup(dut)
     rng = np.random.default_rng(55)
     cfg = scene.config()
@@ -598,7 +601,7 @@ async def test_jam_stale_yaw_no_kept(dut):
     for speed_fresh in (True, False):
         bench = Bench(dut)
         await soft_reset(dut)
-        queue_fits, good = 0, 0
+        queue_fits, free_fits, good = 0, 0, 0
         for step in range(12):
             dets, truth = scene.frame(rng, cfg, 10.0, 0.0, int(rng.integers(30, 50)),
                                       mover_share=0.60, outlier_share=0.05, jam=3.0)
@@ -609,6 +612,7 @@ async def test_jam_stale_yaw_no_kept(dut):
             speed_err, _ = scene.errors(as_result(got), truth)
             on_queue = info.fit.valid and abs(speed_err) > 1.0
             queue_fits += on_queue
+            free_fits += free_fit_on_queue(info, step, truth)
             good += got["good"]
             if not speed_fresh:
                 assert not got["good"], (step, hex(got["health"]))
@@ -618,9 +622,79 @@ async def test_jam_stale_yaw_no_kept(dut):
             if got["good"]:
                 assert abs(speed_err) <= gate + 0.05, (step, speed_err)
             t_last += scene.FRAME_NS
-        dut._log.info("queue, CAN speed fresh %s: %d fits on the queue, %d good of 12",
-                      speed_fresh, queue_fits, good)
-        assert queue_fits > 0, "the queue never won the consensus"
+        dut._log.info("queue, CAN speed fresh %s: %d fits on the queue, %d without a "
+                      "reference, %d good of 12", speed_fresh, queue_fits, free_fits, good)
+        assert free_fits > 0, "the queue never outvoted the stationary world"
+        if not speed_fresh:
+            assert queue_fits > 0, "the queue never won the consensus"
+
+
+def free_fit_on_queue(info, seq, truth, bound=1.0):
+    """The frame's fit list without a reference settles on movers: speed error beyond
+    bound (m/s) or heading error beyond ten times it (degrees)."""
+    use = info.prep.usable
+    free = fitmodel.radar_fit(info.prep.c[use], info.prep.s[use], info.prep.w[use], seq)
+    if not free.valid:
+        return False
+    speed, heading = fitmodel.vectoring(free.vx, free.vy)
+    speed_err, head_err = scene.errors(SimpleNamespace(speed=speed, heading=heading), truth)
+    return abs(speed_err) > bound or abs(head_err) > 10 * bound
+
+
+def queue_frame(rng, cfg, speed, stationary, queue, queue_velocity, fov=58.0):
+    """Detections of a straight drive beside a queue moving at queue_velocity (m/s over
+    ground, vehicle frame), and the true sensor velocity."""
+    vx, vy = scene.sensor_velocity(cfg, speed, 0.0)
+    g = cfg.mount_yaw * 2 * math.pi / 65536
+    qx = queue_velocity[0] * math.cos(g) + queue_velocity[1] * math.sin(g)
+    qy = -queue_velocity[0] * math.sin(g) + queue_velocity[1] * math.cos(g)
+    dets = []
+    for count, (ox, oy) in ((stationary, (0.0, 0.0)), (queue, (qx, qy))):
+        for _ in range(count):
+            theta = math.radians(rng.uniform(-fov, fov))
+            v_r = -((vx - ox) * math.cos(theta) + (vy - oy) * math.sin(theta))
+            dets.append(scene.cell_word(rng, cfg, v_r, math.sin(theta)))
+    ranges = rng.integers(0, 512, len(dets))
+    order = np.lexsort((np.array([d[0] for d in dets]), ranges))
+    return [(int(ranges[i]), dets[i][0], dets[i][1]) for i in order], (vx, vy)
+
+
+@cocotb.test()
+async def test_queue_stale_yaw_no_kept(dut):
+    """CAN speed fresh, CAN yaw stale and no kept result, 10 m/s straight beside a queue
+    moving at (0.97, -4.0) m/s that outnumbers the stationary world. A fit on the queue
+    has the CAN forward speed at the reference point and a heading 24 degrees off, so the
+    straight-line CAN reference must keep it from being reported good."""
+    await setup(dut)
+    rng = np.random.default_rng(63)
+    cfg = scene.config(mount_x=947, mount_y=230, mount_yaw=8192)
+    t_last = T_LAST
+    bench = Bench(dut)
+    on_queue, good, worst = 0, 0, 0.0
+    for step in range(QUEUE_FRAMES):
+        # every frame from reset, then a run that keeps its results
+        if step <= QUEUE_FRAMES // 2:
+            await soft_reset(dut)
+            bench.model.reset()
+        dets, truth = queue_frame(rng, cfg, 10.0, 24, 36, (0.97, -4.0))
+        can = scene.can_values(10.0, 0.0, t_last, yaw_age=3 * MAX_AGE)
+        got, info = await bench.frame(cfg, step, can, t_last, dets, ("queue reference", step))
+        assert got["health"] & fitmodel.H_SPEED_FRESH and \
+            not got["health"] & fitmodel.H_YAW_FRESH, hex(got["health"])
+        _, head_err = scene.errors(as_result(got), truth)
+        if got["good"]:
+            good += 1
+            worst = max(worst, abs(head_err))
+            assert abs(head_err) <= QUEUE_HEADING_BOUND, (step, head_err, hex(got["health"]))
+
+        # the same fit list without a reference settles on the queue
+        on_queue += free_fit_on_queue(info, step, truth)
+        t_last += scene.FRAME_NS
+    dut._log.info("queue beside a straight drive, CAN yaw stale: %d of %d good, heading error "
+                  "at most %.3f deg; without a reference %d fits on the queue", good,
+                  QUEUE_FRAMES, worst, on_queue)
+    assert on_queue >= QUEUE_FRAMES // 2, on_queue
+    assert good >= QUEUE_FRAMES // 2, good
 
 
 @cocotb.test()
@@ -763,6 +837,7 @@ async def test_pose_sources(dut):
         ("good in a turn", 0.0, 0, 0, 60, 0, fitmodel.POSE_RESULT),
         ("CAN, yaw stale", 3.0, 0, stale, 60, 0, fitmodel.POSE_CAN),
         ("kept in a turn", 0.0, stale, stale, 4, 0, fitmodel.POSE_KEPT),
+        ("kept, CAN yaw fresh", 0.0, stale, 0, 4, 0, fitmodel.POSE_KEPT),
     ]
     kept = None
     for step, (label, offset, age, yaw_age, count, gap, source) in enumerate(plan):
@@ -778,8 +853,10 @@ async def test_pose_sources(dut):
                 (got["speed"], got["heading"], got["yaw"]), (label, got)
             kept = got
         elif source == fitmodel.POSE_KEPT:
+            # the kept result turns at the CAN yaw rate while that is fresh
             assert (got["pose_speed"], got["pose_heading"], got["pose_yaw"]) == \
-                (kept["speed"], kept["heading"], kept["yaw"]), (label, got)
+                (kept["speed"], kept["heading"],
+                 kept["yaw"] if yaw_age else scene.q16(0.2)), (label, got)
         elif source == fitmodel.POSE_CAN:
             # a stale CAN yaw rate gives way to the kept one
             assert got["pose_yaw"] == (kept["yaw"] if yaw_age else scene.q16(0.2)), (label, got)
