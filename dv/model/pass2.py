@@ -133,7 +133,8 @@ AGE_MAX = 65_535
 REF_MAX = 32_767
 GATE_MAX = 65_535
 MOUNT_X_MIN = 256
-YAW_MAX = (1 << 23) - 1
+YAW_MAX = 128                  # Q8.8 rad/s, gate of a CAN reference with stale CAN yaw
+RADAR_YAW_MAX = (1 << 23) - 1
 HYPOTHESES = 64
 LFSR_TAPS = 0x8020_0003
 
@@ -433,6 +434,11 @@ def reference_gate(ego_gate, t_last, t_prev):
     return min(GATE_MAX, ego_gate + ((ACC_STEP * age_units(t_last, t_prev)) >> 8))
 
 
+def lever_gate(cfg):
+    """G_R of the CAN velocity as the reference while CAN yaw is stale (Q8.8 m/s)."""
+    return min(GATE_MAX, cfg.ego_gate + ((YAW_MAX * (abs(cfg.mount_x) + abs(cfg.mount_y))) >> 8))
+
+
 def predicts(t_last, previous, vel_span):
     """P of section 9.5.1: the kept result predicts while 4·J < VEL_SPAN."""
     return previous is not None and 4 * jump_gate(t_last, previous.time) < vel_span
@@ -449,7 +455,7 @@ def radar_yaw(cfg, v_x, v_y):
     if abs(cfg.mount_x) < MOUNT_X_MIN:
         return None
     _, u_y = fit_vehicle(cfg, v_x, v_y)
-    mag = min(YAW_MAX, (256 * abs(u_y)) // abs(cfg.mount_x))
+    mag = min(RADAR_YAW_MAX, (256 * abs(u_y)) // abs(cfg.mount_x))
     return -mag if (u_y < 0) != (cfg.mount_x < 0) else mag
 
 
@@ -487,6 +493,8 @@ def ego(cfg, can, t_last, detections=(), seq=0, previous=None):
         ref_v, gate = (vx_can, vy_can), cfg.ego_gate
     elif kept:
         ref_v, gate = (previous.vx, previous.vy), reference_gate(cfg.ego_gate, t_last, previous.time)
+    elif speed_fresh:
+        ref_v, gate = (vx_can, vy_can), lever_gate(cfg)
     else:
         ref_v, gate = None, None
     reference = (clamp_q8(ref_v[0]), clamp_q8(ref_v[1])) if ref_v is not None else None
@@ -526,7 +534,7 @@ def ego(cfg, can, t_last, detections=(), seq=0, previous=None):
     elif speed_fresh:
         pose = (POSE_CAN, *speed_heading(vx_can, vy_can), omega)
     elif prev_ok:
-        pose = (POSE_KEPT, previous.speed, previous.heading, previous.yaw)
+        pose = (POSE_KEPT, previous.speed, previous.heading, omega)
     else:
         pose = (POSE_NONE, 0, 0, 0)
     return EgoResult(v_x, v_y, speed, heading, health, good, in_range, yaw, fit, *pose)

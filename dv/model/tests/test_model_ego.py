@@ -362,27 +362,38 @@ def test_turn_heading_bound(seed):
 # CAN speed gate, freshness after T and the held prediction
 # =============================================================================
 def test_fresh_can_speed_gates_jam_with_stale_yaw():
-    """With CAN yaw stale and nothing kept, a jam that wins the consensus is never good."""
+    """With CAN yaw stale and nothing kept, the straight-line CAN reference holds the
+    consensus to the stationary band, and a fit off the band is never good."""
     rng = np.random.default_rng(RNG_SEED + 12)
     cfg = Config(n_s=512, n_l=256, n_tx=3, mount_yaw=0, ego_gate=0x80)
     t = 10_000_000_000
     can = can_of(10.0, ts=t)
     can["yaw_ts"] = t - cfg.can_max_age - 1
-    jammed = 0
+    on_reference = 0
     for seq in range(10):
         dets = jam_detections(rng, cfg, 10.0, 5.0)
         res = pass2.ego(cfg, can, t, dets, seq=seq)
         assert res.health & pass2.H_SPEED_FRESH and not res.health & pass2.H_YAW_FRESH
         assert res.health & pass2.H_PRED_CAN
         assert not res.health & (pass2.H_PRED_PREV | pass2.H_JUMP)
+        assert res.fit.near[0]
         if not res.fit.valid:
             continue
         beyond = abs(res.fit.forward - (10 << 16)) > 256 * cfg.ego_gate
-        assert bool(res.health & pass2.H_DISAGREE) == beyond and res.good == (not beyond)
+        assert res.good == (not res.health & pass2.H_DISAGREE)
+        if beyond:
+            assert not res.good and res.health & pass2.H_DISAGREE
         if abs(res.fit.vx / 65536 - 5.0) < 0.5:
-            jammed += 1
             assert not res.good
-    assert jammed, "the jam must win the consensus in some frame"
+        on_reference += res.fit.best == 0
+        if res.fit.best == 0:
+            assert res.good and abs(res.vx / 65536 - 10.0) < 0.3
+    assert on_reference >= 8, on_reference
+
+    # without the reference the jam wins the same consensus
+    entries = pass2.fit_list(cfg, dets, pass2.can_velocity(cfg, can, 0)[:2])
+    plain = pass2.radar_fit(entries, 9)
+    assert plain.valid and abs(plain.vx / 65536 - 5.0) < 0.5
 
 
 def test_fit_good_against_fresh_can_speed_alone():
@@ -407,6 +418,105 @@ def test_fit_good_against_fresh_can_speed_alone():
             assert abs(res.fit.forward / 65536 - 12.0) < 0.1
             assert res.good == (offset == 12.0)
             assert bool(res.health & pass2.H_DISAGREE) == (offset != 12.0)
+
+
+def test_lever_gate_of_can_reference():
+    cfg = Config(mount_x=947, mount_y=-230, ego_gate=0x80)
+    assert pass2.lever_gate(cfg) == 0x80 + ((128 * (947 + 230)) >> 8) == 716
+    assert pass2.lever_gate(Config(mount_x=0, mount_y=0, ego_gate=0x80)) == 0x80
+    assert pass2.lever_gate(Config(mount_x=-32768, mount_y=-32768, ego_gate=0xFFFF)) == 65_535
+
+
+def test_reference_by_table(monkeypatch):
+    """Reference and G_R for each row of the table of section 9.5.1."""
+    cfg = Config(n_s=512, n_l=256, n_tx=3, mount_x=947, mount_y=230, mount_yaw=8192, ego_gate=0x80)
+    t = 10_000_000_000
+    seen = []
+    real_fit = pass2.radar_fit
+
+    def spy(entries, seq, reference=None, gate=0):
+        seen.append((reference, gate))
+        return real_fit(entries, seq, reference, gate)
+
+    monkeypatch.setattr(pass2, "radar_fit", spy)
+    kept = pass2.Previous(9 << 16, 1 << 16, t - 200_000_000, yaw=3000)
+    kept_ref = (kept.vx, kept.vy)
+    kept_gate = pass2.reference_gate(cfg.ego_gate, t, kept.time)
+    stale = t - cfg.can_max_age - 1
+    can = can_of(10.0, yaw=0.3, ts=t)
+    fresh_ref = pass2.can_velocity(cfg, can)[:2]
+    straight = pass2.can_velocity(cfg, can, 0)[:2]
+    assert fresh_ref != straight
+    # (speed_ts, yaw_ts, kept, reference, G_R)
+    rows = [
+        (t, t, None, fresh_ref, cfg.ego_gate),
+        (t, t, kept, fresh_ref, cfg.ego_gate),
+        (t, stale, kept, kept_ref, kept_gate),
+        (stale, t, kept, kept_ref, kept_gate),
+        (stale, stale, kept, kept_ref, kept_gate),
+        (t, stale, None, straight, pass2.lever_gate(cfg)),
+        (stale, t, None, None, 0),
+        (stale, stale, None, None, 0),
+    ]
+    for speed_ts, yaw_ts, previous, ref_v, gate in rows:
+        case = dict(can, speed_ts=speed_ts, yaw_ts=yaw_ts)
+        seen.clear()
+        pass2.ego(cfg, case, t, [], seq=0, previous=previous)
+        want = None if ref_v is None else (pass2.clamp_q8(ref_v[0]), pass2.clamp_q8(ref_v[1]))
+        assert seen == [(want, gate)], (speed_ts == t, yaw_ts == t, previous is not None)
+
+
+def queue_detections(rng, cfg, speed, queue, n_static=24, n_queue=36):
+    """Stationary detections and a queue moving at `queue` (m/s, vehicle frame) over ground,
+    for a vehicle driving straight at `speed`."""
+    g = cfg.mount_yaw * 2 * math.pi / 65536
+
+    def sensor(x, y):
+        return x * math.cos(g) + y * math.sin(g), -x * math.sin(g) + y * math.cos(g)
+
+    vx, vy = sensor(speed, 0.0)
+    jx, jy = sensor(*queue)
+    static = synthetic_detections(rng, cfg, vx, vy, n_static=n_static, movers=0.0, outliers=0.0)
+    moving = synthetic_detections(rng, cfg, vx - jx, vy - jy, n_static=n_queue, movers=0.0,
+                                  outliers=0.0)
+    dets = [(i, d, w) for i, (_, d, w) in enumerate(static + moving)]
+    rng.shuffle(dets)
+    return dets, (vx, vy)
+
+
+def test_can_reference_while_can_yaw_stale():
+    """A queue whose forward speed at the reference point equals the CAN speed wins the
+    consensus without a reference and passes DIS_S with a wrong heading. The straight-line
+    CAN reference with its lever-arm gate keeps every good result on the true heading."""
+    rng = np.random.default_rng(RNG_SEED + 19)
+    cfg = Config(n_s=512, n_l=256, n_tx=3, mount_x=947, mount_y=230, mount_yaw=8192, ego_gate=0x80)
+    t = 10_000_000_000
+    can = can_of(10.0, yaw=0.6, ts=t)
+    can["yaw_ts"] = 0
+    queue_won = 0
+    good = 0
+    for seq in range(12):
+        dets, truth = queue_detections(rng, cfg, 10.0, (0.97, -4.0))
+        res = pass2.ego(cfg, can, t, dets, seq=seq)
+        assert res.fit.near[0] and res.health & pass2.H_PRED_CAN
+        heading = math.degrees(math.atan2(truth[1], truth[0]))
+        error = (res.heading * 360 / 65536 - heading + 180) % 360 - 180
+        if res.good:
+            good += 1
+            assert abs(error) <= 0.5, (seq, error, hex(res.health))
+
+        # the same frame without a reference
+        entries = pass2.fit_list(cfg, dets, pass2.can_velocity(cfg, can, 0)[:2])
+        plain = pass2.radar_fit(entries, seq)
+        if plain.valid:
+            _, plain_heading = pass2.speed_heading(plain.vx, plain.vy)
+            plain_error = (plain_heading * 360 / 65536 - heading + 180) % 360 - 180
+            yaw = pass2.radar_yaw(cfg, plain.vx, plain.vy)
+            forward = pass2.forward_speed(cfg, plain.vx, plain.vy, yaw)
+            if abs(plain_error) > 5.0 and abs(forward - (10 << 16)) <= 256 * cfg.ego_gate:
+                queue_won += 1
+    assert good >= 10, good
+    assert queue_won >= 6, queue_won
 
 
 def test_no_good_without_can_speed_or_kept_result():
@@ -546,6 +656,43 @@ def test_both_models_agree():
     assert sources == {pass2.POSE_RESULT, pass2.POSE_CAN, pass2.POSE_KEPT, pass2.POSE_NONE}, sources
 
 
+def test_both_models_agree_on_can_reference_and_kept_pose():
+    """Both models on the CAN reference with stale CAN yaw from reset, and on a kept pose
+    velocity turned by a fresh CAN yaw rate."""
+    from dv.units.ego import ego_fit_model
+    rng = np.random.default_rng(RNG_SEED + 20)
+    cfg = Config(n_s=512, n_l=256, n_tx=3, mount_x=947, mount_y=230, mount_yaw=8192, ego_gate=0x80)
+    cfg.log2_nd = cfg.n_d.bit_length() - 1
+    unit = ego_fit_model.EgoModel()
+    previous = None
+    t0 = 10_000_000_000
+    rows = set()
+    # (reset first, CAN speed age, CAN yaw age, stationary count), ages in ms
+    plan = [(True, 0, 300, 24), (False, 0, 300, 24), (True, 0, 300, 24), (False, 300, 0, 4),
+            (False, 300, 0, 4), (True, 0, 300, 4), (False, 300, 300, 24), (False, 0, 300, 24)]
+    for k, (restart, speed_age, yaw_age, count) in enumerate(plan):
+        if restart:
+            unit.reset()
+            previous = None
+        t = t0 + k * FRAME_NS
+        dets, _ = queue_detections(rng, cfg, 10.0, (0.97, -4.0), n_static=count)
+        can = can_of(10.0 + 0.05 * k, yaw=0.2)
+        can["speed_ts"] = t - speed_age * 1_000_000
+        can["yaw_ts"] = t - yaw_age * 1_000_000
+        kept = previous is not None
+        block = pass2.ego(cfg, can, t, dets, seq=k, previous=previous)
+        previous = pass2.next_previous(block, t, previous)
+        got, _ = unit.frame(cfg, k, can, t, dets)
+        fields = ("vx", "vy", "speed", "heading", "health", "good", "yaw", "pose_src", "pose_speed",
+                  "pose_heading", "pose_yaw")
+        assert [getattr(got, f) for f in fields] == [getattr(block, f) for f in fields], k
+        if speed_age == 0 and yaw_age and not kept:
+            rows.add("can reference")
+        if block.pose_src == pass2.POSE_KEPT and block.health & pass2.H_YAW_FRESH:
+            rows.add("kept pose turned")
+    assert rows == {"can reference", "kept pose turned"}, rows
+
+
 # =============================================================================
 # Stale CAN yaw rate and the pose velocity
 # =============================================================================
@@ -613,6 +760,16 @@ def test_pose_source_by_preference():
         (previous.speed, previous.heading, previous.yaw)
     assert (previous.speed, previous.heading) == pass2.speed_heading(9 << 16, 1 << 15)
     assert res.quality() & (q_can | q_kept) == q_kept
+
+    # a fresh CAN yaw rate turns the kept pose velocity
+    for yaw in (0.12, -200.0):
+        turning = can_of(10.0, yaw=yaw, ts=t - cfg.can_max_age - 1)
+        turning["yaw_ts"] = t
+        res = pass2.ego(cfg, turning, t, [], seq=4, previous=previous)
+        assert not res.good and res.pose_src == pass2.POSE_KEPT
+        assert res.health & pass2.H_YAW_FRESH and not res.health & pass2.H_SPEED_FRESH
+        assert (res.pose_speed, res.pose_heading) == (previous.speed, previous.heading)
+        assert res.pose_yaw == int(pass2.sat(pass2.signed(turning["yaw"], 32), 24)) != previous.yaw
 
     # nothing to move the pose
     for kept in (None, pass2.Previous(9 << 16, 0, t - 4_000_000_000)):

@@ -25,7 +25,8 @@ AGE_SHIFT = 20
 AGE_MAX = 65_535
 GATE_MAX = 65_535
 MOUNT_X_MIN = 256
-YAW_MAX = (1 << 23) - 1
+YAW_MAX = 128
+RADAR_YAW_MAX = (1 << 23) - 1
 LFSR_TAPS = 0x80200003
 
 H_GOOD = 1 << 0
@@ -313,7 +314,7 @@ def radar_yaw(cfg, vx, vy):
     if abs(cfg.mount_x) < MOUNT_X_MIN:
         return None
     _, lateral = vehicle_frame(cfg, vx, vy)
-    mag = min(YAW_MAX, (abs(lateral) << 8) // abs(cfg.mount_x))
+    mag = min(RADAR_YAW_MAX, (abs(lateral) << 8) // abs(cfg.mount_x))
     return mag if (lateral >= 0) == (cfg.mount_x >= 0) or mag == 0 else -mag
 
 
@@ -373,6 +374,11 @@ class EgoModel:
             count = age_count(t_last, self.prev["t"])
             ref_v = (self.prev["vx"], self.prev["vy"])
             gate = min(GATE_MAX, cfg.ego_gate + ((ACC_STEP * count) >> 8))
+        elif speed_fresh:
+            # straight-line CAN velocity, gate widened by the lever arm of the largest yaw rate
+            lever = abs(cfg.mount_x) + abs(cfg.mount_y)
+            ref_v = (can_res.vx, can_res.vy)
+            gate = min(GATE_MAX, cfg.ego_gate + ((YAW_MAX * lever) >> 8))
         else:
             ref_v, gate = None, 0
         ref = (q8_clamped(ref_v[0]), q8_clamped(ref_v[1])) if ref_v is not None else None
@@ -427,7 +433,7 @@ class EgoModel:
         elif speed_fresh:
             pose = (POSE_CAN, *vectoring(can_res.vx, can_res.vy), can_res.yaw)
         elif prev_ok:
-            pose = (POSE_KEPT, self.prev["speed"], self.prev["heading"], self.prev["yaw"])
+            pose = (POSE_KEPT, self.prev["speed"], self.prev["heading"], can_res.yaw)
         else:
             pose = (POSE_NONE, 0, 0, 0)
         result.pose_src, result.pose_speed, result.pose_heading, result.pose_yaw = pose
