@@ -46,7 +46,9 @@ whether CI runs it, and the unit tests that cover it as well.
        ``test_top_frames.py::test_frames[stale_can_128x32x2]`` (CAN 0.5 s
        old from reset, so no frame is good); ``test_top_ego.py``
        ``test_ego_turn_yaw_stale`` (radar yaw rate in a turn) and
-       ``test_ego_can_ahead`` (CAN written after the frame end)
+       ``test_ego_can_ahead`` (CAN written after the frame end);
+       ``test_top_pose.py::test_pose_fast_yaw_stale`` (CAN yaw stale from
+       reset at 25 m/s with one TX, section 7)
      - yes
      - ego ``test_stale_can_radar_good``
    * - Radar fit with 60 % movers beside a traffic jam
