@@ -10,6 +10,8 @@ TOP = "dv/tb/"
 LONGEST = (
     "late_first_512x256x3",
     "test_mode_change",
+    "test_pose_grid_aligned",
+    "test_pose_fast_yaw_stale",
     "test_watchdog_boundary",
     "road_128x64x3",
     "test_record_conservation",
