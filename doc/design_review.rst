@@ -308,8 +308,10 @@ budget. The table lists the findings.
      - A frame whose ego health is not good leaves the grid pose unmoved, so
        the grid shifts against the world by the distance travelled.
      - minor
-     - None in this release. Listed as a known issue.
-     - None.
+     - The pose moves by the pose velocity of the ego result on every frame,
+       and the grid restarts when there is none (sections 9.4 and 9.13).
+     - ``test_pose_grid_aligned`` and ``test_pose_none_restart`` at the top
+       level; grid and ego unit testbenches.
    * - AR-11
      - A doorbell accepted before RING_SETUP was wiped by the set-up
        without an error.
@@ -317,3 +319,111 @@ budget. The table lists the findings.
      - A doorbell is refused with SLVERR while RING_READY is 0 (section
        4.2).
      - ctl unit testbench (ring set-up refusals); top-level register test.
+
+5. Review of the pose source and flush changes
+==============================================
+
+The grid pose on frames that are not good, the CAN-speed prediction while
+the CAN yaw rate is stale, the registered readies of dfft and dbf after a
+flush and the dma's held flush were reviewed in the same way, by a reviewer
+who read only the requirements, the architecture and the interface
+specification. No fault could be shown in the grid pass time, a drop on a
+frame with no pose velocity, reverse driving or the 16.2 m/s crossing. The
+table lists the findings, with two found by the flush benches (PR-10 and
+PR-11).
+
+.. list-table:: Findings on the pose source and flush changes
+   :header-rows: 1
+   :widths: 6 34 8 27 25
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - PR-1
+     - A pass-1 flush while cfar holds a decision that dbf has not taken.
+       With dbf's ready low until the cycle after the flush, the general
+       rule that a raised valid is held until taken would either keep the
+       stage busy or let dbf take a decision of the flushed frame.
+     - critical
+     - cfar and dfft drop their held beats from cycle 1 of the flush, as
+       the RTL already did; the dfft → cfar and dbf and cfar → dbf streams
+       are now listed among the streams flushed at both ends (section 11.3).
+     - ``test_p1_flush_ready`` (dfft and dbf flush sweeps).
+   * - PR-2
+     - CAN speed fresh, CAN yaw stale, no kept result, mount at (3.7 m,
+       0.9 m, 45°), 10 m/s straight, 24 stationary and 36 queue
+       detections: the queue won the consensus with a forward speed equal
+       to the CAN speed, passed DIS_S and was reported good 24° off in
+       heading, and the new CAN pose would then carry its yaw rate.
+     - major
+     - The CAN velocity for straight-line motion is the reference in this
+       case, with a gate widened by the lever arm of a yaw rate up to
+       YAW_MAX (section 9.5.1).
+     - Ego unit testbench (queue with a stale yaw rate and no kept
+       result); ``test_ego_jam_speed_fresh`` at the top level.
+   * - PR-3
+     - The WDOG_EGO reset value of 131,072 was 3.5 times the ego schedule
+       at 1,024 detections, below the four times that section 5.8 asks.
+     - minor
+     - Reset value 0x0004_0000 (section 4.3).
+     - ctl unit testbench (register reset values).
+   * - PR-4
+     - CAN speed stale, CAN yaw fresh at 0.3 rad/s and three frames not
+       good: the kept pose turned the grid at the kept yaw rate and missed
+       0.86° a frame.
+     - minor
+     - The kept pose turns at ω of section 9.3, which is the CAN yaw rate
+       when it is fresh.
+     - Ego unit testbench (pose sources, kept with CAN yaw fresh).
+   * - PR-5
+     - The quality bits of the pose source were undefined for a drop record
+       after the ego stage and for the first frame after a reset.
+     - minor
+     - Bits 10 to 15 are set with the record's ego fields (section 5.7).
+     - ctl unit testbench (pose quality bits); ``test_pose_none_restart``.
+   * - PR-6
+     - A two-cell bound on an object's grid cell can fail with a perfect
+       pose, because cells of a frame that is not good keep their coarse
+       angle (4.7 cells at 40 m).
+     - minor
+     - The pose is bounded to one cell and the object to two cells within
+       15 m (section 9.13).
+     - ``test_pose_grid_aligned``.
+   * - PR-7
+     - "Until the cycle after the flush falls" left open whether that cycle
+       is included, and a soft reset does not fall as a flush.
+     - minor
+     - The port table uses cycle n of section 11.2.
+     - Document change; ``test_p1_flush_ready``.
+   * - PR-8
+     - The port-visible result of the dma's held flush was undefined: an
+       open burst could be dropped or sent short.
+     - minor
+     - An open burst is filled to 16 beats with strobes off and closes with
+       AWLEN 15 (section 11.4).
+     - ``test_dma_flush_hold``.
+   * - PR-9
+     - Text left stale by the change: the design review's AR-10 and the
+       known issues described the old rules.
+     - minor
+     - Updated.
+     - Document change.
+   * - PR-10
+     - A one-cycle pass-1 flush while a cell-map burst was open left a
+       beat of the flushed frame in dbf's cell-map buffer, so the next
+       frame's map was shifted by a beat and its p1_done never came. ctl
+       holds the flush until dbf is idle, so the block was not affected.
+     - major
+     - dbf holds a flush of any length for its cell-map writer until it is
+       idle, as the dma does.
+     - ``test_p1_flush_ready`` (dbf sweeps, lengths and soft resets).
+   * - PR-11
+     - A one-cycle pass-2 flush while a writer's header queue was full
+       closed the open burst short and let the flushed frame's error
+       response reach the next frame's out_done.
+     - major
+     - The dma holds the flush for its writers until they are idle
+       (section 11.3).
+     - ``test_dma_flush_hold``.
