@@ -43,6 +43,22 @@ The table gives each figure with the make target that measured it.
      - no frame good beyond the gate
      - 20 of 20 good, none beyond the gate, none more than 1 m/s off
      - ``make test`` (ego unit testbench)
+   * - Ego beside a queue with CAN speed fresh, CAN yaw stale and no kept
+       result, 24 stationary and 36 queue detections, 12 frames
+     - no frame good beyond 0.5°
+     - 12 of 12 good, 0.412° worst on the ego unit testbench; −0.165°
+       worst over 4 frames through the whole block
+     - ``make test`` (ego unit testbench, ``test_ego_queue_yaw_stale``)
+   * - Ego at N_tx 1, 25 m/s, CAN speed fresh and CAN yaw stale from reset
+     - every frame after the first good, 0.1 m/s
+     - every frame good from the first; 0.0205 m/s RMS over 30 frames on
+       the ego unit testbench, 0.017 m/s worst through the whole block
+     - ``make test`` (ego unit testbench, ``test_pose_fast_yaw_stale``)
+   * - Grid alignment with CAN fresh and three frames not good
+     - object within two cells (interface specification, section 9.13)
+     - 1.41 cells worst over six frames; the same frames with the pose
+       held reach 8 cells
+     - ``make test`` (``test_pose_grid_aligned``)
    * - Ego heading beside a 2 m/s jam, 60 % movers, 40 frames
      - 0.5° RMS
      - 0.286° RMS (0.034 m/s), 40 of 40 good
@@ -60,7 +76,7 @@ The table gives each figure with the make target that measured it.
      - ``make test`` (ego unit testbench, top-level turn case)
    * - Ego cycles at 1,024 detections
      - 40,000
-     - 35,592
+     - 35,636
      - ``make test`` (ego unit testbench)
    * - Mapper azimuth error, 256 loops, 20 dB, 10 m/s, ±45° of broadside,
        248 points, N_tx 1 and 3
@@ -108,12 +124,12 @@ The table gives each figure with the make target that measured it.
        2)
      - reset limits at least 4 times the need
      - 5,871, 802,310 and 282,362 cycles against 65,536, 4,194,304 and
-       2,097,152; ego scaled to about 33,000 cycles at 1,024 detections
-       against 131,072
+       2,097,152; ego 35,636 cycles at 1,024 detections on its unit
+       testbench against 262,144
      - ``make test-long`` (full-size acquisition case)
    * - RAM macros at full size
      - none set
-     - 105 macros, 159,731 µm²
+     - 110 macros, 161,107 µm²
      - Yosys elaboration of ``rtl/tdbs_syn.f`` (architecture, section 7)
    * - Mutants killed
      - 30, at most two waived
@@ -198,19 +214,26 @@ tdbs_ingest         23,374       23,762       3,082         +279        +1,248
 tdbs_itfm           78,330       66,753      14,237         +640        +1,448
 tdbs_rfft          135,866      102,544      14,973         +496        +1,399
 tdbs_cube           46,725       48,010      29,576         +510        +1,841
-tdbs_dfft          226,772      169,813      81,297         +176        +1,353
+tdbs_dfft          169,813      124,732      76,253          +80        +1,325
 tdbs_grid           52,954       53,313      50,441         +241        +1,426
+tdbs_dbsm          124,986      110,323      20,328         +255        +1,179
 =============  ===========  ===========  ==========  ============  ===========
 
-The range and Doppler FFTs lost a general twiddle multiplier in every other
-stage when the lone radix-2 stage moved to the front, so the radix-2² pairing
-no longer shifts with the transform size. tdbs_itfm keeps one level histogram
-instead of two, with the quartile and median scans of each RX. The ingest,
-cube and grid figures include the registers that cut their flush and soft-reset
-paths from input to output. tdbs_dbf (the shared √3/2 products of the beam
-stage and the registered merge outputs), tdbs_dbsm, tdbs_ego, tdbs_dma,
-tdbs_ctl and tdbs_cfar changed too and were not synthesized again; a coarse
-Yosys count of the beam stage alone fell from 6,693 to 6,600 cells.
+The range FFT lost a general twiddle multiplier in every other stage when
+the lone radix-2 stage moved to the front, so the radix-2² pairing no longer
+shifts with the transform size. tdbs_itfm keeps one level histogram instead
+of two, with the quartile and median scans of each RX. The ingest, cube and
+grid figures include the registers that cut their flush and soft-reset paths
+from input to output. The tdbs_dfft row starts from the stage-order change
+(226,772 cells before it) and ends with the Doppler window in one register
+file (4 fakeregfile_128x64) and the registered column ready; its worst path
+runs from ``i_flush`` to the write enables of the last delay line. The
+tdbs_dbsm row is the RTL before and after its point FIFO moved into a
+register file (one fakeregfile_128x64), both measured in this release.
+tdbs_dbf, tdbs_ego, tdbs_grid, tdbs_dma, tdbs_ctl and tdbs_cfar changed after
+their last synthesis and were not synthesized again, except tdbs_ctl, which
+gave 45,166 cells without timing; a coarse Yosys count of the dbf beam stage
+alone fell from 6,693 to 6,600 cells.
 
 2.2 Code coverage
 -----------------
@@ -351,18 +374,6 @@ built and weaknesses found by tests, probes or reasoning.
        address pins of its macros. They meet in the unit synthesis before
        placement, and the Doppler FFT has not been laid out, so their wire
        delay is not known.
-   * - Ready outputs in the cycle after a flush
-     - dfft ``o_col_ready`` and dbf ``o_dec_ready`` are still high in the
-       first cycle after their flush falls, and a column or decision taken
-       there is discarded. This is safe because the cube reader offers no
-       column there and ctl holds the flush until cfar is idle, but a
-       producer that offered in that cycle would lose its beat.
-   * - dma flush length
-     - The output writers rely on the pass-2 flush staying high until the
-       dma is idle, as ctl does. A one-cycle flush while a writer's header
-       queue was full would leave its open burst unclosed. ctl never ends
-       a flush early, so this is not reachable in the block; it was found
-       by reading the writers, not by a test.
    * - Frame start after ENABLE falls
      - ingest decides a frame start a cycle before its registered pulse,
        so ctl can see a start one cycle after ``acq_enable`` falls. ctl
@@ -447,16 +458,24 @@ built and weaknesses found by tests, probes or reasoning.
        with a good radar fit, until the CAN speed is fresh once. The
        stale-CAN run of the 200-frame ego target therefore measures fits
        that are not reported good.
-   * - Ego at N_tx 1 above 16.2 m/s with only the CAN speed fresh
-     - With CAN speed fresh, CAN yaw stale and no kept result there is no
-       unwrap prediction, so the unwrap takes the alias index, which is 0
-       with one TX. A front mount above 16.2 m/s is then never good (0 of
-       10 frames at 25 m/s in the model). Predicting from the CAN speed
-       alone would fix it.
    * - Ego beside a jam with CAN yaw stale and no kept result
-     - The consensus has no reference, so a queue that wins the fit gives
-       GOOD = 0 until it passes (2 of 12 frames in the ego unit test). It
-       is never reported good, because the CAN speed gate rejects it.
+     - The consensus is held to the CAN velocity for straight-line motion,
+       with a gate widened by the lever arm of 0.5 rad/s (YAW_MAX). A
+       queue whose velocity lies inside that gate can still win the fit
+       in a turn, where the reference itself is off by the lever arm.
+   * - Grid restarts without a pose velocity
+     - With the CAN speed stale and no usable kept result, every frame
+       that is not good restarts the grid (``POSE_SRC`` = NONE), so after
+       a reset with CAN stale the grid holds one frame at a time until a
+       result is good.
+   * - Per-frame ego heading beside a queue
+     - The 0.5° bound of the queue case holds on its scene, but with
+       another seed the model reports a good frame at −0.81°, and at 32
+       loops frames that follow the specification reach 2.6°. The ego
+       target is an RMS over 200 frames, not a per-frame bound.
+   * - Grid pose on the first frame of a grid start
+     - A frame that is not good and starts the grid with ``POSE_SRC`` =
+       CAN sets POSE_CAN, although Δt is 0 and the pose does not move.
    * - Ego reference gate after a long stale gap
      - The kept result's gate grows by about 12 m/s² times its age. Once
        it exceeds a jam's offset and the vehicle's speed has also moved, a
@@ -480,11 +499,6 @@ built and weaknesses found by tests, probes or reasoning.
        the block samples it at the ego start. A top-level case that writes
        CAN between the two would be mispredicted, so the CAN-after-frame-
        end case writes it before the frame end with a later timestamp.
-   * - Grid pose on frames that are not good
-     - A frame whose ego health is not good leaves the grid pose unmoved
-       (AR-10 of the design review), so each such frame shifts the grid
-       against the world by the distance travelled (0.7 m at 14 m/s). Not
-       fixed in this release.
    * - Interference detector limits
      - Noise under about 3 LSB RMS is flagged in most full-size frames at
        the reset factor, because the quartile falls into the wide codes 0
@@ -503,9 +517,10 @@ built and weaknesses found by tests, probes or reasoning.
        each frame.
    * - Small arrays in flops
      - The RAM wrapper keeps arrays up to 4,096 bits in flops at about
-       five cells a bit, so the Doppler window banks (2 × 4,096 bits) and
-       the pass-2 point FIFO (2,860 bits) cost about 59,000 cells
-       together.
+       five cells a bit. The Doppler window and the pass-2 point FIFO now
+       use register files. The largest flop arrays left are the last
+       Doppler delay line (about 17,300 cells of tdbs_dfft) and the dbsm
+       image FIFO (about 6,000 cells).
    * - Signed multiplies in synthesis
      - The stock flow maps signed multiplies without Booth recoding, so
        each costs about twice the cells of its unsigned core.
