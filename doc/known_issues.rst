@@ -232,7 +232,7 @@ tdbs_dbsm row is the RTL before and after its point FIFO moved into a
 register file (one fakeregfile_128x64), both measured in this release.
 tdbs_dbf, tdbs_ego, tdbs_grid, tdbs_dma, tdbs_ctl and tdbs_cfar changed after
 their last synthesis and were not synthesized again, except tdbs_ctl, which
-gave 45,166 cells without timing; a coarse Yosys count of the dbf beam stage
+gave 45,166 cells without timing before its pose-source change; a coarse Yosys count of the dbf beam stage
 alone fell from 6,693 to 6,600 cells.
 
 2.2 Code coverage
