@@ -219,21 +219,21 @@ tdbs_grid           52,954       53,313      50,441         +241        +1,426
 tdbs_dbsm          124,986      110,323      20,328         +255        +1,179
 =============  ===========  ===========  ==========  ============  ===========
 
-The range FFT lost a general twiddle multiplier in every other stage when
-the lone radix-2 stage moved to the front, so the radix-2² pairing no longer
-shifts with the transform size. tdbs_itfm keeps one level histogram instead
-of two, with the quartile and median scans of each RX. The ingest, cube and
-grid figures include the registers that cut their flush and soft-reset paths
-from input to output. The tdbs_dfft row starts from the stage-order change
-(226,772 cells before it) and ends with the Doppler window in one register
-file (4 fakeregfile_128x64) and the registered column ready; its worst path
-runs from ``i_flush`` to the write enables of the last delay line. The
-tdbs_dbsm row is the RTL before and after its point FIFO moved into a
-register file (one fakeregfile_128x64), both measured in this release.
-tdbs_dbf, tdbs_ego, tdbs_grid, tdbs_dma, tdbs_ctl and tdbs_cfar changed after
-their last synthesis and were not synthesized again, except tdbs_ctl, which
-gave 45,166 cells without timing before its pose-source change; a coarse Yosys count of the dbf beam stage
-alone fell from 6,693 to 6,600 cells.
+The range FFT lost a general twiddle multiplier in every other stage when the
+lone radix-2 stage moved to the front, so the radix-2² pairing no longer
+shifts with the transform size. tdbs_itfm keeps one level histogram instead of
+two, with the quartile and median scans of each RX. The ingest, cube and grid
+figures include the registers that cut their flush and soft-reset paths from
+input to output. The tdbs_dfft row starts from the stage-order change (226,772
+cells before it) and ends with the Doppler window in one register file (4
+fakeregfile_128x64) and the registered column ready; its worst path runs from
+``i_flush`` to the write enables of the last delay line. The tdbs_dbsm row is
+the RTL before and after its point FIFO moved into a register file (one
+fakeregfile_128x64), both measured in this release. tdbs_dbf, tdbs_ego,
+tdbs_grid, tdbs_dma, tdbs_ctl and tdbs_cfar changed after their last synthesis
+and were not synthesized again, except tdbs_ctl, which gave 45,166 cells
+without timing before its pose-source change; a coarse Yosys count of the dbf
+beam stage alone fell from 6,693 to 6,600 cells.
 
 2.2 Code coverage
 -----------------
