@@ -53,8 +53,13 @@ whether CI runs it, and the unit tests that cover it as well.
      - ego ``test_stale_can_radar_good``
    * - Radar fit with 60 % movers beside a traffic jam
      - ``test_top_ego.py`` ``test_ego_jam_stale`` (CAN stale) and
-       ``test_ego_jam_speed_fresh`` (CAN speed fresh, CAN yaw stale, no kept
-       result)
+       ``test_ego_jam_speed_fresh`` (CAN speed fresh, CAN yaw stale and no
+       kept result, so the straight-line CAN velocity is the reference). A
+       good record must lie within ``EGO_GATE`` of the scene's speed. The
+       same fit list fitted without a reference must land nearer the jam's
+       velocity than the scene's and farther than the reference gate from
+       the scene's, which shows that the jam still outvotes the stationary
+       points.
      - yes
      - ego ``test_traffic_jam``, ``test_jam_fresh_can``,
        ``test_jam_stale_can``, ``test_slow_jam``
@@ -282,8 +287,11 @@ runs.
        grids, so it comes from the block's output alone and must equal the
        model's. The highest grid value within 10 cells of a fixed target
        10 m from the sensor must lie within two cells of its true world
-       cell on every frame. The same frames with the pose held while not
-       good must exceed that bound.
+       cell on every frame. The model's pose, whose window equals the
+       block's, must lie within one cell of the scene's true sensor position
+       on every frame, and the target must stay within 15 m of the sensor.
+       The same frames with the pose held while not good must exceed the
+       two-cell bound.
    * - ``test_pose_fast_yaw_stale``
      - 128 × 128 × 1 at 25 m/s, above half the velocity span, four frames.
        CAN speed fresh and accurate, CAN yaw stale from reset with a wrong

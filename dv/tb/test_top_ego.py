@@ -100,6 +100,13 @@ def mover_share(frame, truth):
     return 1.0 - float(stationary.mean()), len(entries)
 
 
+def jam_velocity(scene, jam_speed):
+    """Sensor velocity that makes the jam look stationary, in the sensor frame (Q8.16 m/s)."""
+    c, s = math.cos(scene.mount.yaw), math.sin(scene.mount.yaw)
+    vx, vy = scene.sensor_velocity()
+    return int(round((vx - c * jam_speed) * 65536)), int(round((vy + s * jam_speed) * 65536))
+
+
 def heading_error(phi, phi_true):
     """Degrees between two 24-bit angles, wrapped."""
     return ((phi - phi_true + (1 << 23)) % (1 << 24) - (1 << 23)) * 360 / (1 << 24)
@@ -245,6 +252,9 @@ async def jam_stale(dut):
 @cocotb.test()
 async def jam_speed_fresh(dut):
     """Beside a jam with CAN speed fresh, CAN yaw stale and no kept result, no GOOD fit beyond the gate."""
+    # imported here because the queue case imports this module
+    from dv.tb.test_top_ego_queue import band_count, without_reference
+
     case = CASES["jam_speed"]
     env = TopEnv(dut, seed=case["seed"])
     model, scene, cfg = await run_scene(env, case)
@@ -253,11 +263,12 @@ async def jam_speed_fresh(dut):
     check_all(env, model, report, BASES)
     truth = scene.sensor_velocity()
     truth_speed = math.hypot(*truth)
+    truth_q16 = (int(round(truth[0] * 65536)), int(round(truth[1] * 65536)))
+    jam = jam_velocity(scene, case["jam_speed"])
     v_c = p2.signed(scene.can(0)["speed"], 32)
     kept = model.kept()
     if len(kept) != case["frames"]:
         report.fail(f"{len(kept)} frames kept, expected {case['frames']}")
-    gated = 0
     for frame in kept:
         share, entries = mover_share(frame, truth)
         if share < MOVER_SHARE:
@@ -265,7 +276,6 @@ async def jam_speed_fresh(dut):
                         f"below the scene's {MOVER_SHARE:.0%}")
         ego = frame._expect["pass2"]["ego"]
         beyond = ego.fit.valid and abs(ego.fit.forward - v_c) > 256 * cfg.ego_gate
-        gated += beyond
         rec = record_of(env, frame.seq)
         health = rec["ego_health"]
         speed = rec["ego_speed"] / 65536
@@ -279,8 +289,24 @@ async def jam_speed_fresh(dut):
         if health & p2.H_GOOD and abs(speed - truth_speed) * 256 > cfg.ego_gate:
             report.fail(f"frame {frame.seq}: GOOD ({health:#06x}) at {speed:.3f} m/s, "
                         f"the scene moves at {truth_speed:.3f} m/s")
-    if not gated:
-        report.fail("the model's fit is never beyond the gate of the CAN speed, so the jam does not win")
+
+        # the same fit list without a reference lands on the jam
+        fit_entries, plain, _ = without_reference(frame, scene.can(0)["speed"])
+        if plain is None:
+            report.fail(f"frame {frame.seq}: the fit without a reference is not valid, "
+                        f"so the jam does not win")
+            continue
+        to_jam = abs(plain.vx - jam[0]) + abs(plain.vy - jam[1])
+        to_truth = abs(plain.vx - truth_q16[0]) + abs(plain.vy - truth_q16[1])
+        env.note(f"frame {frame.seq}: fit without a reference ({plain.vx / 65536:+.3f}, "
+                 f"{plain.vy / 65536:+.3f}) m/s, {to_jam / 65536:.3f} m/s from the jam and "
+                 f"{to_truth / 65536:.3f} m/s from the scene, "
+                 f"{band_count(fit_entries, (jam[0] / 65536, jam[1] / 65536))} of {len(fit_entries)} "
+                 f"entries on the jam")
+        if not (to_jam < to_truth and to_truth > 256 * p2.lever_gate(cfg)):
+            report.fail(f"frame {frame.seq}: the fit without a reference lies {to_jam / 65536:.3f} m/s "
+                        f"from the jam and {to_truth / 65536:.3f} m/s from the scene, so the jam "
+                        f"does not win")
     finish(env, report)
 
 

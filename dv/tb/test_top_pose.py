@@ -22,6 +22,8 @@ from dv.tb.units import FULL, needs
 
 STALE_NS = 2_000_000_000
 ALIGN_CELLS = 2.0                  # grid alignment bound, section 9.13
+POSE_CELLS = 1.0                   # pose bound against the true sensor position, section 9.13
+TARGET_RANGE = 15.0                # largest target range of the alignment bound, m
 SPEED_ERROR = 0.1                  # ego speed target, m/s
 SEARCH_CELLS = 10                  # half width of the window searched for the target's peak
 SHIFT_CELLS = 8                    # largest window move between two frames that is searched
@@ -69,6 +71,13 @@ def aligned_world(case):
         x, y = sensor_point(scene, rng.uniform(10.0, 60.0), rng.uniform(-55.0, 5.0))
         convoy += point(x, y, vx=case["convoy_speed"])
     return scene, target, point(*target, rcs=case["target_rcs"]), field, convoy
+
+
+def sensor_position(world, time):
+    """World position of the sensor after `time` seconds, in metres."""
+    x0, y0, heading = world.vehicle_pose(time)
+    c, s = math.cos(heading), math.sin(heading)
+    return x0 + c * world.mount.x - s * world.mount.y, y0 + s * world.mount.x + c * world.mount.y
 
 
 def frame_ms(case):
@@ -254,6 +263,21 @@ async def grid_aligned(dut):
         if error > ALIGN_CELLS:
             report.fail(f"frame {frame.seq}: target placed {error:.2f} cells from its true cell, "
                         f"bound {ALIGN_CELLS}")
+
+        # pose and target range against the scene
+        sensor = sensor_position(world, frame_ms(case)[n] / 1000)
+        pose = frame._expect["pass2"]["pose"]
+        pose_error = math.hypot(pose[0] / 65536 - 5 * sensor[0], pose[1] / 65536 - 5 * sensor[1])
+        target_range = math.hypot(target[0] - sensor[0], target[1] - sensor[1])
+        env.note(f"frame {frame.seq}: pose ({pose[0] / 65536:.3f}, {pose[1] / 65536:.3f}) cells, true "
+                 f"({5 * sensor[0]:.3f}, {5 * sensor[1]:.3f}), {pose_error:.3f} cells off, "
+                 f"target at {target_range:.2f} m")
+        if pose_error > POSE_CELLS:
+            report.fail(f"frame {frame.seq}: pose {pose_error:.3f} cells from the true sensor position, "
+                        f"bound {POSE_CELLS}")
+        if target_range > TARGET_RANGE:
+            report.fail(f"frame {frame.seq}: target {target_range:.2f} m from the sensor, beyond the "
+                        f"{TARGET_RANGE} m of the alignment bound")
     held = held_pose_errors(model, expected)
     env.note(f"peak offsets with the pose held while not good: {', '.join(f'{e:.1f}' for e in held)}")
     if max(held, default=0.0) <= ALIGN_CELLS:
