@@ -11,9 +11,10 @@ if {[[ord::get_db] getChip] == "NULL"} {
   read_spef $::env(RESULTS_DIR)/6_final.spef
 }
 
-set timing_file $::env(REPORTS_DIR)/6_timing.rpt
-set paths_file  $::env(REPORTS_DIR)/6_timing_paths.rpt
-set path_limit  100000
+# The flow sources this file inside a procedure, so the settings are global
+set ::timing_file $::env(REPORTS_DIR)/6_timing.rpt
+set ::paths_file  $::env(REPORTS_DIR)/6_timing_paths.rpt
+set ::path_limit  100000
 
 # =============================================================================
 # Slack of one path class
@@ -63,8 +64,8 @@ proc report_class {out check class args} {
 # input and output paths depend on the budget too, so each class is reported
 # apart. Each is then set false to leave the next, ending with the register
 # paths (flops and macros at both ends).
-set out [open $timing_file w]
-close [open $paths_file w]
+set out [open $::timing_file w]
+close [open $::paths_file w]
 
 foreach check {setup hold} {
   report_class $out $check all
