@@ -231,6 +231,30 @@ module tdbs_dbf_cmw
 
   a_outstanding_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) outstanding_r <= 6'(2 * MAX_OUTSTANDING));
+
+  // Beats of a flushed frame
+  logic stale_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stale_r <= 1'b0;
+    end else begin
+      stale_r <= (stale_r || i_flush) && !clear_buffer;
+    end
+  end
+
+  a_flush_held_to_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_flush && !o_idle |=> i_flush);
+
+  a_stale_gone_after_flush :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_flush |-> !stale_r);
+
+  a_stale_strobes_off :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_w_valid && stale_r && !w_wait_r |-> o_w.strb == '0);
+
+  a_start_empty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> o_idle);
 `endif
 
 endmodule

@@ -109,6 +109,26 @@ module tdbs_dbf_merge
   assign read_word = store_rdata[read_slot_r];
 
   // ===========================================================================
+  // Held flush
+  // ===========================================================================
+  // The cell-map writer keeps a flush until it is idle, so beats owed at a
+  // short flush still go out with strobes off and the buffer is emptied
+  // before the next frame's first cell. No decision is taken meanwhile.
+  logic cmw_idle;
+  logic cm_flush_held_r;
+  logic cm_flush;
+
+  assign cm_flush = i_flush || cm_flush_held_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cm_flush_held_r <= 1'b0;
+    end else begin
+      cm_flush_held_r <= cm_flush && !cmw_idle;
+    end
+  end
+
+  // ===========================================================================
   // Decision acceptance
   // ===========================================================================
   state_e                    state_r;
@@ -121,7 +141,6 @@ module tdbs_dbf_merge
   logic                      block_end;
   logic      [    DOP_W-1:0] last_dop;
   logic                      cmw_room_nxt;
-  logic                      cmw_idle;
   logic                      cmw_err;
   logic                      det_room_nxt;
   logic      [DET_CNT_W-1:0] det_count;
@@ -155,7 +174,7 @@ module tdbs_dbf_merge
       dec_ready_r <= 1'b0;
     end else begin
       state_r <= state_nxt;
-      dec_ready_r <= !i_flush && state_nxt != ST_CLOSE && i_block_avail_nxt && cmw_room_nxt &&
+      dec_ready_r <= !cm_flush && state_nxt != ST_CLOSE && i_block_avail_nxt && cmw_room_nxt &&
           det_room_nxt;
     end
   end
@@ -199,7 +218,7 @@ module tdbs_dbf_merge
   tdbs_dbf_cmw u_cmw (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_flush     (i_flush),
+      .i_flush     (cm_flush),
       .i_start     (accept && state_r == ST_IDLE),
       .i_base      (i_ctx[i_dec.tag].cfg.cmap_base),
       .i_cell_valid(m1_valid_r),
@@ -386,6 +405,12 @@ module tdbs_dbf_merge
 
   a_ready_low_after_flush :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_flush |=> !o_dec_ready);
+
+  a_hold_takes_nothing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cm_flush_held_r |-> !o_dec_ready);
+
+  a_idle_ends_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cmw_idle |=> !cm_flush_held_r);
 
   a_ready_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

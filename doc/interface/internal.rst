@@ -130,7 +130,10 @@ ctl flush (level)             Drop the stage's frame: consume and discard inputs
                               dma latches a pass-2 flush of any length and holds it for its
                               image, grid and list writers until each is idle, so a burst
                               open at the flush closes with its full length and the next
-                              frame's bursts start whole. The
+                              frame's bursts start whole. dbf also accepts a pass-1 flush or
+                              soft reset of any length. It holds it for its cell-map writer
+                              until the owed W beats are sent and every B has returned, so
+                              the next frame's cell map starts in an empty buffer. The
                               cube → dfft, dfft → cfar and dbf, cfar → dbf and dbsm → grid
                               streams are flushed at both ends together, and their producers
                               drop queued beats from cycle 1 (section 11.4).
@@ -206,15 +209,35 @@ dbsm ``o_p2_done_valid``               From a register, a cycle after the frame 
 dbf ``o_dop_ready``                    From a register. Keeps its earlier value in cycle 0, then
                                        low from cycle 1 to cycle n. A sample taken in cycle 0 is
                                        discarded.
+dbf cell-map writer                    Latches a pass-1 flush or soft reset in cycle 0. Let cycle
+                                       i be the first cycle from cycle 0 on in which the writer
+                                       is idle (no cell or beat buffered, no AW waiting, no W
+                                       beat owed, no B outstanding). The writer acts on the
+                                       flush from cycle 0 to cycle i, or to cycle n − 1 if that
+                                       is later, and this is the held flush. Cycle h is the
+                                       first cycle after it, so h is n unless the writer still
+                                       owes beats or responses at the end of the flush.
 dbf ``o_dec_ready``                    From a register. As without a flush in cycle 0, then low
-                                       from cycle 1 to cycle n, rising in cycle n + 1 at the
-                                       earliest. cfar drops its held decisions from cycle 1, so
-                                       no decision waits on this ready across a flush. A decision
-                                       taken in cycle 0 is discarded, and every decision taken
-                                       from cycle n + 1 on is processed.
+                                       from cycle 1 until the held flush ends (to cycle h),
+                                       rising in cycle h + 1 at the earliest. cfar drops its
+                                       held decisions from cycle 1, so no decision waits on this
+                                       ready across a flush. A decision taken in cycle 0 is
+                                       discarded, and every decision taken from cycle h + 1 on
+                                       is processed.
+dbf ``o_cm_aw_valid``                  An AW raised before cycle 0 is held until taken. No AW
+                                       rises from cycle 1 to cycle h.
 dbf ``o_cm_w`` (strobes)               A beat first offered in cycle 0 keeps its strobes. Beats
-                                       first offered from cycle 1 until the cycle after the
-                                       flush falls have them off.
+                                       first offered from cycle 1 to cycle h have them off. The
+                                       writer offers no beat of the flushed frame from cycle h
+                                       on, and the next frame's first beat enters an empty
+                                       buffer.
+dbf ``o_idle``                         High only in a cycle in which the cell-map writer is
+                                       idle, so the held flush is low from the next cycle. ctl
+                                       ends the pass-1 flush or soft reset only after a cycle
+                                       with ``o_idle`` high (section 11.3), so in the block the
+                                       held flush adds no cycle. The exception is a soft reset
+                                       that ends with responses missing (section 3.2), after
+                                       which the writer keeps the flush until they return.
 dma image, grid and list writers       Latch a pass-2 flush or soft reset in cycle 0. Let cycle
                                        i be the first cycle from cycle 0 on in which the three
                                        writers are idle (no open burst, no burst waiting for
