@@ -224,7 +224,7 @@ dbf ``o_dec_ready``                    From a register. As without a flush in cy
                                        ready across a flush. A decision taken in cycle 0 is
                                        discarded, and every decision taken from cycle h + 1 on
                                        is processed.
-dbf ``o_cm_aw_valid``                  An AW raised before cycle 0 is held until taken. No AW
+dbf ``o_cm_aw_valid``                  An AW high in cycle 0 is held until taken. No new AW
                                        rises from cycle 1 to cycle h.
 dbf ``o_cm_w`` (strobes)               A beat first offered in cycle 0 keeps its strobes. Beats
                                        first offered from cycle 1 to cycle h have them off. The
