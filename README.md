@@ -55,17 +55,22 @@ and reports each frame as a record in a descriptor ring with an interrupt.
   interpolated peak, and the cell map.
 - Ego estimator: CAN speed and yaw rate at the mount point, 64-hypothesis
   RANSAC held to a reference velocity (the CAN velocity when fresh, the last
-  good result when stale), two least-squares refits, fusion, a CAN speed
+  good result when stale, the CAN speed for straight-line motion when only
+  the yaw rate is stale), two least-squares refits, fusion, a CAN speed
   gate whatever the yaw freshness, staleness, jump and disagreement gates,
-  CORDIC speed and heading, a radar yaw rate while CAN yaw is stale, health
-  word.
+  CORDIC speed and heading, a radar yaw rate while CAN yaw is stale, an
+  unwrap prediction from a fresh CAN speed alone, health word, and a pose
+  velocity with its source on every frame.
 - Pass 2: shared Doppler unwrap, 1/v_s, double-rotation CORDIC arcsine, ±
   resolution, mover classification at any speed, fractional splat into the
   600-bin polar row, target list.
 - World-aligned scrolling 256 × 256 grid in one-port RAM with pose
-  integration, decay and restart after a dropped frame.
+  integration on every frame (the ego result, the CAN velocity or the last
+  good result, with the source in the quality word), decay, and restart
+  after a dropped frame or when no velocity is known.
 - AXI4 master with 16 reads and 16 writes outstanding and a response
-  timer per burst, descriptor ring with ownership, no frame before a ring is
+  timer per burst, flushes of any length held in dma and dbf until their
+  writers are idle, descriptor ring with ownership, no frame before a ring is
   set up, record queue, drops with reasons, watchdogs per stage, quality
   word, interrupt, staged configuration with COMMIT, double-banked tables,
   soft reset.
@@ -138,15 +143,15 @@ and the open issues.
 | Whole-block slow-corner timing before placement | 3.0 ns | +944 ps on an older RTL; not measured on the current RTL | `make synth sta` |
 | Line and branch coverage per unit | 90 % | at least 98.6 % and 98.5 % after exclusions, on the RTL before this release's changes | `make coverage` |
 | Functional coverage bins | every bin | 77 of 77, on the same run | `make coverage` |
-| Layout of the units below 60,000 cells | no violation | none finished; tdbs_ingest and tdbs_cfar reached detailed routing | `make pnr pnr-report` |
+| Layout of the units below 60,000 cells | no violation | tdbs_ingest and tdbs_cfar: all nets routed, 0 DRC, worst setup +255 and +210 ps (WC), worst hold +24 and +9 ps (BC); tdbs_dma, tdbs_ctl, tdbs_cube and tdbs_grid not run | `make pnr pnr-report` |
 
 ## Status
 
 This is not a release. Every unit runs at the top level under the top-level
 testbench, and every feature listed above is exercised by a top-level test.
-No layout has finished, the whole block has not been synthesized on its
-current RTL, and coverage has not been measured again after this release's
-RTL changes. These and every other weakness are listed in
+Two unit layouts (tdbs_ingest and tdbs_cfar) have finished clean, and the
+other ten units have not been laid out. The whole block has not been
+synthesized on its current RTL. These and every other weakness are listed in
 doc/known_issues.rst.
 
 ## Physical design
@@ -156,7 +161,7 @@ stock OpenROAD flow with `syn/config.mk` and the one constraint file
 `syn/constraint.sdc`. The constraint file applies the whole-block budget to
 `tdbs_top` and the unit budget to any unit. The units below 60,000 cells
 (tdbs_ingest, tdbs_cfar, tdbs_dma, tdbs_ctl, tdbs_cube, tdbs_grid) are laid
-out whole at full size. tdbs_ego, tdbs_itfm, tdbs_dbsm, tdbs_rfft, tdbs_dfft
+out whole at full size, and two of them have been. tdbs_ego, tdbs_itfm, tdbs_dbsm, tdbs_rfft, tdbs_dfft
 and tdbs_dbf are too large for a 24 GB machine whole and are to be laid out
 at reduced sizes or by sub-unit, which has not been done. The whole block is
 synthesized and timed by `make synth sta` but not laid out.
