@@ -293,32 +293,34 @@ stage's ±64-cycle boundary is tested at ±(64 + 16) cycles on a small frame
 ``syn/config.mk`` and ``syn/constraint.sdc``. A unit gets 1,800 ps of each
 3,000 ps cycle outside it on every port, and a minimum input delay of 165 ps
 that counts the driving unit's clock insertion (about 170 ps at BC) and its
-clock-to-output, less 40 ps of skew between the trees of two units. No
-layout has finished, so ``make pnr-report``, which reads only the reports of
-a finished layout with both routed databases, has run on stand-in reports
-only. The table gives the state of each layout when the work stopped, with
-the figures the flow printed after global routing.
+clock-to-output, less 40 ps of skew between the trees of two units.
+``make pnr-report`` reads the routed timing of ``syn/final_timing.tcl``,
+the flow's final reports and both routed databases. The table gives the
+figures it printed for the two layouts that finished, both at full size on
+the current RTL of their units.
 
-=============  =====================================  ==========================================
-Unit           State                                  After global routing
-=============  =====================================  ==========================================
-tdbs_cfar      stopped in the first detailed-routing  worst setup +125 ps over both corners,
-               pass (3,843 violations at 80 %), on    TNS 0; 797 hold buffers at 179 endpoints
-               the RTL before this release            at clock-tree synthesis, 57 more later
-tdbs_ingest    stopped in detailed routing, on the    worst setup +248 ps, TNS 0, no hold
-               registered-port RTL                    violation; 681 hold buffers at 232
-                                                      endpoints (about 1,350 with the old
-                                                      30 ps minimum input delay)
-tdbs_dma       not started                            none
-tdbs_ctl       not started                            none
-tdbs_cube      not started                            none
-tdbs_grid      not started                            none
-=============  =====================================  ==========================================
+=====================  ===============  ===============
+Figure                 tdbs_ingest      tdbs_cfar
+=====================  ===============  ===============
+Worst setup, WC (ps)   +255.2           +209.8
+Worst setup, BC (ps)   +794.7           +679.3
+TNS, WC and BC         0                0
+Worst hold, BC (ps)    +24.1            +9.1
+Worst hold, WC (ps)    +46.7            +58.1
+Area (µm²)             3,209            8,996
+Utilization            42 %             41 %
+Macros                 0                3
+Router DRC             0                0
+Flow time              52 minutes       97 minutes
+=====================  ===============  ===============
 
-The cfar testbench passes its two short cases on the cfar synthesized
-netlist in Icarus from X (``make gls DESIGN_NAME=tdbs_cfar`` with
-``GLS_TESTCASE``); its two long cases (about 300,000 cycles) were not run,
-because Icarus simulates the netlist at about 6 cycles a second.
+The worst setup path of each runs from an input port (tdbs_ingest) or to an
+output port (tdbs_cfar) under the unit budget. Register-to-register setup
+slack is +604 ps (tdbs_ingest) and +1,318 ps (tdbs_cfar) at WC. tdbs_dma,
+tdbs_ctl, tdbs_cube and tdbs_grid were not laid out.
+
+The gate-level runs of ``make gls`` start each routed netlist from X in
+Icarus and run the unit's own cocotb test against its RTL run. GLS_RESULTS
 
 3. Open items
 =============
@@ -342,14 +344,16 @@ built and weaknesses found by tests, probes or reasoning.
        (section 2.1); tdbs_dbf, tdbs_dbsm, tdbs_ego, tdbs_dma, tdbs_ctl
        and tdbs_cfar were not synthesized again.
    * - Layouts not finished
-     - No unit layout finished (section 2.4). tdbs_ingest (second attempt)
-       and tdbs_cfar were stopped in detailed routing when the work ended;
+     - tdbs_ingest and tdbs_cfar are laid out clean (section 2.4).
        tdbs_dma, tdbs_ctl, tdbs_cube and tdbs_grid were not started,
-       because only one layout could run beside the whole-block synthesis
-       and the test runs in 24 GB. The minimum input delay counts only the
-       BC clock insertion, while the cfar clock tree is 350 to 440 ps at
-       WC, so the flow still pads short input paths at WC. The cfar gate-
-       level run covers 2 of its 4 cases because of Icarus speed.
+       because the final CI run needed the machine and every one of them
+       needs more memory than one layout can share with another. The first
+       ingest layout of this release was stopped by the kernel's
+       out-of-memory killer in detailed routing, when a simulation build
+       beside it reached 18 GB, and was resumed from global routing. The
+       minimum input delay counts only the BC clock insertion, while the
+       WC insertion is larger, so the flow still pads some short input
+       paths at WC.
    * - Six units too large to lay out whole
      - tdbs_ego (about 72,000 cells), tdbs_itfm (about 67,000 after its
        reduction), tdbs_dbsm (126,000), tdbs_rfft (103,000), tdbs_dfft
