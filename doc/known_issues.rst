@@ -320,7 +320,18 @@ slack is +604 ps (tdbs_ingest) and +1,318 ps (tdbs_cfar) at WC. tdbs_dma,
 tdbs_ctl, tdbs_cube and tdbs_grid were not laid out.
 
 The gate-level runs of ``make gls`` start each routed netlist from X in
-Icarus and run the unit's own cocotb test against its RTL run. GLS_RESULTS
+Icarus and run the unit's own cocotb test against its RTL run. tdbs_ingest
+passes 12 of its 13 cases on its routed netlist. test_dc_removal fails there
+with X on ``o_beat_data``: the DC accumulators have no reset, because the RTL
+clears them at every frame start before they are used, and Icarus's cell
+models give X for an AO21 cell (``u_expand/_18444_``) that computes
+(¬a ∧ e) ∨ (a ∧ n) with e and n both 1, so the unknown start value survives
+the clear. The same case passes on a copy of the netlist whose accumulator
+flops start at random or all-one values, and fails there when the frame-start
+clear is removed. tdbs_cfar passes its two short cases (test_detection_cap
+and test_flush, with ``GLS_TESTCASE``); its two long cases (about 300,000
+cycles) were not run, because Icarus simulates the netlist at about 6 cycles
+a second.
 
 3. Open items
 =============
@@ -354,6 +365,18 @@ built and weaknesses found by tests, probes or reasoning.
        minimum input delay counts only the BC clock insertion, while the
        WC insertion is larger, so the flow still pads some short input
        paths at WC.
+   * - Gate-level run of tdbs_ingest
+     - test_dc_removal fails on the routed netlist from X pessimism of the
+       cell models at the DC accumulators, which have no reset (section
+       2.4). The other 12 cases pass. The failing case stays in
+       ``make gls``.
+   * - dbf detection queue across a short flush
+     - dbf holds a flush of any length for its cell-map writer, but its
+       detection queue is cleared only while the flush is high, so after a
+       flush shorter than the queue's drain up to four detections of the
+       flushed frame could still go to ego. In the block ctl holds the
+       flush until dbf is idle, which includes an empty queue, and ego is
+       flushed with it, so the block is not affected.
    * - Six units too large to lay out whole
      - tdbs_ego (about 72,000 cells), tdbs_itfm (about 67,000 after its
        reduction), tdbs_dbsm (126,000), tdbs_rfft (103,000), tdbs_dfft
