@@ -603,9 +603,13 @@ built and weaknesses found by tests, probes or reasoning.
      - Every row now names the line that holds its text. The ctl and cfar
        rows M01, M03 and M05 moved with the file splits of this release.
    * - File length
-     - tdbs_ingest (719 lines), tdbs_ctl_seq (741), tdbs_cfar (697),
-       tdbs_ctl_regs (656) and tdbs_top (758) are above the guide of about
-       600 lines. Most of tdbs_ingest is one next-state block of about 320
+     - tdbs_ego (778 lines), tdbs_ctl_seq (763), tdbs_ingest (719),
+       tdbs_cfar (697), tdbs_ctl_regs (656) and tdbs_top (758) are above
+       the guide of about 600 lines, counting declarations and
+       assertions. tdbs_ego grew with the pose velocity and the CAN
+       reference while CAN yaw is stale; its logic is one stage machine
+       whose states share the result registers, and a split would pass
+       those registers between two files. Most of tdbs_ingest is one next-state block of about 320
        lines for the frame and chirp state, whose assignments are shared
        across the start, chirp and end decisions. The ctl and cfar splits
        of this release (stage machine, staged set, ordered-statistic
