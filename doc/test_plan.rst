@@ -122,15 +122,15 @@ full-size case (``late_first_512x256x3``, 512 × 256 × 12 with a point scene,
 run by ``make test-long``) beside the reset limits. The point scene leaves few
 detections, so the ego time is also given for
 ``field_low_alpha_256x128x1`` (653 detections, also in ``make test-long``).
-The ego stage takes about 32 cycles a detection there, so 1,024 detections
-need about 33,000 cycles.
+The ego stage takes about 32 cycles a detection there. The ego unit
+testbench measures 35,636 cycles at 1,024 detections.
 
 ==========  ===========  ==================  ========
 Register    Reset        Measured            Margin
 ==========  ===========  ==================  ========
 WDOG_ACQ    65,536       5,871               11×
 WDOG_PASS1  4,194,304    802,310             5.2×
-WDOG_EGO    131,072      995 (20,712 at 653  4× at 1,024
+WDOG_EGO    262,144      995 (20,712 at 653  7.4× at 1,024
                          detections)         detections
 WDOG_PASS2  2,097,152    282,362             7.4×
 ==========  ===========  ==================  ========
@@ -209,6 +209,24 @@ beats on all three streams in the cycle after the flush, or 1 or 2 cycles
 later. Every beat offered outside the flush is held until taken, so the next
 frame's image, grid and list must land whole in its own buffers and its
 ``out_done`` must carry its list count.
+
+5.1 Ready and held flushes
+--------------------------
+
+``dv/units/p1/test_p1_flush_ready.py`` offers a column to dfft and a
+decision to dbf in every cycle around a pass-1 flush or soft reset. The flush
+starts at each cycle of windows where the beats are refused, start to be
+taken, are taken back to back and while a cell-map burst is sent, and lasts
+1, 2, 6 cycles or until the unit is idle. Each ready is checked in every
+cycle against the port table (interface specification, section 11.4), and
+the next frame's Doppler samples, decisions, cell words, detections and
+p1_done must match the model bit for bit. ``dv/units/dma/test_dma_flush_hold.py``
+gives the dma pass-2 flushes of 1, 2, 250 and 300 cycles while the writers'
+header queues are full, in the middle of a W burst and while a burst is being
+collected. On the AXI side every burst must carry exactly AWLEN + 1 beats
+with WLAST on the last, an open burst of the flushed frame must close with
+AWLEN 15 and its strobes off, and the next frame's bursts must be whole with
+the data that was driven.
 
 6. Functional cover points
 ==========================
