@@ -58,9 +58,12 @@ def _coverage_file(kwargs):
 
 
 if COVERAGE:
+    BUILD_ARGS += ["--coverage-line", "--coverage-user", str(COVERAGE_CONFIG)]
+
     # gcc at Verilator's default -Os spent over 30 minutes on the 15,000-line
-    # input function of the pass-1 coverage model, which -O1 compiles in seconds
-    BUILD_ARGS += ["--coverage-line", "--coverage-user", str(COVERAGE_CONFIG), "-CFLAGS", "-O1"]
+    # input function of the pass-1 coverage model, which -O1 compiles in
+    # seconds. Only the fast files change, because the slow ones stay at -O0.
+    os.environ["MAKEFLAGS"] = f"{os.environ.get('MAKEFLAGS', '')} OPT_FAST=-O1".strip()
     SIM_BUILD = COVERAGE_DIR / "sim"
     _plain_test = cocotb_runner.Verilator.test
 
