@@ -217,6 +217,7 @@ tdbs_cube           46,725       48,010      29,576         +510        +1,841
 tdbs_dfft          169,813      124,732      76,253          +80        +1,325
 tdbs_grid           52,954       53,313      50,441         +241        +1,426
 tdbs_dbsm          124,986      110,323      20,328         +255        +1,179
+tdbs_dbf           331,899      326,683      46,235         +509        +1,193
 =============  ===========  ===========  ==========  ============  ===========
 
 The range FFT lost a general twiddle multiplier in every other stage when the
@@ -229,7 +230,9 @@ cells before it) and ends with the Doppler window in one register file (4
 fakeregfile_128x64) and the registered column ready; its worst path runs from
 ``i_flush`` to the write enables of the last delay line. The tdbs_dbsm row is
 the RTL before and after its point FIFO moved into a register file (one
-fakeregfile_128x64), both measured in this release. tdbs_dbf, tdbs_ego,
+fakeregfile_128x64), both measured in this release. The tdbs_dbf row is the
+RTL before the shared √3/2 products of the beam stage and after them, with the
+registered merge outputs and the held flush of this release. tdbs_ego,
 tdbs_grid, tdbs_dma, tdbs_ctl and tdbs_cfar changed after their last synthesis
 and were not synthesized again, except tdbs_ctl, which gave 45,166 cells
 without timing before its pose-source change; a coarse Yosys count of the dbf
@@ -379,8 +382,8 @@ built and weaknesses found by tests, probes or reasoning.
        flushed with it, so the block is not affected.
    * - Six units too large to lay out whole
      - tdbs_ego (about 72,000 cells), tdbs_itfm (about 67,000 after its
-       reduction), tdbs_dbsm (126,000), tdbs_rfft (103,000), tdbs_dfft
-       (170,000) and tdbs_dbf (332,000) are at or beyond what a 24 GB
+       reduction), tdbs_dbsm (110,000), tdbs_rfft (103,000), tdbs_dfft
+       (125,000) and tdbs_dbf (327,000) are at or beyond what a 24 GB
        machine lays out (about 60,000 cells take 18 GB). No reduced-size
        or sub-unit layout of them has been run.
    * - Whole-block gate-level runs
