@@ -167,12 +167,21 @@ def code_coverage():
     return fold_lines(lines), arms
 
 
+PROCEDURAL = re.compile(r"^\s*(always|always_ff|always_comb|always_latch|initial|final|function|task)\b",
+                        re.MULTILINE)
+
+
 def design_files():
-    """RTL files of the simulation list that hold logic (macro models and packages left out)."""
+    """RTL files of the simulation list that hold logic (macro models and packages left out).
+
+    A file of instances and continuous assignments alone has no line or branch
+    point in any build, so it is left out too.
+    """
     listed = (ROOT / "rtl" / "tdbs.f").read_text().splitlines()
     names = [line.split("//")[0].strip() for line in listed]
     return [name for name in names if name.startswith("rtl/") and not name.endswith("_pkg.sv")
-            and not name.startswith(("rtl/macros/", "rtl/pkg/")) and unit_of(ROOT / name) not in OPTIONAL]
+            and not name.startswith(("rtl/macros/", "rtl/pkg/")) and unit_of(ROOT / name) not in OPTIONAL
+            and PROCEDURAL.search((ROOT / name).read_text())]
 
 
 def fold_lines(points):
