@@ -143,18 +143,15 @@ The table gives each figure with the make target that measured it.
        data order bounded at depth 18, its unbounded form undecided
        (section 3)
      - ``make formal``, ``make test-long``
-   * - Line and branch coverage, per unit
+   * - Line and branch coverage, per unit, on its unit testbenches
      - 90 %
-     - every unit at least 98.6 % of lines and 98.5 % of branches after
-       exclusions, on the RTL before this release's changes to eleven
-       units (section 2.2)
-     - ``make coverage``
+     - every unit at least 97.6 % of lines and 97.7 % of branches after
+       exclusions (section 2.2)
+     - ``make coverage-ci``
    * - Functional coverage bins
      - every bin hit or a listed reason
-     - 77 of 77 bins hit on the same run. Of the bins added since then,
-       the ten lost-response bins were hit by a ``TDBS_FCOV=1`` run of the
-       lost-response cases; the YAW_RADAR bin has not been measured
-     - ``make coverage``, ``make fcov``
+     - 92 of 92 bins hit by the top-level cases of ``make test``
+     - ``make coverage-ci``
    * - Whole-block timing at the slow corner before placement, 333 MHz
      - 3.0 ns
      - worst slack +944 ps, no failing endpoint, on the RTL before the
@@ -242,36 +239,36 @@ beam stage alone fell from 6,693 to 6,600 cells.
 -----------------
 
 The table gives line and branch coverage per unit, raw and after the
-exclusions of ``dv/coverage/exclusions.txt`` (each with its reason). It was
-measured by one full ``make coverage`` over every unit testbench and every
-top-level case of ``make test`` (3 workers, 2 hours 30 minutes on a shared
-machine), on the RTL as it stood before the changes of this release to
-tdbs_itfm, tdbs_ego, tdbs_rfft, tdbs_dfft, tdbs_ingest, tdbs_cube, tdbs_grid,
-tdbs_dbsm, tdbs_dbf, tdbs_dma and tdbs_ctl. Those units have not been
-measured again. The cases that ``make test`` leaves to ``make test-long`` or
-``make latency`` were left out: the full-size acquisition case, the two AXI
-error cases, the whole-block azimuth frame and the latency case.
-Every test passed on the coverage builds, and 77 of 77 functional bins were
-hit. The report fails on any unit below 90 % of its lines or branches after
-exclusions, and on a missing file, a unit without data or a stale
-exclusion.
+exclusions of ``dv/coverage/exclusions.txt`` (each with its reason), on the
+current RTL. It was measured by ``make coverage-ci`` in a clean-clone run of
+``bash .ci/run``: every unit and model test on line and branch coverage
+builds, and the top-level cases of ``make test`` on the plain build with
+their functional bins. Each unit is therefore judged on its own testbenches
+alone, and the top-level cases add no code coverage. Every test passed,
+and 92 of 92 functional bins were hit. The report fails on any unit below
+90 % of its lines or branches after exclusions, on a missing data file, a
+unit without data or a stale exclusion. Files that hold only instances and
+continuous assignments (the RAM tiles, tdbs_cube and tdbs_dbsm_asin) have no
+line or branch point in any build and are not judged. The whole
+``make coverage``, with the top-level cases on coverage builds too, was last
+run on the RTL before this release's changes to eleven units.
 
 ========  ===========  ===========  ==============  ==============  ==========
 Unit      Lines (%)    Lines net    Branches (%)    Branches net    Excluded
 ========  ===========  ===========  ==============  ==============  ==========
-ingest    100.0        100.0        98.9            100.0           2
-itfm      99.5         100.0        98.1            100.0           2
-rfft      100.0        100.0        98.5            98.5            0
-cube      100.0        100.0        100.0           100.0           0
+ingest    99.8         100.0        98.0            100.0           2
+itfm      99.6         100.0        98.7            100.0           1
+rfft      100.0        100.0        98.6            98.6            0
+cube      97.6         97.6         97.7            97.7            0
 dfft      99.7         99.7         99.5            99.5            0
-cfar      100.0        100.0        99.0            100.0           1
-dbf       99.6         99.7         99.5            99.7            1
-ego       98.6         98.6         98.8            98.8            0
-dbsm      99.9         99.9         99.9            99.9            0
-grid      98.8         98.8         99.3            99.3            0
-dma       100.0        100.0        99.5            100.0           1
-ctl       100.0        100.0        98.5            100.0           2
-common    97.2         100.0        98.2            100.0           5
+cfar      100.0        100.0        99.1            100.0           1
+dbf       99.7         99.8         99.6            99.7            1
+ego       98.5         98.5         98.0            98.0            0
+dbsm      100.0        100.0        99.9            99.9            0
+grid      100.0        100.0        100.0           100.0           0
+dma       99.7         99.7         97.3            97.7            1
+ctl       99.4         99.4         96.7            98.0            2
+common    97.3         100.0        98.2            100.0           6
 ========  ===========  ===========  ==============  ==============  ==========
 
 Verilator 5.052 never counts an arm of a function that ends in a
