@@ -406,27 +406,24 @@ built and weaknesses found by tests, probes or reasoning.
        so ctl can see a start one cycle after ``acq_enable`` falls. ctl
        accepts the enable of the cycle before the pulse.
    * - Code coverage
-     - The figures of section 2.2 predate this release's RTL changes to
-       eleven units; after them the exclusions may be stale and the units
-       have not been measured again. The exclusions were moved by their
-       text with the ctl and cfar splits and the itfm magnitude function,
-       and only the ingest and itfm ones were checked against coverage
-       data. CI runs ``make coverage-ci`` in place of ``make test``, so
-       every test runs once. It runs the unit and model tests on line and
-       branch coverage builds without toggle coverage, and the top-level
-       cases on the plain build with their functional bins. The whole
-       ``make coverage``, with every top-level case on a coverage build, is
-       not in CI. Branches still uncovered in the full run: the rfft saturation count holding past 65,535, the
-       negative output saturation of dfft and the ego speed saturation.
+     - CI judges each unit on its own testbenches (section 2.2); the
+       top-level cases run on the plain build and add functional bins only.
+       The whole ``make coverage`` was not run on the current RTL. Branches
+       still uncovered include the rfft saturation count holding past
+       65,535, the negative output saturation of dfft and the ego speed
+       saturation, and the uncovered lines of every unit are listed by the
+       report, not yet sorted into tests or exclusions for this RTL.
        Functions that run only while the model is built (in tdbs_dfft and
-       tdbs_ego) are not yet excluded. Toggle coverage has no goal.
+       tdbs_ego) are not excluded. Toggle coverage has no goal and is not
+       built. Coverage builds compile Verilator's fast files at -O1,
+       because gcc at -Os took over 30 minutes on the input function of the
+       pass-1 coverage model.
    * - Functional bin definitions
      - Reorder buffer full means 16 cube reads in flight, which every
        frame reaches at 200-cycle latency. Alias +1 and the unwrap
        override are hit by the two- and three-TX road frames, not by a
        directed case. The stage of an AXI_ERROR drop is inferred from the
-       error's time. The YAW_HELD health bin may no longer be hit, because
-       stale-yaw frames with a valid fit now report YAW_RADAR.
+       error's time.
    * - AXI error case outside CI
      - The top-level SLVERR and DECERR case on every frame-data client
        takes about 40 minutes and runs under ``make test-long``. Shorter
