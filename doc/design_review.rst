@@ -362,7 +362,8 @@ PR-11).
        case, with a gate widened by the lever arm of a yaw rate up to
        YAW_MAX (section 9.5.1).
      - Ego unit testbench (queue with a stale yaw rate and no kept
-       result); ``test_ego_jam_speed_fresh`` at the top level.
+       result); ``test_ego_queue_yaw_stale`` and
+       ``test_ego_jam_speed_fresh`` at the top level.
    * - PR-3
      - The WDOG_EGO reset value of 131,072 was 3.5 times the ego schedule
        at 1,024 detections, below the four times that section 5.8 asks.
