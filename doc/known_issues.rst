@@ -154,8 +154,8 @@ The table gives each figure with the make target that measured it.
      - ``make coverage-ci``
    * - Whole-block timing at the slow corner before placement, 333 MHz
      - 3.0 ns
-     - worst slack +944 ps, no failing endpoint, on the RTL before the
-       changes of section 2.1; not measured on the current RTL
+     - worst slack +1,178.7 ps, no failing endpoint, 1,056,890 cells
+       (section 2.1)
      - ``make synth sta``
    * - CI run time on a clean clone
      - 90 minutes
@@ -189,17 +189,32 @@ unit are removed before it runs, because the stock flow judges its own
 intermediates by the whole file list. tdbs_ctl alone takes about 1 minute 20
 seconds on one core this way (45,166 cells).
 
-The last whole-block figure (worst slack +944 ps, TNS 0, no failing
-endpoint, 1,290,394 cells, 133,968 flops, 321,391 µm², 105 macros) comes from
-unit netlists of an RTL older than the current one. A whole ``make synth`` of
-the RTL as it stood before the changes of this release was run again and
-stopped after 2 hours 40 minutes with 6 of 12 units done, because the
-machine was shared with layouts and test runs and the beam stage of tdbs_dbf
-alone maps for about an hour. No whole-block figure of the current RTL
-exists.
+``make synth sta`` was run on the RTL of this release. The dbf, ingest and
+cfar unit netlists came from their own runs on the same RTL (the unit
+synthesis of tdbs_dbf and the two layouts), and the other nine units and the
+glue were synthesized by ``make synth``, which rebuilt only those. The table
+gives the whole-block figures at the slow corner before placement.
 
-The units changed since then were synthesized alone with the unit budget
-(``make synth sta DESIGN_NAME=<unit>``). The table gives their figures. Worst
+======================  ===========
+Figure                  Value
+======================  ===========
+Worst slack             +1,178.7 ps
+TNS                     0
+Failing endpoints       0
+Flop-to-flop slack      +1,178.7 ps
+Cells                   1,056,890
+Flops                   114,410
+Area                    292,900 µm²
+Macros                  110
+======================  ===========
+
+The worst path runs inside tdbs_dbsm, from the unwrap output to the second
+arcsine stage. The earlier whole-block figure (+944 ps, 1,290,394 cells,
+105 macros) came from unit netlists of an older RTL.
+
+The units changed in the last two releases were also synthesized alone with
+the unit budget (``make synth sta DESIGN_NAME=<unit>``). The table gives
+their figures. Worst
 slack is over every path with the unit budget, and no endpoint fails in any
 of them.
 
@@ -345,15 +360,6 @@ built and weaknesses found by tests, probes or reasoning.
 
    * - Item
      - Reason
-   * - Whole-block timing of the last RTL
-     - The whole-block figures of section 2.1 come from unit netlists of
-       an older RTL. A whole ``make synth`` was started again on the RTL
-       before this release's changes and was stopped after 2 hours 40
-       minutes with 6 of 12 units synthesized, on a machine shared with
-       two layouts and the test runs; this is the second attempt that did
-       not finish. The changed units were synthesized and timed alone
-       (section 2.1); tdbs_dbf, tdbs_dbsm, tdbs_ego, tdbs_dma, tdbs_ctl
-       and tdbs_cfar were not synthesized again.
    * - Layouts not finished
      - tdbs_ingest and tdbs_cfar are laid out clean (section 2.4).
        tdbs_dma, tdbs_ctl, tdbs_cube and tdbs_grid were not started,
@@ -385,10 +391,11 @@ built and weaknesses found by tests, probes or reasoning.
        or sub-unit layout of them has been run.
    * - Whole-block gate-level runs
      - ``make gls-top`` starts the joined whole-block netlist from X in
-       Icarus and checks every control output known after reset, then runs
-       the smallest frame on the netlist in Verilator. It fails without a
-       netlist, and ``make test`` skips its cases. It has not run, because
-       no whole-block netlist of the current RTL exists.
+       Icarus and checks every control output known after reset, which
+       passed on the netlist of section 2.1 (``test_top_reset_from_x``).
+       Its second case, the smallest frame on the netlist in Verilator,
+       was not run, because the Verilator build of about a million cells
+       did not fit beside the final CI run.
    * - Reset feed-through paths
      - No unit passes a data or handshake input to an output without a
        register. Two reset paths remain by design: dma holds
