@@ -6,8 +6,10 @@ Talavera-DBS Known Issues
 =========
 
 Every unit has RTL and its own testbench, and the units run together in the
-top-level testbench. The block is not yet a release: no layout has finished
-and the whole block has not been synthesized on its current RTL. This document
+top-level testbench. The block is not yet a release: two of the six units
+that fit the machine whole are laid out, and the six larger units have no
+layout at reduced sizes. The whole block is synthesized and timed on its
+current RTL. This document
 lists the measured results with the make target that measured them, and every
 open failure, missed or unmeasured target and weakness, one line and one
 reason each.

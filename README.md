@@ -140,9 +140,9 @@ and the open issues.
 | Noise-floor rise with one 20 dB burst a chirp | 3 dB | −0.1 dB at most | `make test` |
 | Noise-floor rise, 20 dB burst over 45 % of every chirp on all RX | 3 dB | −6.8 dB | `make test` |
 | Noise-only full-size frames flagged, 3.6 and 206 LSB RMS | under 1 % | 0 of 150 each | `make test` |
-| Whole-block slow-corner timing before placement | 3.0 ns | +944 ps on an older RTL; not measured on the current RTL | `make synth sta` |
-| Line and branch coverage per unit | 90 % | at least 98.6 % and 98.5 % after exclusions, on the RTL before this release's changes | `make coverage` |
-| Functional coverage bins | every bin | 77 of 77, on the same run | `make coverage` |
+| Whole-block slow-corner timing before placement | 3.0 ns | +1,178.7 ps, no failing endpoint, 1,056,890 cells | `make synth sta` |
+| Line and branch coverage per unit, on its unit testbenches | 90 % | at least 97.6 % of lines and 97.7 % of branches after exclusions | `make coverage-ci` |
+| Functional coverage bins | every bin | 92 of 92 | `make coverage-ci` |
 | Layout of the units below 60,000 cells | no violation | tdbs_ingest and tdbs_cfar: all nets routed, 0 DRC, worst setup +255 and +210 ps (WC), worst hold +24 and +9 ps (BC); tdbs_dma, tdbs_ctl, tdbs_cube and tdbs_grid not run | `make pnr pnr-report` |
 
 ## Status
@@ -150,9 +150,10 @@ and the open issues.
 This is not a release. Every unit runs at the top level under the top-level
 testbench, and every feature listed above is exercised by a top-level test.
 Two unit layouts (tdbs_ingest and tdbs_cfar) have finished clean, and the
-other ten units have not been laid out. The whole block has not been
-synthesized on its current RTL. These and every other weakness are listed in
-doc/known_issues.rst.
+other ten units have not been laid out. The whole block is synthesized and
+timed on its current RTL, and its netlist leaves reset from X with every
+control output known; no frame has run on it. These and every other weakness
+are listed in doc/known_issues.rst.
 
 ## Physical design
 
