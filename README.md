@@ -135,6 +135,8 @@ and the open issues.
 | Ego beside a jam of 60 % movers, CAN fresh | 0.1 m/s, 0.5° RMS | 0.030 m/s, 0.159° | `make test` |
 | Ego beside a jam 8 m/s away, CAN stale | no frame good beyond the gate | none | `make test` |
 | Grid heading in a turn with CAN yaw stale | 0.5° | 0.120° worst | `make test` |
+| Grid alignment, CAN fresh, three frames not good | 2 cells | 1.41 cells worst (pose within 0.13 cell) | `make test` |
+| Ego at 25 m/s, one TX, CAN yaw stale from reset | every frame after the first good, 0.1 m/s | every frame good, 0.017 m/s worst | `make test` |
 | Mapper azimuth, 256 loops, 20 dB, 10 m/s | 0.25° RMS | 0.062° (before the FFT stage-order change) | `make test` |
 | Arcsine against double precision | 0.01° | 0.000603° | `make test` |
 | Noise-floor rise with one 20 dB burst a chirp | 3 dB | −0.1 dB at most | `make test` |
