@@ -135,7 +135,7 @@ The table gives each figure with the make target that measured it.
      - Yosys elaboration of ``rtl/tdbs_syn.f`` (architecture, section 7)
    * - Mutants killed
      - 30, at most two waived
-     - 28 killed, 2 waived with reasons (M14, M31), 0 open
+     - 29 killed, 1 waived with its reason (M31), 0 open
      - ``make mutants``
    * - Formal proofs
      - every property proved
@@ -161,13 +161,13 @@ The table gives each figure with the make target that measured it.
      - ``make synth sta``
    * - CI run time on a clean clone
      - 90 minutes
-     - about 50 minutes on 8 cores beside two layouts, in two parts on
-       clean clones: lint, elaboration and tests 25 minutes (82 core-
-       minutes; two cases failed there, were fixed and passed when run
-       again alone), then proofs 10 minutes (19 core-minutes) and mutants
-       15 minutes (52 core-minutes); about 80 minutes estimated on 2 cores
-       (section 3). Measured with ``make test``, before CI ran ``make
-       coverage-ci`` in its place
+     - 39 minutes on 8 cores (``make lint elab coverage-ci`` 24 minutes,
+       ``make formal`` 8, ``make mutants`` 7 with three jobs), with a
+       niced whole-block timing run beside part of it. Everything before
+       the mutants used 109 core-minutes, measured from the CPU time of
+       the run's processes; the mutants used about 52 core-minutes in the
+       last run that measured them. About 160 core-minutes, or 80 to 90
+       minutes on two cores, estimated (section 3)
      - ``bash .ci/run``
 
 2.1 Synthesis and timing
@@ -459,16 +459,11 @@ built and weaknesses found by tests, probes or reasoning.
        two induction proofs run by ``make test-long``; neither decided in
        30 to 56 minutes. Simulation covers the rest.
    * - CI on two cores
-     - The CI steps used about 153 core-minutes in the last run on 8 cores
-       (lint, elaboration and tests 82, proofs 19, mutants 52), which
-       comes to about 80 minutes on two cores, close to the 90-minute
-       budget. ``make coverage-ci`` replaced ``make test`` after that run
-       and has not been timed. The unit tests are estimated at about a
-       third of the 82 core-minutes, and line and branch coverage made two
-       short unit benches 10 to 60 % slower on a loaded machine, so the
-       CI is estimated at 157 to 170 core-minutes, or 80 to 85 minutes on
-       two cores. The two-core figures are estimates from CPU time and
-       have not been measured on a two-core machine.
+     - The two-core CI time is an estimate from CPU time (about 160
+       core-minutes), not a measurement on a two-core machine. The coverage
+       step runs the unit tests and the top-level cases as two pytest
+       sessions one after the other, so each session's slowest test leaves
+       cores idle at its end.
    * - Proof time limits
      - The proof and proof-simulation limits are wall-clock. On a machine
        loaded with about 22 other jobs the Verilator builds of the ctl
