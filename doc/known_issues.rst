@@ -161,9 +161,9 @@ The table gives each figure with the make target that measured it.
      - ``make synth sta``
    * - CI run time on a clean clone
      - 90 minutes
-     - 39 minutes on 8 cores (``make lint elab coverage-ci`` 24 minutes,
-       ``make formal`` 8, ``make mutants`` 7 with three jobs), with a
-       niced whole-block timing run beside part of it. Everything before
+     - 39 minutes on 8 cores in all, of which the two pytest sessions of
+       ``make coverage-ci`` took 9.4 and 7.6 minutes and ``make formal``
+       8.3 minutes, with a niced whole-block timing run beside part of it. Everything before
        the mutants used 109 core-minutes, measured from the CPU time of
        the run's processes; the mutants used about 52 core-minutes in the
        last run that measured them. About 160 core-minutes, or 80 to 90
