@@ -64,6 +64,11 @@ export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY    ?= 0.60
 export MACRO_PLACE_HALO  = 2 2
 
+# The grid's 16 tile RAMs left 1 um channels that the PDN could not strap
+ifeq ($(DESIGN_NAME),tdbs_grid)
+export MACRO_PLACE_HALO  = 5 5
+endif
+
 # =============================================================================
 # Reports
 # =============================================================================
