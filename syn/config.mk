@@ -64,8 +64,10 @@ export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY    ?= 0.60
 export MACRO_PLACE_HALO  = 2 2
 
-# The grid's 16 tile RAMs left 1 um channels that the PDN could not strap
-ifeq ($(DESIGN_NAME),tdbs_grid)
+# Halos of 2 um left 1 um channels between the grid's 16 tile RAMs, which
+# the PDN could not strap, and cube cells in channels that detailed
+# placement could not legalize
+ifneq ($(filter $(DESIGN_NAME),tdbs_cube tdbs_grid),)
 export MACRO_PLACE_HALO  = 5 5
 endif
 
