@@ -23,7 +23,7 @@ CASE = {"name": "azimuth_points", "n_s": 128, "n_l": 256, "n_tx": 1, "seed": 93,
 
 @cocotb.test()
 async def azimuth_frame(dut):
-    """One 128 x 256 frame of 20 dB points at 10 m/s, bit for bit, with its azimuth error."""
+    """One 128 x 256 frame of 20 dB points at 10 m/s, bit for bit, within the azimuth RMS target."""
     env = TopEnv(dut, seed=CASE["seed"])
     cfg = make_config(CASE)
     cfg.calibration = [(16384, 0)] * 12
@@ -52,6 +52,8 @@ async def azimuth_frame(dut):
                       f"{err.size} points: azimuth RMS {rms:.4f} deg, worst {np.abs(err).max():.4f} deg")
         if not cap.record["ego_health"] & 1:
             report.fail("ego health not GOOD, so no point was mapped by DBS")
+        if not rms <= dbsm_points.TARGET_RMS:
+            report.fail(f"azimuth RMS error {rms:.4f} deg over {dbsm_points.TARGET_RMS} deg")
     env.check()
     if not report.ok():
         raise CheckFailure("\n".join(report.lines[:40]))
