@@ -83,12 +83,14 @@ The table gives each figure with the make target that measured it.
    * - Mapper azimuth error, 256 loops, 20 dB, 10 m/s, ±45° of broadside,
        248 points, N_tx 1 and 3
      - 0.25° RMS
-     - 0.062° RMS at the reset angle tolerance (worst 0.352°), before the
-       FFT stage-order change
+     - 0.049° RMS at ATOL 0x0300 (worst 0.227°), 0.063° RMS at the reset
+       ATOL of 0x0100 (worst 0.359°)
      - ``make test`` (dbsm unit testbench)
-   * - Mapper azimuth error through the whole block, one frame, 31 points
+   * - Mapper azimuth error through the whole block, one frame, 31 points,
+       with the block's own ego result
      - 0.25° RMS
-     - 0.096° RMS (worst 0.261°), before the FFT stage-order change
+     - 0.259° RMS (worst 0.482°), which misses the target. The ego speed
+       of the frame is 9.891 m/s against a true 10 m/s (section 3).
      - ``make test-long`` (top-level azimuth case)
    * - CORDIC arcsine error, abs(x) ≤ 0.99
      - 0.01°
@@ -559,10 +561,21 @@ built and weaknesses found by tests, probes or reasoning.
      - The mapper bench skips ingest (DC removal and mitigation off) and
        uses unity calibration. SNR is defined at the cell centre, so
        points between Doppler bins sit up to 1.4 dB lower. The read-out
-       rule assumes one point per range row. The whole-block frame asserts
-       bit exactness and good health and prints its error only. The mapper
-       figures were measured before the FFT stage order changed and were
-       not measured again.
+       rule assumes one point per range row. The whole-block frame maps
+       with the ego result that the block estimates from the same frame,
+       and it asserts bit exactness, good health and the 0.25° RMS target.
+       It misses the target because its ego speed is 1.1 % low, which
+       moves a point 45° from broadside by about 0.6°. The mapper bench
+       uses the true sensor velocity and is not affected.
+   * - Azimuth target on other scene seeds
+     - The mapper bench draws its eight frames from seeds 100 to 107.
+       With seeds 300 to 307 in their place it misses the target at
+       0.283° RMS (worst 3.22°), still bit exact with the model. In two rows of the
+       N_tx 1 frame at mount yaw 135°, a Doppler neighbour of the point
+       has a coarse angle about 3° off, so the stationary prediction at
+       that angle is more than VTOL away and the cell is taken as a mover.
+       It keeps its coarse angle and is brighter than the DBS cells of the
+       point, so the read-out takes the coarse angle.
    * - Grid merge rate
      - The grid takes one cell every other cycle so that it fits one-port
        RAMs. This adds about 1,850 cycles to the 128 × 64 × 12 latency and
