@@ -568,9 +568,9 @@ built and weaknesses found by tests, probes or reasoning.
        moves a point 45° from broadside by about 0.6°. The mapper bench
        uses the true sensor velocity and is not affected.
    * - Azimuth target on other scene seeds
-     - The mapper bench draws its eight frames from seeds 100 to 107.
-       With seeds 300 to 307 in their place it misses the target at
-       0.283° RMS (worst 3.22°), still bit exact with the model. In two rows of the
+     - The mapper bench draws its eight frames from seeds 100 to 107. With
+       seeds 300 to 307 in their place it misses the target at 0.283° RMS
+       (worst 3.22°), still bit exact with the model. In two rows of the
        N_tx 1 frame at mount yaw 135°, a Doppler neighbour of the point
        has a coarse angle about 3° off, so the stationary prediction at
        that angle is more than VTOL away and the cell is taken as a mover.
