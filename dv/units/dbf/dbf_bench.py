@@ -228,6 +228,7 @@ class Bench:
         self.cycle = 0
         self.ctx = [{name: 0 for name in CTX_WIDTHS} for _ in range(NUM_CTX)]
         self.flush = 0
+        self.soft_reset = None
 
         self.dop_queue = []
         self.dop_pos = 0
@@ -327,6 +328,8 @@ class Bench:
             dut.i_tbl_wr_valid.value = 0
             dut.i_tbl_refresh_valid.value = 0
         dut.i_flush.value = self.flush
+        if self.soft_reset is not None:
+            dut.i_soft_reset.value = self.soft_reset
 
         self.dop_fire = bool(self.dop_valid and int(dut.o_dop_ready.value))
         if self.dop_valid and not self.dop_fire:
@@ -336,7 +339,7 @@ class Bench:
 
         # dfft and cfar drop their queued samples from the second cycle of a
         # flush or soft reset, and the unit discards what it takes in the first
-        if self.flush or int(dut.i_soft_reset.value):
+        if self.flush or self.soft_reset or int(dut.i_soft_reset.value):
             self.drop_traffic()
 
         self._memory()
@@ -428,13 +431,18 @@ class Bench:
         self.detections = []
         self.done = []
 
-    def load_frame(self, frame, decisions=True, tables=True):
-        """Queue the frame's samples; its decisions follow the column ends."""
-        self.set_ctx(frame.tag, frame.ctx_fields())
-        for index, (re, im) in enumerate(frame.cfg.calibration if tables else []):
+    def load_tables(self, frame):
+        """Queue the table writes of the frame's calibration bank."""
+        for index, (re, im) in enumerate(frame.cfg.calibration):
             self.tbl_queue.append(("wr", pack(TBL_FIELDS, {
                 "sel": TBL_CAL, "bank": frame.cal_bank, "index": index,
                 "data": cplx_word(re, im)})))
+
+    def load_frame(self, frame, decisions=True, tables=True):
+        """Queue the frame's samples; its decisions follow the column ends."""
+        self.set_ctx(frame.tag, frame.ctx_fields())
+        if tables:
+            self.load_tables(frame)
         self.dop_queue += frame.samples()
         if decisions:
             def on_column(word, col, frame=frame):

@@ -9,7 +9,7 @@ import cocotb
 import numpy as np
 from cocotb.clock import Clock
 
-from dv.units.dbf.dbf_bench import Bench, Frame, float_beamformer
+from dv.units.dbf.dbf_bench import DEC_FIELDS, Bench, Frame, float_beamformer, unpack
 
 FRAME_LIMIT = 400_000
 SINE_BOUND = 24
@@ -237,6 +237,134 @@ async def test_full_rate(dut):
     samples = len(frame.samples())
     dut._log.info("full rate: %d samples, %d stall cycles", samples, bench.dop_stalls)
     assert bench.dop_stalls <= samples // 100, f"{bench.dop_stalls} stall cycles"
+
+
+# =============================================================================
+# Short flush with detections queued or in flight
+# =============================================================================
+def taken_decision(bench):
+    """Fields of the decision taken at the coming edge, or None."""
+    if not bench.dec_fire:
+        return None
+    return unpack(DEC_FIELDS, bench.dec_queue[bench.dec_pos])
+
+
+async def queue_full(bench, taken_at_flush=False):
+    """ego stops taking detections until the queue and the decisions stall."""
+    await bench.run_until(lambda: int(bench.dut.o_det_valid.value), FRAME_LIMIT,
+                          "a queued detection")
+    bench.p_det = 0.0
+    for _ in range(150):
+        await bench.tick()
+    if taken_at_flush:
+        bench.p_det = 1.0
+        await bench.tick()
+    return bool(int(bench.dut.o_det_valid.value))
+
+
+async def in_flight(bench, delay):
+    """A detected cell is taken while the holding register already has one."""
+    bench.p_det = 1.0
+    seen = []
+
+    def detected_again():
+        decision = taken_decision(bench)
+        if decision and decision["det"]:
+            seen.append(bench.cycle)
+        return len(seen) >= 3 and seen[-1] == bench.cycle
+
+    await bench.run_until(detected_again, FRAME_LIMIT, "a detected cell")
+    for _ in range(delay + 1):
+        await bench.tick()
+    return True
+
+
+async def final_queued(bench):
+    """The frame's final detection, with last, waits in the queue."""
+    await bench.run_until(lambda: (taken_decision(bench) or {}).get("last"), FRAME_LIMIT,
+                          "the final decision")
+    bench.p_det = 0.0
+    for _ in range(4):
+        await bench.tick()
+    return bool(int(bench.dut.o_det_valid.value))
+
+
+async def cut_frame(dut, seed, setup, signal="flush", length=1):
+    """Frame A is flushed or soft reset in the cycle after setup returns, and frame B
+    follows. Returns a list of errors."""
+    bench = Bench(dut, seed, b_latency=(20, 120))
+    bench.init_signals()
+    await bench.reset()
+    rng = bench.rng
+    cut = Frame(rng, tag=1, n_tx=2, n_l=32, cal_bank=0)
+    follow = Frame(rng, tag=2, n_tx=rng.choice((1, 3)), n_l=32, cal_bank=1,
+                   cmap_base=0x00_4000_0000)
+    bench.load_tables(follow)
+    bench.load_frame(cut)
+    errors = []
+    if not await setup(bench):
+        errors.append("no detection queued at the flush")
+
+    # the flush or soft reset covers cycles 0 to length - 1
+    setattr(bench, signal, 1)
+    getattr(dut, "i_" + signal).value = 1
+    det_valid = []
+    for _ in range(length - 1):
+        await bench.tick()
+        det_valid.append(int(dut.o_det_valid.value))
+    setattr(bench, signal, 0)
+
+    # what ego took up to here belongs to the flushed frame
+    bench.drop_traffic()
+    bench.p_det = 0.7
+    await bench.tick()
+    det_valid.append(int(dut.o_det_valid.value))
+    if any(det_valid):
+        errors.append(f"o_det_valid {det_valid} in cycles 1 to n")
+
+    bench.mem = {}
+    bench.load_frame(follow, tables=False)
+    await bench.run_until(lambda: bench.done, FRAME_LIMIT, "p1_done of frame B")
+    for _ in range(20):
+        await bench.tick()
+    seen = [x[:4] for x in bench.detections]
+    want = follow.expected_detections()
+    if seen != want:
+        stale = sum(1 for x in seen if x[0] == cut.tag)
+        errors.append(f"{len(seen)} detections after the flush, {len(want)} of frame B "
+                      f"expected, {stale} of the flushed frame")
+    elif [x[4] for x in bench.detections] != [0] * (len(want) - 1) + [1]:
+        errors.append("last not on frame B's final detection only")
+    try:
+        check(bench, [follow], dut._log)
+    except AssertionError as error:
+        errors.append(str(error))
+    bench.soft_reset = None
+    dut.i_soft_reset.value = 0
+    return errors
+
+
+@cocotb.test()
+async def test_flush_detection_queue(dut):
+    """One-cycle flushes and soft resets while detections are queued or in flight: no
+    detection of the flushed frame comes out, and the next frame is exact."""
+    cocotb.start_soon(Clock(dut.i_clk, 3, unit="ns").start())
+    cases = [
+        ("queue full", queue_full, "flush", 1),
+        ("queue full, one taken in cycle 0", lambda b: queue_full(b, True), "flush", 1),
+        ("queue full, two-cycle flush", queue_full, "flush", 2),
+        ("queue full, soft reset", queue_full, "soft_reset", 1),
+        ("final detection queued", final_queued, "flush", 1),
+        ("final detection queued, soft reset", final_queued, "soft_reset", 1),
+    ]
+    cases += [(f"detection in flight, flush {k} cycles after", lambda b, k=k: in_flight(b, k),
+               "flush", 1) for k in range(4)]
+    failures = []
+    for seed, (name, setup, signal, length) in enumerate(cases, start=60):
+        errors = await cut_frame(dut, seed, setup, signal, length)
+        dut._log.info("%s: %s", name, "; ".join(errors) or "pass")
+        failures += [f"{name}: {error}" for error in errors]
+    assert not failures, f"{len(failures)} errors, first: {failures[0]}"
 
 
 # =============================================================================
