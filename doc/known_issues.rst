@@ -378,13 +378,6 @@ built and weaknesses found by tests, probes or reasoning.
        cell models at the DC accumulators, which have no reset (section
        2.4). The other 12 cases pass. The failing case stays in
        ``make gls``.
-   * - dbf detection queue across a short flush
-     - dbf holds a flush of any length for its cell-map writer, but its
-       detection queue is cleared only while the flush is high, so after a
-       flush shorter than the queue's drain up to four detections of the
-       flushed frame could still go to ego. In the block ctl holds the
-       flush until dbf is idle, which includes an empty queue, and ego is
-       flushed with it, so the block is not affected.
    * - Six units too large to lay out whole
      - tdbs_ego (about 72,000 cells), tdbs_itfm (about 67,000 after its
        reduction), tdbs_dbsm (110,000), tdbs_rfft (103,000), tdbs_dfft

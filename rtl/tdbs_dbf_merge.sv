@@ -113,7 +113,8 @@ module tdbs_dbf_merge
   // ===========================================================================
   // The cell-map writer keeps a flush until it is idle, so beats owed at a
   // short flush still go out with strobes off and the buffer is emptied
-  // before the next frame's first cell. No decision is taken meanwhile.
+  // before the next frame's first cell. No decision is taken meanwhile, and
+  // the detection queue is held empty.
   logic cmw_idle;
   logic cm_flush_held_r;
   logic cm_flush;
@@ -250,6 +251,7 @@ module tdbs_dbf_merge
   det_t push_data;
   logic fifo_ready;
   logic unused_fifo_ready;
+  logic det_rst_n;
 
   assign new_det    = m1_valid_r && m1_dec_r.det;
   assign push_held  = new_det && hold_valid_r;
@@ -288,12 +290,16 @@ module tdbs_dbf_merge
     end
   end
 
+  // The queue is emptied with the held flush, so a flush shorter than the
+  // queue's drain leaves no detection of the flushed frame for ego.
+  assign det_rst_n = i_rst_n && !cm_flush;
+
   tdbs_fifo #(
       .WIDTH($bits(det_t)),
       .DEPTH(DET_DEPTH)
   ) u_det_fifo (
       .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
+      .i_rst_n(det_rst_n),
       .i_valid(push_held || push_final),
       .o_ready(fifo_ready),
       .i_data (push_data),
@@ -418,9 +424,12 @@ module tdbs_dbf_merge
 
   a_det_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_det_valid && !i_det_ready |=> o_det_valid && $stable(
+                   o_det_valid && !i_det_ready && !cm_flush |=> o_det_valid && $stable(
       o_det
   ));
+
+  a_det_empty_after_flush :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cm_flush |=> !o_det_valid);
 `endif
 
 endmodule

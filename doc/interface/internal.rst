@@ -133,7 +133,8 @@ ctl flush (level)             Drop the stage's frame: consume and discard inputs
                               frame's bursts start whole. dbf also accepts a pass-1 flush or
                               soft reset of any length. It holds it for its cell-map writer
                               until the owed W beats are sent and every B has returned, so
-                              the next frame's cell map starts in an empty buffer. The
+                              the next frame's cell map starts in an empty buffer, and its
+                              detection queue stays empty over the same cycles. The
                               cube → dfft, dfft → cfar and dbf, cfar → dbf and dbsm → grid
                               streams are flushed at both ends together, and their producers
                               drop queued beats from cycle 1 (section 11.4).
@@ -224,6 +225,13 @@ dbf ``o_dec_ready``                    From a register. As without a flush in cy
                                        ready across a flush. A decision taken in cycle 0 is
                                        discarded, and every decision taken from cycle h + 1 on
                                        is processed.
+dbf ``o_det_valid``                    From a register. Follows the detection queue in cycle 0,
+                                       where a detection may be taken. The queue and the
+                                       detection being formed are dropped at the end of cycle 0,
+                                       and the queue is held empty to cycle h, so the output is
+                                       low from cycle 1 to cycle h + 1 at least. Every detection
+                                       offered after cycle 0 comes from a decision taken from
+                                       cycle h + 1 on.
 dbf ``o_cm_aw_valid``                  An AW high in cycle 0 is held until taken. No new AW
                                        rises from cycle 1 to cycle h.
 dbf ``o_cm_w`` (strobes)               A beat first offered in cycle 0 keeps its strobes. Beats
