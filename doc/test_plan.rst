@@ -228,6 +228,12 @@ with WLAST on the last, an open burst of the flushed frame must close with
 AWLEN 15 and its strobes off, and the next frame's bursts must be whole with
 the data that was driven.
 
+``test_dbf.py::test_flush_detection_queue`` cuts a dbf frame with a flush of
+1 or 2 cycles or a soft reset while the detection queue is full with ego
+stalled, while the frame's last detection is queued and 0 to 3 cycles after a
+detection is taken. ``o_det_valid`` must be low from cycle 1 to cycle n, and
+every detection after the flush must be the model's list for the next frame.
+
 6. Functional cover points
 ==========================
 
