@@ -82,6 +82,59 @@ whether CI runs it, and the unit tests that cover it as well.
      - ``test_top_reset.py::test_reset_in_flight``
      - yes
      - dma ``test_dma_soft``
+   * - Frame sizes changed at every frame boundary with no gap at the ADC
+     - ``test_top_probe.py::test_probe_size_sweep`` (128 × 32 × 1, 256 × 33 ×
+       2, 128 × 32 × 3 and 160 × 48 × 1 back to back, each set staged and
+       committed while the frame before acquires)
+     - yes
+     - none
+   * - N_s reduced from 512 to 128 with no gap at the ADC
+     - ``test_top_probe.py::test_probe_size_shrink`` (512 × 32 × 1 then 128 ×
+       32 × 1, every chirp 4·N_r + 96 cycles after the one before in its own
+       frame, so both frames must be kept and match the model)
+     - yes
+     - none
+   * - Soft reset with ENABLE kept while radar frames arrive
+     - ``test_top_probe.py::test_probe_soft_reset_streaming`` (one in the
+       acquisition of a frame while the frame before is processed, one in
+       pass 2 while the next frame acquires; the ring is set up again in the
+       middle of a radar frame, and NO_RING_COUNT and every later frame must
+       match the model)
+     - yes
+     - dma ``test_dma_soft``
+   * - Ring of one descriptor returned late, record queue past 16 waiting
+       records
+     - ``test_top_probe.py::test_probe_ring_of_one`` (60 % stalls, 400-cycle
+       latency, descriptor returned 30,000 cycles after its record, then 22
+       frame starts on an empty ring, so that records past the 16 kept in the
+       queue are counted)
+     - yes
+     - record liveness over the first wrap of a one-descriptor ring
+       (``make test-long``)
+   * - Interrupt clear racing a record's interrupt cause, and masking
+     - ``test_top_probe.py::test_probe_irq_race`` (IRQ_STATUS cleared back to
+       back through every record write; each record's word 0 response must be
+       followed by ``o_irq``; with IRQ_ENABLE 0 a kept and a dropped record set
+       FRAME and DROP without ``o_irq``, which must rise one cycle after each
+       bit is enabled)
+     - yes
+     - none
+   * - Buffers at the top of the 40-bit space, staged fields at their limits
+     - ``test_top_probe.py::test_probe_edge_values`` (cube buffer 0 ending at
+       2^40, the other buffers and the ring across a carry into bit 32, 33,
+       36 or 39, list at address 0; a 512 × 32 × 3 frame with every staged
+       field at its largest legal value, then, after a gap of four chirps, a
+       128 × 256 × 1 frame with every field at its smallest)
+     - yes
+     - none
+   * - Staged fields outside their legal range
+     - ``test_top_probe.py::test_probe_illegal_fields`` (CFAR rank 0 and 25,
+       SAT_CTRL.WEIGHT 0x8001, cube and cell-map base not 256-byte aligned;
+       each frame must be dropped with BAD_CONFIG and acquire nothing, which
+       is taken from the specification because the model checks the frame
+       sizes only)
+     - yes
+     - none
 
 3. Stage watchdogs
 ==================

@@ -49,6 +49,7 @@ class Host:
     given: int = 0
     irq_count: int = 0
     irq_causes: int = 0
+    ring_base: int = RING_BASE
 
     def slot_descriptor(self, index, own=True):
         return Descriptor(own, IMAGE_BASE + index * IMAGE_STRIDE, GRID_BASE + index * GRID_STRIDE,
@@ -57,15 +58,15 @@ class Host:
     def put_descriptor(self, index, descriptor):
         env = self.env
         self.descriptors[index] = descriptor
-        env.dram.write(RING_BASE + 128 * index, descriptor.to_bytes())
+        env.dram.write(self.ring_base + 128 * index, descriptor.to_bytes())
         env.log_descriptor(index, descriptor)
 
     async def setup(self, count=None, enable=True, descriptor_fn=None):
         """Set the ring up and give `count` descriptors."""
         env = self.env
         count = self.ring_size if count is None else count
-        await env.write(REG["RING_BASE_LO"], RING_BASE & 0xFFFF_FFFF)
-        await env.write(REG["RING_BASE_HI"], RING_BASE >> 32)
+        await env.write(REG["RING_BASE_LO"], self.ring_base & 0xFFFF_FFFF)
+        await env.write(REG["RING_BASE_HI"], self.ring_base >> 32)
         await env.write(REG["RING_SIZE"], self.ring_size)
         await env.write(REG["CTRL"], CTRL_RING_SETUP | (CTRL_ENABLE if enable else 0))
         self.tail = 0
@@ -97,9 +98,11 @@ class Host:
         """Collect every record handed back since the last poll."""
         env = self.env
         found = []
-        while True:
+        # at most one pass over the ring, because a record the host has not handed
+        # back yet still reads DONE when the ring wraps onto it
+        for _ in range(self.ring_size):
             index = self.tail % self.ring_size
-            desc = env.dram.read(RING_BASE + 128 * index, 128)
+            desc = env.dram.read(self.ring_base + 128 * index, 128)
             word0 = int.from_bytes(desc[0:4], "little")
             if not word0 & DONE:
                 break
