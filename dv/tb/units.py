@@ -15,7 +15,12 @@ LANDED = set(UNITS)
 
 # Known mismatches, each written up with inputs, expected and seen values. A test
 # listed here runs and is reported as an expected failure until the issue is fixed.
-KNOWN = {}
+KNOWN = {
+    "size_shrink": "a 128-sample frame straight after a 512-sample frame is dropped with "
+    "INPUT_OVERFLOW although each frame meets the input rate",
+    "vel_span_wrap": "at VEL_SPAN above about 150 m/s the alias candidates wrap in 24 bits, "
+    "so image, grid and list differ from the model",
+}
 
 REGISTERS = ("ctl",)
 ACQUISITION = ("ingest", "itfm", "rfft", "cube", "dma", "ctl")
