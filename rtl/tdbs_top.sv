@@ -755,4 +755,154 @@ module tdbs_top
       .i_dma_idle         (dma_idle)
   );
 
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+`ifndef SYNTHESIS
+  // Ports in reset
+  a_reset_ports_closed :
+  assert property (@(posedge i_clk) !i_rst_n ##1 !i_rst_n |->
+                   !o_s_axis_tready && !o_s_axil_awready && !o_s_axil_wready && !o_s_axil_arready &&
+                   !o_s_axil_bvalid && !o_s_axil_rvalid && !o_m_axi_awvalid && !o_m_axi_wvalid &&
+                   !o_m_axi_arvalid && !o_m_axi_bready && !o_m_axi_rready && !o_irq);
+
+  a_reset_ports_open :
+  assert property (@(posedge i_clk) !i_rst_n ##1 i_rst_n |->
+                   o_s_axis_tready && o_s_axil_awready && o_s_axil_wready && o_s_axil_arready &&
+                   o_m_axi_bready && o_m_axi_rready);
+
+  a_irq_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(o_irq));
+
+  // ADC stream
+  a_axis_ready_open :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !soft_reset |=> o_s_axis_tready);
+
+  a_axis_ready_drain :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) soft_reset |=> !o_s_axis_tready);
+
+  // Only a beat taken in the first soft-reset cycle is discarded before ingest
+  a_axis_beat_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_s_axis_tvalid && o_s_axis_tready && !soft_reset |=> u_ingest.s0_valid_r);
+
+  a_frame_start_from_beat :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) frame_start |-> $past(chirp_start, 2));
+
+  // Doppler fork
+  a_fork_cfar_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   (cfar_dop_valid && cfar_dop_ready) == (dop_valid && dop_ready));
+
+  a_fork_dbf_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   (dbf_dop_valid && dbf_dop_ready) == (dop_valid && dop_ready));
+
+  a_fork_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   dop_valid && !dop_ready && !p1_flush && !soft_reset |=> dop_valid && $stable(
+      dop
+  ));
+
+  // AXI4 master requests
+  a_aw_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_m_axi_awvalid && !i_m_axi_awready |=> o_m_axi_awvalid && $stable(
+      {
+        o_m_axi_awid,
+        o_m_axi_awaddr,
+        o_m_axi_awlen,
+        o_m_axi_awsize,
+        o_m_axi_awburst,
+        o_m_axi_awcache,
+        o_m_axi_awprot,
+        o_m_axi_awlock
+      }
+  ));
+
+  a_w_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_m_axi_wvalid && !i_m_axi_wready |=> o_m_axi_wvalid && $stable(
+      {o_m_axi_wdata, o_m_axi_wstrb, o_m_axi_wlast}
+  ));
+
+  a_ar_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_m_axi_arvalid && !i_m_axi_arready |=> o_m_axi_arvalid && $stable(
+      {
+        o_m_axi_arid,
+        o_m_axi_araddr,
+        o_m_axi_arlen,
+        o_m_axi_arsize,
+        o_m_axi_arburst,
+        o_m_axi_arcache,
+        o_m_axi_arprot,
+        o_m_axi_arlock
+      }
+  ));
+
+  // Burst form
+  localparam logic [2:0] SIZE_16_BYTES = 3'd4;
+  localparam logic [1:0] BURST_INCR = 2'b01;
+  localparam logic [3:0] CACHE_NORMAL = 4'b0011;
+
+  // A burst ends within its 256-byte block
+  a_aw_burst :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_m_axi_awvalid |-> o_m_axi_awlen < AXI_LEN_W'(BURST_BEATS) &&
+                   o_m_axi_awsize == SIZE_16_BYTES && o_m_axi_awburst == BURST_INCR &&
+                   o_m_axi_awcache == CACHE_NORMAL && o_m_axi_awprot == '0 && !o_m_axi_awlock &&
+                   o_m_axi_awaddr[3:0] == '0 &&
+                   {1'b0, o_m_axi_awaddr[7:4]} + 5'(o_m_axi_awlen) < 5'(BURST_BEATS));
+
+  a_ar_burst :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_m_axi_arvalid |-> o_m_axi_arlen < AXI_LEN_W'(BURST_BEATS) &&
+                   o_m_axi_arsize == SIZE_16_BYTES && o_m_axi_arburst == BURST_INCR &&
+                   o_m_axi_arcache == CACHE_NORMAL && o_m_axi_arprot == '0 && !o_m_axi_arlock &&
+                   o_m_axi_araddr[3:0] == '0 &&
+                   {1'b0, o_m_axi_araddr[7:4]} + 5'(o_m_axi_arlen) < 5'(BURST_BEATS));
+
+  // Outstanding bursts
+  logic [5:0] reads_open_r;
+  logic [5:0] writes_open_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      reads_open_r  <= '0;
+      writes_open_r <= '0;
+    end else begin
+      reads_open_r <= reads_open_r + 6'(o_m_axi_arvalid && i_m_axi_arready) -
+          6'(i_m_axi_rvalid && o_m_axi_rready && i_m_axi_rlast);
+      writes_open_r <= writes_open_r + 6'(o_m_axi_awvalid && i_m_axi_awready) -
+          6'(i_m_axi_bvalid && o_m_axi_bready);
+    end
+  end
+
+  a_reads_outstanding :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) reads_open_r <= 6'(MAX_OUTSTANDING));
+
+  a_writes_outstanding :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) writes_open_r <= 6'(MAX_OUTSTANDING));
+
+  // Flushes and soft reset end only on idle units
+  a_p1_flush_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   p1_flush && !(rd_idle && dfft_idle && cfar_idle && dbf_idle && ego_idle) |=>
+                   p1_flush || soft_reset);
+
+  a_p2_flush_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   p2_flush && !(dbsm_idle && grid_idle && dma_idle) |=> p2_flush || soft_reset);
+
+  a_soft_reset_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   soft_reset && !(rd_idle && dfft_idle && cfar_idle && dbf_idle && ego_idle &&
+                                   dbsm_idle && grid_idle && dma_idle) |=>
+                   soft_reset || discard_all);
+
+  a_p1_start_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) p1_start_valid |-> rd_idle);
+`endif
+
 endmodule
