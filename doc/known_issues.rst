@@ -605,7 +605,7 @@ built and weaknesses found by tests, probes or reasoning.
        rows M01, M03 and M05 moved with the file splits of this release.
    * - File length
      - tdbs_ego (778 lines), tdbs_ctl_seq (763), tdbs_ingest (719),
-       tdbs_cfar (697), tdbs_ctl_regs (656) and tdbs_top (758) are above
+       tdbs_cfar (697), tdbs_ctl_regs (656) and tdbs_top (908) are above
        the guide of about 600 lines, counting declarations and
        assertions. tdbs_ego grew with the pose velocity and the CAN
        reference while CAN yaw is stale; its logic is one stage machine
@@ -618,4 +618,5 @@ built and weaknesses found by tests, probes or reasoning.
        equivalence checks against the RTL before the split (eqy, Yosys
        equiv_induct) did not finish on the shared machine, and the
        remaining files were not split further. tdbs_top is almost all port
-       declarations and instance connections.
+       declarations and instance connections, followed by about 150 lines
+       of port and handshake assertions.
