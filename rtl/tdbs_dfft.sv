@@ -31,6 +31,7 @@ module tdbs_dfft
   // Parameters and types
   // ===========================================================================
   localparam int unsigned STAGES = DFFT_STAGES;
+  localparam int unsigned LAST_POS = STAGES - 1;
   localparam int unsigned MAX_STREAMS = 4 * MAX_CH;
   localparam int unsigned STREAM_W = 6;
   localparam int unsigned DATA_W = 18;
@@ -39,10 +40,11 @@ module tdbs_dfft
   localparam int unsigned WIN_DEPTH = MAX_ND;
   localparam int unsigned LAT_W = 15;
   localparam int unsigned PRE_LAT = 4;
-  localparam int unsigned OUT_DEPTH = 4;
+  localparam int unsigned OUT_DEPTH = 5;
   localparam int unsigned SETUP_CYCLES = 3;
   localparam int unsigned SETTLE_CYCLES = 4;
   localparam int unsigned ADDR_MAX_W = $clog2(128 * MAX_STREAMS);
+  localparam int unsigned SUM_W = 16;
 
   localparam logic [1:0] ROT_NONE = 2'd0;
   localparam logic [1:0] ROT_MINUS_J = 2'd1;
@@ -63,7 +65,7 @@ module tdbs_dfft
 
   // Registers between the window product and stage POS
   function automatic int unsigned rot_latency(int unsigned pos);
-    return (pos % 2 == 1 && pos < 7) ? 4 : 1;
+    return (pos % 2 == 1 && pos < LAST_POS) ? 4 : 1;
   endfunction
 
   function automatic int unsigned regs_before(int unsigned pos);
@@ -76,7 +78,7 @@ module tdbs_dfft
   endfunction
 
   function automatic int unsigned delay_depth(int unsigned pos);
-    return (1 << (7 - pos)) * MAX_STREAMS;
+    return (1 << (LAST_POS - pos)) * MAX_STREAMS;
   endfunction
 
   // ===========================================================================
@@ -101,29 +103,34 @@ module tdbs_dfft
   // per-stage frame constants
   logic   [     STAGES-1:0] active_r;
   logic   [     STAGES-1:0] stage_scale_r;
-  logic   [            1:0] rot_r         [STAGES];
-  logic   [ ADDR_MAX_W-1:0] delay_last_r  [STAGES];
-  logic   [      LAT_W-1:0] delay_lat_r   [STAGES];
+  logic   [            1:0] rot_r           [STAGES];
+  logic   [ ADDR_MAX_W-1:0] delay_last_r    [STAGES];
+  logic   [      LAT_W-1:0] delay_lat_r     [STAGES];
   logic   [      LAT_W-1:0] out_lat_r;
 
-  logic                     en;
   logic                     accept;
+  logic                     drain_step;
+  logic                     advance;
   logic                     frame_end;
   logic                     drain_end;
-  logic                     out_ready;
   logic                     out_ready_nxt;
+  logic                     out_ready_later;
   logic   [      LAT_W-1:0] adv_r;
   logic   [      LAT_W-1:0] drain_r;
 
   assign clear = i_flush || i_soft_reset;
 
+  // An advance is issued here and taken by the datapath one cycle later, so
+  // every datapath enable comes from a register and not from i_col_valid or
+  // i_flush. A column accepted in a clear cycle issues no advance.
   always_comb begin
-    accept    = i_col_valid && o_col_ready && !clear;
-    en        = !clear && ((state_r == ST_RUN && accept) || (state_r == ST_DRAIN && out_ready));
-    frame_end = accept && i_col.last && i_col.col == last_col_r;
-    drain_end = state_r == ST_DRAIN && en && drain_r == out_lat_r - 1'b1;
+    accept     = i_col_valid && o_col_ready;
+    drain_step = state_r == ST_DRAIN && out_ready_nxt;
+    advance    = !clear && (accept || drain_step);
+    frame_end  = accept && i_col.last && i_col.col == last_col_r;
+    drain_end  = drain_step && drain_r == out_lat_r - 1'b1;
 
-    state_nxt = state_r;
+    state_nxt  = state_r;
     case (state_r)
       ST_IDLE: begin
         if (i_col_valid) begin
@@ -180,13 +187,13 @@ module tdbs_dfft
 
   // Frame constants, set during SETUP: context fields first, then the
   // per-stage roles, delay lengths and latencies derived from them.
-  logic [15:0] stream_half_sum[STAGES];
+  logic [SUM_W-1:0] stream_half_sum[STAGES];
   logic [LAT_W-1:0] stream_all_sum;
 
   // S is 16 N_tx, so each product by S is a shift and at most one add
-  function automatic logic [15:0] times_streams(input logic [1:0] tx_count,
-                                                input logic [15:0] value);
-    logic [15:0] sum;
+  function automatic logic [SUM_W-1:0] times_streams(input logic [1:0] tx_count,
+                                                     input logic [SUM_W-1:0] value);
+    logic [SUM_W-1:0] sum;
     sum = tx_count[0] ? value : '0;
     if (tx_count[1]) begin
       sum = sum + (value << 1);
@@ -199,11 +206,11 @@ module tdbs_dfft
       stream_half_sum[k] = '0;
       if (active_r[k]) begin
         // S * (N_d - 2^(7-k)): delay lines up to and including stage k
-        stream_half_sum[k] =
-            times_streams(streams_r[5:4], 16'(nd_mask_r) + 16'd1 - (16'd1 << (7 - k)));
+        stream_half_sum[k] = times_streams(
+            streams_r[5:4], SUM_W'(nd_mask_r) + SUM_W'(1) - (SUM_W'(1) << (LAST_POS - k)));
       end
     end
-    stream_all_sum = LAT_W'(times_streams(streams_r[5:4], 16'(nd_mask_r)));
+    stream_all_sum = LAT_W'(times_streams(streams_r[5:4], SUM_W'(nd_mask_r)));
   end
 
   always_ff @(posedge i_clk) begin
@@ -239,18 +246,18 @@ module tdbs_dfft
         nd_mask_r  <= DOP_W'((9'd1 << nd_log_r) - 1'b1);
         last_col_r <= COL_W'(((10'd1 << nr_log_r) >> 3) - 1'b1);
         for (int k = 0; k < STAGES; k++) begin
-          active_r[k]      <= k >= 8 - int'(nd_log_r);
+          active_r[k]      <= k >= STAGES - int'(nd_log_r);
           stage_scale_r[k] <= 1'b0;
           rot_r[k]         <= ROT_NONE;
           // even positions open a pair at every size, and an odd position
           // that runs stage 0 is the lone stage
-          if (k >= 8 - int'(nd_log_r)) begin
-            stage_scale_r[k] <= scale_r[k-(8-int'(nd_log_r))];
-            if (k % 2 == 0 && k != 7) begin
+          if (k >= STAGES - int'(nd_log_r)) begin
+            stage_scale_r[k] <= scale_r[k-(STAGES-int'(nd_log_r))];
+            if (k % 2 == 0 && k != LAST_POS) begin
               rot_r[k] <= ROT_MINUS_J;
-            end else if (k == 8 - int'(nd_log_r)) begin
+            end else if (k == STAGES - int'(nd_log_r)) begin
               rot_r[k] <= ROT_LONE;
-            end else if (k != 7) begin
+            end else if (k != LAST_POS) begin
               rot_r[k] <= ROT_TWIDDLE;
             end
           end
@@ -258,7 +265,7 @@ module tdbs_dfft
       end
       if (state_r == ST_SETUP && setup_cnt_r == 2'd2) begin
         for (int k = 0; k < STAGES; k++) begin
-          delay_last_r[k] <= ADDR_MAX_W'((ADDR_MAX_W'(streams_r) << (7 - k)) - 1'b1);
+          delay_last_r[k] <= ADDR_MAX_W'((ADDR_MAX_W'(streams_r) << (LAST_POS - k)) - 1'b1);
           delay_lat_r[k]  <= LAT_W'(regs_before(k)) + LAT_W'(stream_half_sum[k]);
         end
         out_lat_r <= LAT_W'(regs_before(STAGES)) + LAT_W'(stream_all_sum);
@@ -266,14 +273,14 @@ module tdbs_dfft
     end
   end
 
-  // Advance counters: adv_r counts advances since the frame started, drain_r
-  // advances since its last input. Both saturate, which is far above every
-  // latency they are compared with.
+  // Advance counters: adv_r counts advances issued since the frame started,
+  // drain_r those since its last input. Both saturate, which is far above
+  // every latency they are compared with.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || clear || state_r == ST_SETUP) begin
       adv_r   <= '0;
       drain_r <= '0;
-    end else if (en) begin
+    end else if (advance) begin
       if (!(&adv_r)) begin
         adv_r <= adv_r + 1'b1;
       end
@@ -295,7 +302,7 @@ module tdbs_dfft
       in_stream_r <= '0;
       in_rsub_r   <= '0;
       in_ch_r     <= '0;
-    end else if (en) begin
+    end else if (advance) begin
       if (in_stream_r == streams_r - 1'b1) begin
         in_stream_r <= '0;
         in_loop_r   <= (in_loop_r == nd_mask_r) ? '0 : in_loop_r + 1'b1;
@@ -312,12 +319,37 @@ module tdbs_dfft
   end
 
   // ===========================================================================
+  // Advance registers
+  // ===========================================================================
+  logic                          en_r;
+  logic                          col_real_r;
+  logic                          win_read_r;
+  logic [ DOP_W-1:0]             col_pos_r;
+  logic [       1:0][CPLX_W-1:0] col_lanes_r;
+  logic [STAGES-1:0]             delay_real_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      en_r       <= 1'b0;
+      col_real_r <= 1'b0;
+      win_read_r <= 1'b0;
+    end else begin
+      en_r       <= advance;
+      col_real_r <= accept;
+      win_read_r <= !clear && accept && in_stream_r == '0;
+    end
+  end
+
+  // A drain advance feeds zeros
+  always_ff @(posedge i_clk) begin
+    col_pos_r   <= in_loop_r;
+    col_lanes_r <= accept ? i_col.lane : '0;
+  end
+
+  // ===========================================================================
   // Doppler window table
   // ===========================================================================
-  logic               win_read;
   logic signed [15:0] win_coef;
-
-  assign win_read = en && state_r == ST_RUN && in_stream_r == '0;
 
   tdbs_dfft_window #(
       .DEPTH(WIN_DEPTH)
@@ -329,9 +361,9 @@ module tdbs_dfft
       .i_refresh_valid(i_tbl_refresh_valid),
       .i_refresh_bank (i_tbl_refresh_bank),
       .o_refresh_busy (o_tbl_refresh_busy),
-      .i_rd_en        (win_read),
+      .i_rd_en        (win_read_r),
       .i_rd_bank      (bank_r),
-      .i_rd_index     (in_loop_r),
+      .i_rd_index     (col_pos_r),
       .o_coef         (win_coef)
   );
 
@@ -355,10 +387,10 @@ module tdbs_dfft
   logic signed [  WIDE_W-1:0] rounded;
 
   always_ff @(posedge i_clk) begin
-    if (en) begin
+    if (en_r) begin
       for (int lane = 0; lane < 2; lane++) begin
-        in_r[lane][0] <= state_r == ST_RUN ? i_col.lane[lane][15:0] : '0;
-        in_r[lane][1] <= state_r == ST_RUN ? i_col.lane[lane][31:16] : '0;
+        in_r[lane][0] <= col_lanes_r[lane][SAMPLE_W-1:0];
+        in_r[lane][1] <= col_lanes_r[lane][CPLX_W-1:SAMPLE_W];
         for (int part = 0; part < 2; part++) begin
           mul_in_r[lane][part] <= in_r[lane][part];
           prod_r[lane][part]   <= mul_in_r[lane][part] * coef_r;
@@ -366,7 +398,7 @@ module tdbs_dfft
       end
       coef_r     <= win_coef;
       a0_r       <= a0_nxt;
-      in_pos_r   <= in_loop_r;
+      in_pos_r   <= col_pos_r;
       mul_pos_r  <= in_pos_r;
       prod_pos_r <= mul_pos_r;
       a0_pos_r   <= prod_pos_r;
@@ -384,7 +416,7 @@ module tdbs_dfft
         if (!(&rounded[WIDE_W-1:DATA_W-1]) && |rounded[WIDE_W-1:DATA_W-1]) begin
           a0_nxt[lane][part] = rounded[WIDE_W-1] ? data_t'(1 << (DATA_W - 1)) :
               data_t'((1 << (DATA_W - 1)) - 1);
-          if (en && pre_real_r[2]) begin
+          if (en_r && pre_real_r[2]) begin
             win_sat = win_sat + 1'b1;
           end
         end else begin
@@ -399,8 +431,8 @@ module tdbs_dfft
       pre_real_r <= '0;
       win_sat_r  <= '0;
     end else begin
-      if (en) begin
-        pre_real_r <= {pre_real_r[2:0], state_r == ST_RUN};
+      if (en_r) begin
+        pre_real_r <= {pre_real_r[2:0], col_real_r};
       end
       win_sat_r <= win_sat;
     end
@@ -421,11 +453,17 @@ module tdbs_dfft
   assign stage_real[0] = pre_real_r[3];
   assign stage_start   = state_r == ST_SETUP;
 
+  // realness of the sample leaving each delay line at the issued advance
+  always_ff @(posedge i_clk) begin
+    for (int k = 0; k < STAGES; k++) begin
+      delay_real_r[k] <= adv_r >= delay_lat_r[k] && drain_r < delay_lat_r[k];
+    end
+  end
+
   for (genvar k = 0; k < STAGES; k++) begin : g_stage
     localparam int unsigned ADDR_W = $clog2(delay_depth(k));
 
-    // realness of the sample leaving the delay line at this advance
-    assign delay_real[k] = adv_r >= delay_lat_r[k] && drain_r < delay_lat_r[k];
+    assign delay_real[k] = delay_real_r[k];
 
     tdbs_dfft_stage #(
         .POS        (k),
@@ -435,7 +473,7 @@ module tdbs_dfft
         .i_rst_n     (i_rst_n),
         .i_clear     (clear),
         .i_start     (stage_start),
-        .i_en        (en),
+        .i_en_nxt    (advance),
         .i_active    (active_r[k]),
         .i_rot       (rot_r[k]),
         .i_scale     (stage_scale_r[k]),
@@ -462,38 +500,40 @@ module tdbs_dfft
   logic       out_push;
   logic [2:0] out_sat_r;
 
-  assign out_push = en && stage_real[STAGES];
+  assign out_push = en_r && stage_real[STAGES];
 
   tdbs_dfft_out #(
       .DEPTH(OUT_DEPTH)
   ) u_out (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_clear    (clear),
-      .i_start    (state_r == ST_SETUP),
-      .i_tag      (tag_r),
-      .i_nd_log   (nd_log_r),
-      .i_nd_mask  (nd_mask_r),
-      .i_channels (channels_r),
-      .i_push     (out_push),
-      .i_y        (stage_x[STAGES]),
-      .i_pos      (stage_pos[STAGES]),
-      .o_ready    (out_ready),
-      .o_ready_nxt(out_ready_nxt),
-      .o_sat      (out_sat_r),
-      .o_dop_valid(o_dop_valid),
-      .i_dop_ready(i_dop_ready),
-      .o_dop      (o_dop)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_clear      (clear),
+      .i_start      (state_r == ST_SETUP),
+      .i_tag        (tag_r),
+      .i_nd_log     (nd_log_r),
+      .i_nd_mask    (nd_mask_r),
+      .i_channels   (channels_r),
+      .i_push       (out_push),
+      .i_push_nxt   (advance),
+      .i_y          (stage_x[STAGES]),
+      .i_pos        (stage_pos[STAGES]),
+      .o_ready_nxt  (out_ready_nxt),
+      .o_ready_later(out_ready_later),
+      .o_sat        (out_sat_r),
+      .o_dop_valid  (o_dop_valid),
+      .i_dop_ready  (i_dop_ready),
+      .o_dop        (o_dop)
   );
 
-  // Column ready
+  // Column ready, low unless the queue can take the accepted column's advance
+  // even if the advance already issued pushes too
   logic col_ready_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       col_ready_r <= 1'b0;
     end else begin
-      col_ready_r <= !clear && state_nxt == ST_RUN && out_ready_nxt;
+      col_ready_r <= !clear && state_nxt == ST_RUN && out_ready_later;
     end
   end
 
@@ -548,16 +588,16 @@ module tdbs_dfft
 
   a_col_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   accept && state_r == ST_RUN |->
+                   accept && !clear && state_r == ST_RUN |->
                    i_col.loop == in_loop_r && i_col.rsub == in_rsub_r && i_col.ch == in_ch_r);
 
   a_col_tag :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   accept && state_r == ST_RUN |-> i_col.tag == tag_r);
+                   accept && !clear && state_r == ST_RUN |-> i_col.tag == tag_r);
 
   a_col_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   accept && state_r == ST_RUN |->
+                   accept && !clear && state_r == ST_RUN |->
                    i_col.first == (in_loop_r == '0 && in_stream_r == '0));
 
   // The cube may drop a column offered in a flush cycle or the cycle after
@@ -578,15 +618,19 @@ module tdbs_dfft
   ));
 
   a_ready_in_run :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_col_ready |-> state_r == ST_RUN && out_ready);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_col_ready |-> state_r == ST_RUN);
 
   a_ready_low_after_clear :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) clear |=> !o_col_ready);
 
   a_drain_only_after_run :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   state_r == ST_DRAIN |-> !accept || clear);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == ST_DRAIN |-> !accept);
+
+  a_no_advance_in_setup :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == ST_SETUP |-> !en_r);
+
+  a_clear_stops_advance :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) clear |=> !en_r);
 
   a_sat_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_sat_valid |=> !o_sat_valid);

@@ -18,10 +18,11 @@ module tdbs_dfft_out
     input  logic     [  DOP_W-1:0] i_nd_mask,
     input  logic     [   CH_W-1:0] i_channels,
     input  logic                   i_push,
+    input  logic                   i_push_nxt,
     input  logic     [ WORD_W-1:0] i_y,
     input  logic     [  DOP_W-1:0] i_pos,
-    output logic                   o_ready,
     output logic                   o_ready_nxt,
+    output logic                   o_ready_later,
     output logic     [        2:0] o_sat,
     output logic                   o_dop_valid,
     input  logic                   i_dop_ready,
@@ -31,6 +32,9 @@ module tdbs_dfft_out
   localparam int unsigned WIDE_W = DATA_W + 4;
   localparam int unsigned OUT_DEPTH = DEPTH;
   localparam int unsigned COUNT_W = $clog2(OUT_DEPTH + 1);
+  localparam logic signed [WIDE_W-1:0] ROUND_HALF = WIDE_W'(2);
+  localparam logic [SAMPLE_W-1:0] SAMPLE_MAX = {1'b0, {(SAMPLE_W - 1) {1'b1}}};
+  localparam logic [SAMPLE_W-1:0] SAMPLE_MIN = {1'b1, {(SAMPLE_W - 1) {1'b0}}};
 
   typedef logic signed [DATA_W-1:0] data_t;
   typedef data_t [1:0] cplx_t;
@@ -49,6 +53,7 @@ module tdbs_dfft_out
   dop_smp_t                  out_smp;
   logic                      fifo_rst_n;
   logic        [COUNT_W-1:0] fifo_count;
+  logic                      fifo_ready;
   logic signed [ WIDE_W-1:0] out_rounded;
 
   assign out_lanes = lanes_t'(i_y);
@@ -59,15 +64,15 @@ module tdbs_dfft_out
     out_rounded = '0;
     for (int lane = 0; lane < 2; lane++) begin
       for (int part = 0; part < 2; part++) begin
-        out_rounded = WIDE_W'($signed(out_lanes[lane][part])) + 22'sd2;
+        out_rounded = WIDE_W'($signed(out_lanes[lane][part])) + ROUND_HALF;
         out_rounded = out_rounded >>> 2;
         if (!(&out_rounded[WIDE_W-1:SAMPLE_W-1]) && |out_rounded[WIDE_W-1:SAMPLE_W-1]) begin
-          out_words[lane][16*part+:16] = out_rounded[WIDE_W-1] ? 16'h8000 : 16'h7FFF;
+          out_words[lane][SAMPLE_W*part+:SAMPLE_W] = out_rounded[WIDE_W-1] ? SAMPLE_MIN : SAMPLE_MAX;
           if (i_push) begin
             out_sat = out_sat + 1'b1;
           end
         end else begin
-          out_words[lane][16*part+:16] = out_rounded[15:0];
+          out_words[lane][SAMPLE_W*part+:SAMPLE_W] = out_rounded[SAMPLE_W-1:0];
         end
       end
     end
@@ -107,18 +112,27 @@ module tdbs_dfft_out
 
   assign fifo_rst_n = i_rst_n && !i_clear;
 
-  // Queue ready of the next cycle, for the registered column ready
+  // Room for a push in the next cycle, and in the cycle after it when the
+  // advance of the next cycle pushes as well
   logic [COUNT_W-1:0] fifo_count_nxt;
+  logic [  COUNT_W:0] fifo_count_later;
 
   always_comb begin
     fifo_count_nxt = fifo_count;
-    if (i_push && o_ready) begin
+    if (i_push && fifo_ready) begin
       fifo_count_nxt = fifo_count_nxt + 1'b1;
     end
     if (o_dop_valid && i_dop_ready) begin
       fifo_count_nxt = fifo_count_nxt - 1'b1;
     end
     o_ready_nxt = !i_clear && fifo_count_nxt != COUNT_W'(OUT_DEPTH);
+  end
+
+  // A block of its own, because i_push_nxt depends on o_ready_nxt and one
+  // block would look like a loop to Verilator
+  always_comb begin
+    fifo_count_later = (COUNT_W + 1)'(fifo_count_nxt) + (COUNT_W + 1)'(i_push_nxt);
+    o_ready_later    = !i_clear && fifo_count_later < (COUNT_W + 1)'(OUT_DEPTH);
   end
 
   tdbs_fifo #(
@@ -128,7 +142,7 @@ module tdbs_dfft_out
       .i_clk  (i_clk),
       .i_rst_n(fifo_rst_n),
       .i_valid(i_push),
-      .o_ready(o_ready),
+      .o_ready(fifo_ready),
       .i_data (out_smp),
       .o_valid(o_dop_valid),
       .i_ready(i_dop_ready),
@@ -149,7 +163,7 @@ module tdbs_dfft_out
   // ===========================================================================
 `ifndef SYNTHESIS
   a_push_has_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push |-> o_ready);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push |-> fifo_ready);
 
   a_output_position :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -161,7 +175,7 @@ module tdbs_dfft_out
   a_ready_nxt :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
       i_rst_n
-  ) |-> o_ready == $past(
+  ) |-> fifo_ready == $past(
       o_ready_nxt
   ));
 `endif

@@ -2,11 +2,6 @@
 // tdbs_dfft_stage.sv : one two-lane SDF butterfly stage with rotation
 // =============================================================================
 
-// POS is the stage position in the 256-point structure. Stage POS works on
-// half blocks of 2^(7-POS) positions, each position holding STREAMS words, so
-// its delay line is 2^(7-POS) * STREAMS words deep. Positions 1, 3 and 5 carry
-// a twiddle multiplier for W_M with M = 2^(9-POS) and a four-register rotation
-// path; the others turn by -j (or pass, at 7) through one register.
 module tdbs_dfft_stage #(
     parameter  int unsigned POS         = 0,
     parameter  int unsigned MAX_STREAMS = 48,
@@ -19,7 +14,7 @@ module tdbs_dfft_stage #(
     input  logic              i_rst_n,
     input  logic              i_clear,
     input  logic              i_start,
-    input  logic              i_en,
+    input  logic              i_en_nxt,
     input  logic              i_active,
     input  logic [       1:0] i_rot,
     input  logic              i_scale,
@@ -68,6 +63,18 @@ module tdbs_dfft_stage #(
     return value[DATA_W-1:0];
   endfunction
 
+  // Every stage registers its own copy of the advance enable, so that no one
+  // net drives the flops and delay-line macros of all stages
+  logic en_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      en_r <= 1'b0;
+    end else begin
+      en_r <= i_en_nxt;
+    end
+  end
+
   // ===========================================================================
   // Delay line
   // ===========================================================================
@@ -93,7 +100,7 @@ module tdbs_dfft_stage #(
   logic [PAIR_ADDR_W-1:0]             dl_addr;
 
   always_comb begin
-    dl_access = i_en && i_active;
+    dl_access = en_r && i_active;
     rd_ptr    = (wr_ptr_r == i_delay_last) ? '0 : wr_ptr_r + 1'b1;
     dl_read   = dl_access && wr_ptr_r[0];
     dl_write  = dl_access && !wr_ptr_r[0];
@@ -185,7 +192,7 @@ module tdbs_dfft_stage #(
 
     wr_word      = WORD_W'(bf_store);
     bf_sat_count = '0;
-    if (i_en && i_active && phase && i_real) begin
+    if (en_r && i_active && phase && i_real) begin
       for (int i = 0; i < 8; i++) begin
         bf_sat_count = bf_sat_count + 4'(bf_sat_flags[i]);
       end
@@ -197,7 +204,7 @@ module tdbs_dfft_stage #(
   logic         bf_real_r;
 
   always_ff @(posedge i_clk) begin
-    if (i_en) begin
+    if (en_r) begin
       bf_r     <= bf_out;
       bf_pos_r <= i_active ? i_pos - HALF : i_pos;
     end
@@ -206,7 +213,7 @@ module tdbs_dfft_stage #(
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
       bf_real_r <= 1'b0;
-    end else if (i_en) begin
+    end else if (en_r) begin
       bf_real_r <= i_active ? i_delay_real : i_real;
     end
   end
@@ -229,7 +236,7 @@ module tdbs_dfft_stage #(
       for (int lane = 0; lane < 2; lane++) begin
         turned[lane][RE] = bf_r[lane][IM];
         turned[lane][IM] = (bf_r[lane][RE] == DATA_MIN) ? DATA_MAX : -$signed(bf_r[lane][RE]);
-        if (i_en && bf_real_r && bf_r[lane][RE] == DATA_MIN) begin
+        if (en_r && bf_real_r && bf_r[lane][RE] == DATA_MIN) begin
           turn_sat_count = turn_sat_count + 1'b1;
         end
       end
@@ -292,7 +299,7 @@ module tdbs_dfft_stage #(
     );
 
     always_ff @(posedge i_clk) begin
-      if (i_en) begin
+      if (en_r) begin
         rot1_r      <= turned;
         pos1_r      <= bf_pos_r;
         rom_index_r <= rom_index;
@@ -336,7 +343,7 @@ module tdbs_dfft_stage #(
           scaled = WIDE_W'((acc + (PROD_W + 1)'(1 << 14)) >>> 15);
           if (tw3_r) begin
             rotated[lane][part] = sat_data(scaled);
-            if (i_en && real_r[2] && over_top(scaled[WIDE_W-1:DATA_W-1])) begin
+            if (en_r && real_r[2] && over_top(scaled[WIDE_W-1:DATA_W-1])) begin
               twiddle_sat = twiddle_sat + 1'b1;
             end
           end
@@ -345,7 +352,7 @@ module tdbs_dfft_stage #(
     end
 
     always_ff @(posedge i_clk) begin
-      if (i_en) begin
+      if (en_r) begin
         rot4_r <= rotated;
         pos4_r <= pos3_r;
       end
@@ -356,7 +363,7 @@ module tdbs_dfft_stage #(
         real_r     <= '0;
         turn_sat_r <= '0;
       end else begin
-        if (i_en) begin
+        if (en_r) begin
           real_r <= {real_r[2:0], bf_real_r};
         end
         turn_sat_r <= turn_sat_count;
@@ -384,7 +391,7 @@ module tdbs_dfft_stage #(
     logic         real1_r;
 
     always_ff @(posedge i_clk) begin
-      if (i_en) begin
+      if (en_r) begin
         rot1_r <= turned;
         pos1_r <= bf_pos_r;
       end
@@ -395,7 +402,7 @@ module tdbs_dfft_stage #(
         real1_r <= 1'b0;
         o_sat   <= '0;
       end else begin
-        if (i_en) begin
+        if (en_r) begin
           real1_r <= bf_real_r;
         end
         o_sat <= bf_sat_count + turn_sat_count;
@@ -412,13 +419,13 @@ module tdbs_dfft_stage #(
   // ===========================================================================
 `ifndef SYNTHESIS
   a_delay_even :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_en && i_active |-> i_delay_last[0]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) en_r && i_active |-> i_delay_last[0]);
 
   a_delay_in_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_en && i_active |-> 32'(i_delay_last) < DEPTH);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) en_r && i_active |-> 32'(i_delay_last) < DEPTH);
 
   a_delay_long_enough :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_en && i_active |-> i_delay_last != '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) en_r && i_active |-> i_delay_last != '0);
 
   if (!HAS_TWIDDLE) begin : g_no_twiddle_role
     a_no_twiddle_role :
@@ -431,7 +438,7 @@ module tdbs_dfft_stage #(
   end
 
   a_pointer_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_en && i_active |-> wr_ptr_r <= i_delay_last);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) en_r && i_active |-> wr_ptr_r <= i_delay_last);
 `endif
 
 endmodule
