@@ -2,11 +2,6 @@
 // tdbs_itfm_read.sv : chirp store, read sequencer and burst flags
 // =============================================================================
 
-// A chirp is read out RX by RX once its CHIRP_END arrives, while the next
-// chirp fills the other half. Reads are issued only against credit in the
-// output queue, so the read pipeline never stalls. A MISSING token from
-// ingest stands for a run of positions and is expanded here, one token a
-// cycle.
 module tdbs_itfm_read
   import tdbs_pkg::*;
   import tdbs_itfm_pkg::*;

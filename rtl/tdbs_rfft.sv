@@ -2,10 +2,6 @@
 // tdbs_rfft.sv : range window and radix-2^2 SDF FFT
 // =============================================================================
 
-// The whole datapath advances on one tick, which stops only when the output
-// queue is full or a token is moving out. A change of FFT size or scaling
-// waits until every earlier transform has left, because the stage roles
-// depend on the size.
 module tdbs_rfft
   import tdbs_pkg::*;
 (
@@ -195,6 +191,8 @@ module tdbs_rfft
     in_bank    = i_ctx[in_smp.tag].rwin_bank;
     in_log2    = log2_size(in_samples);
     sdf_empty  = in_blocks_r == out_blocks_r;
+    // A new size or scaling waits until every earlier transform has left,
+    // because the stage roles depend on the size
     cfg_ok     = sdf_empty || (in_log2 == sdf_log2_r && in_scale == sdf_scale_r);
     first      = !blk_active_r;
     data_ok    = tick && !pad_r && (blk_active_r || (meta_ready && cfg_ok));

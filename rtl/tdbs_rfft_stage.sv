@@ -42,6 +42,8 @@ module tdbs_rfft_stage #(
   localparam int unsigned COEF_W = 16;
   localparam int unsigned PROD_W = DATA_W + COEF_W;
   localparam int unsigned PAIR_SHIFT = (STAGE >= 1) ? STAGE - 1 : 0;
+  localparam int unsigned ROM_INDEX_W = 9;
+  localparam int unsigned SHIFT_W = ROM_INDEX_W + 1;
 
   localparam logic [1:0] ROT_MINUS_J = 2'd1;
   localparam logic [1:0] ROT_TWIDDLE = 2'd2;
@@ -316,8 +318,8 @@ module tdbs_rfft_stage #(
       logic [1:0] quarter;
       logic [K_W-1:0] k;
       logic [K_W+1:0] exponent;
-      logic [8:0] rom_index;
-      logic [31:0] rom_value;
+      logic [ROM_INDEX_W-1:0] rom_index;
+      logic [2*COEF_W-1:0] rom_value;
       logic multiply;
 
       logic mul_valid_r;
@@ -359,7 +361,7 @@ module tdbs_rfft_stage #(
         k       = K_W'(rot_pos_r & ROT_W'(DELAY - 1));
         if (i_rotate == ROT_LONE) begin
           exponent  = quarter[0] ? (K_W + 2)'(k) << 1 : '0;
-          rom_index = 9'(10'(k) << STAGE);
+          rom_index = ROM_INDEX_W'(SHIFT_W'(k) << STAGE);
         end else begin
           case (quarter)
             2'd1:    exponent = (K_W + 2)'(k) << 1;
@@ -367,7 +369,7 @@ module tdbs_rfft_stage #(
             2'd3:    exponent = ((K_W + 2)'(k) << 1) + (K_W + 2)'(k);
             default: exponent = '0;
           endcase
-          rom_index = 9'(10'(exponent) << PAIR_SHIFT);
+          rom_index = ROM_INDEX_W'(SHIFT_W'(exponent) << PAIR_SHIFT);
         end
         multiply = (i_rotate == ROT_TWIDDLE || i_rotate == ROT_LONE) && exponent != '0;
       end
