@@ -206,4 +206,42 @@ module tdbs_rfft_path
     end
   end
 
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+`ifndef SYNTHESIS
+  localparam int unsigned HELD_MAX = 2 * (1 << NUM_STAGES);
+  localparam int unsigned HELD_W = $clog2(HELD_MAX + 1);
+
+  // samples taken on a tick and not yet delivered
+  logic [HELD_W-1:0] held_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      held_r <= '0;
+    end else if (i_tick) begin
+      held_r <= held_r + HELD_W'(i_valid) - HELD_W'(o_valid);
+    end
+  end
+
+  a_output_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_tick |=> $stable(
+      o_valid
+  ) && $stable(
+      o_sample
+  ) && $stable(
+      o_sat
+  ));
+
+  a_no_extra_sample :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_tick && o_valid |-> held_r != '0);
+
+  a_held_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(held_r) <= HELD_MAX);
+
+  // The SDF is cleared only for a new size, after every sample has left
+  a_clear_when_empty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_clear |-> held_r == '0);
+`endif
+
 endmodule
