@@ -213,7 +213,9 @@ Macros                  110
 ======================  ===========
 
 The worst path runs inside tdbs_dbsm, from the unwrap output to the second
-arcsine stage. The earlier whole-block figure (+944 ps, 1,290,394 cells,
+arcsine stage. These whole-block figures come from the RTL before the registered
+Doppler FFT enable, the dbf detection queue flush and the dbsm changes of this
+release, whose units were synthesized again alone (table below) but not joined. The earlier whole-block figure (+944 ps, 1,290,394 cells,
 105 macros) came from unit netlists of an older RTL.
 
 The units changed in the last two releases were also synthesized alone with
@@ -230,7 +232,7 @@ tdbs_ingest         23,374       23,762       3,082         +279        +1,248
 tdbs_itfm           78,330       66,753      14,237         +640        +1,448
 tdbs_rfft          135,866      102,544      14,973         +496        +1,399
 tdbs_cube           46,725       48,010      29,576         +510        +1,841
-tdbs_dfft          169,813      124,732      76,253          +80        +1,325
+tdbs_dfft          124,732      125,653      76,376         +439        +1,276
 tdbs_grid           52,954       53,313      50,441         +241        +1,426
 tdbs_dbsm          124,986      110,323      20,328         +255        +1,179
 tdbs_dbf           331,899      326,683      46,235         +509        +1,193
@@ -241,10 +243,13 @@ lone radix-2 stage moved to the front, so the radix-2² pairing no longer
 shifts with the transform size. tdbs_itfm keeps one level histogram instead of
 two, with the quartile and median scans of each RX. The ingest, cube and grid
 figures include the registers that cut their flush and soft-reset paths from
-input to output. The tdbs_dfft row starts from the stage-order change (226,772
-cells before it) and ends with the Doppler window in one register file (4
-fakeregfile_128x64) and the registered column ready; its worst path runs from
-``i_flush`` to the write enables of the last delay line. The tdbs_dbsm row is
+input to output. The tdbs_dfft row is the RTL
+before and after its datapath enable moved into a register of each stage.
+Before it, the enable of the eight stages and their delay-line macros was
+formed from ``i_col_valid``, ``o_col_ready`` and ``i_flush`` in the same cycle,
+and the worst path ran from ``i_flush`` to the write enables of the last delay
+line (+80 ps). After it the worst path runs from ``i_dop_ready`` to the output
+queue's drain counters. The tdbs_dbsm row is
 the RTL before and after its point FIFO moved into a register file (one
 fakeregfile_128x64), both measured in this release. The tdbs_dbf row is the
 RTL before the shared √3/2 products of the beam stage and after them, with the
