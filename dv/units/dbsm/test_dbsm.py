@@ -153,6 +153,8 @@ class Bench:
         self.cycle = 0
         self.flush = 0
         self.soft_reset = 0
+        self.ar_hold = False
+        self.ar_taken = []
 
     def set(self, name, value):
         if self.driven.get(name) != value:
@@ -199,6 +201,7 @@ class Bench:
 
     def reset_outputs(self):
         self.ar_queue = []          # (time, first beat index)
+        self.ar_taken = []
         self.r_burst = None
         self.outstanding = 0
         self.img_rows = {}
@@ -224,7 +227,7 @@ class Bench:
         self.set("i_flush", self.flush)
         self.set("i_soft_reset", self.soft_reset)
 
-        ar_ready = rng.random() < self.p_ready
+        ar_ready = rng.random() < self.p_ready and not self.ar_hold
         img_ready = rng.random() < self.p_ready
         list_ready = rng.random() < self.p_ready
         pt_ready = rng.random() < self.p_ready
@@ -257,6 +260,7 @@ class Bench:
             self.ar_queue.append((self.cycle + rng.randint(*self.latency),
                                   (addr - CMAP_BASE) // 16))
             self.outstanding += 1
+            self.ar_taken.append((self.cycle, addr))
             if self.outstanding > 4:
                 self.errors.append("more than four reads outstanding")
 
@@ -530,6 +534,100 @@ async def test_flush_and_soft_reset(dut):
 
 
 @cocotb.test()
+async def test_large_span(dut):
+    """Velocity spans beyond 128 m/s: the alias candidates keep their full range."""
+    bench = Bench(dut, 18)
+    await bench.start()
+    rng = np.random.default_rng(18)
+
+    # v_0 = 93.75 m/s and v_p0 = -30 m/s, so k = -1 with v_r = -106.25 m/s wins
+    # over k = +1 at 293.75 m/s
+    cfg = make_cfg(32, 3, vel_span=0xC8_0000)
+    ego = ego_result(30.0, 0.0)
+    scene = Scene(rng, cfg)
+    row, dop = 17, 15
+    scene.words[row, dop] = 6000 | 1 << 31
+    _, expect = await run_checked(bench, cfg, ego, scene.words)
+    assert expect.k[row, dop] == -1 and expect.v_r[row, dop] == -int(106.25 * 65536)
+    cell = [e[2] for e in bench.list_beats
+            if e[0] and (e[2] & 0xFFFF, (e[2] >> 16) & 0xFFFF) == (row, dop)]
+    assert len(cell) == 1, "directed cell not listed"
+    v_r8 = (cell[0] >> 32) & 0xFFFF
+    flags = (cell[0] >> 96) & 0xFF
+    assert v_r8 == -27200 & 0xFFFF and flags & 0x30 == 0x20, \
+        f"directed cell: v_r {v_r8:#06x} flags {flags:#04x}, expected 0x9580 with k = -1"
+    bench.reset_outputs()
+
+    # whole frames at 200 m/s and the largest span, movers across three spans
+    cases = [(0xC8_0000, 32, 3, 30.0, 0.0, True), (0xC8_0000, 64, 2, 12.0, -40.0, True),
+             (0xFF_FFFF, 32, 3, 38.0, 20.0, True), (0xFF_FFFF, 64, 1, 25.0, 150.0, True),
+             (0xFF_FFFF, 32, 3, 20.0, -10.0, False)]
+    for span, n_d, n_tx, speed, heading, good in cases:
+        cfg = make_cfg(n_d, n_tx, vel_span=span)
+        ego = ego_result(speed, heading, good)
+        scene = stationary_scene(rng, cfg, ego, 40)
+        width = 1.4 * span / 65536
+        for _ in range(30):
+            scene.place(int(rng.integers(cfg.n_r)), float(rng.uniform(-70, 70)),
+                        float(rng.uniform(-width, width)))
+        _, expect = await run_checked(bench, cfg, ego, scene.words)
+        wide = int(np.count_nonzero(np.abs(expect.v_r) >= 128 * 65536))
+        dut._log.info("span %#08x n_d %d n_tx %d good %d: %d cells beyond 128 m/s, %d listed",
+                      span, n_d, n_tx, good, wide, len(expect.entries))
+        assert wide > 0, "no cell beyond 128 m/s"
+        bench.reset_outputs()
+
+
+@cocotb.test()
+async def test_flush_held_request(dut):
+    """A cell-map read raised before a flush stays raised until taken, and its beats are dropped."""
+    bench = Bench(dut, 19)
+    await bench.start()
+    rng = np.random.default_rng(19)
+    cfg = make_cfg(64, 3)
+    ego = ego_result(18.0, 30.0)
+    scene = stationary_scene(rng, cfg, ego, 50)
+    for kind, delay, stall in (("flush", 0, 40), ("flush", 700, 5), ("soft_reset", 300, 25)):
+        bench.configure(cfg, ego, 7, scene.words)
+        await bench.run_until(lambda: bench.idle, 2000, "idle")
+        bench.start_pending = 2
+        for _ in range(delay):
+            await bench.tick()
+
+        # hold a read back, then flush while it is raised
+        bench.ar_hold = True
+        await bench.run_until(lambda: int(bench.dut.o_ar_valid.value), 2000, "a raised read")
+        addr = int(bench.dut.o_ar_addr.value)
+        taken = len(bench.ar_taken)
+        setattr(bench, kind, 1)
+        for _ in range(stall):
+            await bench.tick()
+            assert int(bench.dut.o_ar_valid.value), f"read withdrawn during the {kind}"
+            assert int(bench.dut.o_ar_addr.value) == addr, f"read address changed during the {kind}"
+            assert not bench.idle, f"idle with a read raised during the {kind}"
+
+        # the read is taken, its beats return during the flush and are dropped
+        bench.ar_hold = False
+        await bench.run_until(lambda: len(bench.ar_taken) > taken, 200, "the held read")
+        assert bench.ar_taken[taken][1] == addr
+        for _ in range(5000):
+            await bench.tick()
+            owed = bench.outstanding > 0 or bench.r_burst is not None or bench.ar_queue
+            assert not (bench.idle and owed), f"idle with read beats owed during the {kind}"
+            if bench.idle and not owed:
+                break
+        else:
+            raise AssertionError(f"no idle after the {kind}")
+        assert not int(bench.dut.o_ar_valid.value), f"new read during the {kind}"
+        setattr(bench, kind, 0)
+        await bench.tick()
+        assert not bench.done, "done pulse from a flushed frame"
+        bench.reset_outputs()
+        await run_checked(bench, cfg, ego, scene.words, seq=8, tag=3)
+        bench.reset_outputs()
+
+
+@cocotb.test()
 async def test_throughput(dut):
     """A frame with ready outputs maps one cell a cycle."""
     bench = Bench(dut, 16, p_ready=1.0, latency=(60, 60))
@@ -632,6 +730,16 @@ def test_dbsm():
         test_module="dv.units.dbsm.test_dbsm",
         testcase=["test_random_frames", "test_unwrap_across_span", "test_velocity_direction",
                   "test_standstill_movers", "test_flush_and_soft_reset", "test_throughput"])
+
+
+def test_dbsm_large_span():
+    run("tb_dbsm", name="dbsm_span", sources=sources("tb_dbsm.sv"),
+        test_module="dv.units.dbsm.test_dbsm", testcase=["test_large_span"])
+
+
+def test_dbsm_flush_request():
+    run("tb_dbsm", name="dbsm_flush_request", sources=sources("tb_dbsm.sv"),
+        test_module="dv.units.dbsm.test_dbsm", testcase=["test_flush_held_request"])
 
 
 def test_dbsm_azimuth():

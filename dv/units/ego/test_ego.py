@@ -787,6 +787,29 @@ async def test_stale_can_alias_recovery(dut):
 
 
 @cocotb.test()
+async def test_large_span(dut):
+    """Velocity spans of 200 m/s and the register's largest: the unwrap candidates keep their
+    full range, and every result matches the model."""
+    await setup(dut)
+    bench = Bench(dut)
+    rng = np.random.default_rng(59)
+    t_last = T_LAST
+    frames = 0
+    fits = 0
+    for span in (0xC8_0000, 0xFF_FFFF):
+        for n_tx, log2_nd, speed in ((3, 5, 30.0), (2, 6, 12.0), (1, 5, 38.0), (3, 8, 22.0)):
+            cfg = scene.config(n_tx=n_tx, log2_nd=log2_nd, vel_span=span)
+            dets, _ = scene.frame(rng, cfg, speed, 0.05, 60, outlier_share=0.3)
+            can = scene.can_values(speed, 0.05, t_last)
+            _, info = await bench.frame(cfg, frames, can, t_last, dets, ("span", span, n_tx))
+            fits += info.fit.valid
+            frames += 1
+            t_last += scene.FRAME_NS
+    assert fits >= frames // 2, f"only {fits} of {frames} fits valid"
+    dut._log.info("%d frames at large spans match, %d with a valid fit", frames, fits)
+
+
+@cocotb.test()
 async def test_one_tx_stale_yaw(dut):
     """One TX, front mount, 25 m/s, CAN speed fresh and CAN yaw stale from reset: the fresh
     speed predicts the unwrap with the kept or a zero yaw rate, so every frame from the
