@@ -42,6 +42,7 @@ module tdbs_dbsm
   localparam int PT_RAM_CNT_W = $clog2(PT_RAM_DEPTH + 1);
   localparam int LIST_CNT_W = $clog2(LIST_DEPTH + 1);
   localparam int STAT_W = 16;
+  localparam int LIST_V_W = 16;
 
   typedef enum logic [1:0] {
     ST_IDLE,
@@ -306,17 +307,26 @@ module tdbs_dbsm
   logic                         item_out_valid;
   logic        [LIST_CNT_W-1:0] item_count;
   logic                         term_pending_r;
-  logic signed [     VEL_W-1:0] v_r_rounded;
+  logic signed [      VR_W-1:0] v_r_rounded;
+  logic signed [  LIST_V_W-1:0] v_r_list;
 
   always_comb begin
-    v_r_rounded = (mapped.v_r + VEL_W'(128)) >>> 8;
+    v_r_rounded = (mapped.v_r + VR_W'(128)) >>> 8;
+    if (v_r_rounded > VR_W'(2 ** (LIST_V_W - 1) - 1)) begin
+      v_r_list = LIST_V_W'(2 ** (LIST_V_W - 1) - 1);
+    end else if (v_r_rounded < -VR_W'(2 ** (LIST_V_W - 1))) begin
+      v_r_list = LIST_V_W'(-(2 ** (LIST_V_W - 1)));
+    end else begin
+      v_r_list = LIST_V_W'(v_r_rounded);
+    end
+
     if (term_pending_r) begin
       item_in = '0;
     end else begin
       item_in.entry = 1'b1;
       item_in.range_bin = mapped.range_bin;
       item_in.dop = mapped.dop;
-      item_in.v_r = v_r_rounded[15:0];
+      item_in.v_r = v_r_list;
       item_in.azimuth = mapped.azimuth;
       item_in.power = mapped.power;
       item_in.sine = mapped.sine;
@@ -399,10 +409,26 @@ module tdbs_dbsm
 
     state_nxt = state_r;
     case (state_r)
-      ST_IDLE:  if (start) state_nxt = ST_CONST;
-      ST_CONST: if (div_done) state_nxt = ST_RUN;
-      ST_RUN:   if (mapped_last_r) state_nxt = ST_FINISH;
-      default:  if (frame_done) state_nxt = ST_IDLE;
+      ST_IDLE: begin
+        if (start) begin
+          state_nxt = ST_CONST;
+        end
+      end
+      ST_CONST: begin
+        if (div_done) begin
+          state_nxt = ST_RUN;
+        end
+      end
+      ST_RUN: begin
+        if (mapped_last_r) begin
+          state_nxt = ST_FINISH;
+        end
+      end
+      default: begin
+        if (frame_done) begin
+          state_nxt = ST_IDLE;
+        end
+      end
     endcase
 
     if (start) begin
@@ -448,10 +474,18 @@ module tdbs_dbsm
         list_cells_r     <= '0;
         dbs_cells_r      <= '0;
       end else begin
-        if (mapped_valid && mapped.frame_last) mapped_last_r <= 1'b1;
-        if (pt_pop && o_pt.last) pt_last_done_r <= 1'b1;
-        if (list_pop && o_list.last) list_last_done_r <= 1'b1;
-        if (o_img_valid && i_img_ready && o_img.last) img_last_done_r <= 1'b1;
+        if (mapped_valid && mapped.frame_last) begin
+          mapped_last_r <= 1'b1;
+        end
+        if (pt_pop && o_pt.last) begin
+          pt_last_done_r <= 1'b1;
+        end
+        if (list_pop && o_list.last) begin
+          list_last_done_r <= 1'b1;
+        end
+        if (o_img_valid && i_img_ready && o_img.last) begin
+          img_last_done_r <= 1'b1;
+        end
         if (mapped_valid && mapped.listed && list_cells_r != '1) begin
           list_cells_r <= list_cells_r + 1'b1;
         end
@@ -522,7 +556,7 @@ module tdbs_dbsm
 
   logic unused;
   assign unused = ^{div_zero, pt_in_ready, item_in_ready, i_ego.tag, i_ego.health, start_ctx,
-                    v_r_rounded[VEL_W-1:16], vx_rounded[VEL_W-1:V10_W],
+                    vx_rounded[VEL_W-1:V10_W],
                     vy_rounded[VEL_W-1:V10_W]};
 
   // ===========================================================================

@@ -10,6 +10,7 @@ package tdbs_dbsm_pkg;
   // Datapath widths
   // ===========================================================================
   localparam int VEL_W = 24;
+  localparam int VR_W = VEL_W + 2;
   localparam int PRED_W = 27;
   localparam int ANG_W = 16;
   localparam int ATOL_W = ANG_W + 2;
@@ -35,10 +36,6 @@ package tdbs_dbsm_pkg;
   // Sine offset of one alias step, round(1024 / (2 N_tx))
   localparam int OFF_TX3 = 171;
   localparam int OFF_TX2 = 256;
-
-  // Speed window 1.5 to 40 m/s in Q8.16
-  localparam int SPEED_MIN = 98_304;
-  localparam int SPEED_MAX = 2_621_440;
 
   // ===========================================================================
   // Frame constants
@@ -80,7 +77,7 @@ package tdbs_dbsm_pkg;
     logic signed [1:0]       alias_k;
     logic signed [SIG_W-1:0] sine;
     logic signed [ANG_W-1:0] coarse;
-    logic signed [VEL_W-1:0] v_r;
+    logic signed [VR_W-1:0]  v_r;
     logic                    mover;
     logic                    x_ok;
     logic                    row_last;
@@ -96,7 +93,7 @@ package tdbs_dbsm_pkg;
     logic signed [1:0]       alias_k;
     logic signed [SIG_W-1:0] sine;
     logic [ANG_W-1:0]        azimuth;
-    logic signed [VEL_W-1:0] v_r;
+    logic signed [VR_W-1:0]  v_r;
     logic                    mover;
     logic                    unclassified;
     logic                    dbs;

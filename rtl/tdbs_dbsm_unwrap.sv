@@ -23,8 +23,8 @@ module tdbs_dbsm_unwrap
   localparam int PROD_W = V10_W + COS_W + 1;
   localparam int DIFF_W = PRED_W + 1;
   localparam int HALF_RECIP_W = RECIP_W / 2;
-  localparam int XPART_W = VEL_W + HALF_RECIP_W + 1;
-  localparam int XPROD_W = VEL_W + RECIP_W + 1;
+  localparam int XPART_W = VR_W + HALF_RECIP_W + 1;
+  localparam int XPROD_W = VR_W + RECIP_W + 1;
   localparam int XRND_W = XPROD_W - 17;
 
   localparam logic signed [X_W-1:0] X_MAX = X_W'((1 << (X_W - 1)) - 1);
@@ -135,7 +135,7 @@ module tdbs_dbsm_unwrap
   // ===========================================================================
   map_cell_t                cell_4;
   logic signed [PRED_W-1:0] vp0_4;
-  logic signed [ VEL_W-1:0] vk_4      [3];
+  logic signed [  VR_W-1:0] vk_4      [3];
   logic signed [       1:0] ks_4;
 
   logic signed [PROD_W+1:0] pred0_sum;
@@ -150,9 +150,9 @@ module tdbs_dbsm_unwrap
   always_ff @(posedge i_clk) begin
     cell_4  <= cell_3;
     vp0_4   <= PRED_W'(pred0_sum >>> 9);
-    vk_4[0] <= VEL_W'(v0_3 - span);
-    vk_4[1] <= v0_3;
-    vk_4[2] <= VEL_W'(v0_3 + span);
+    vk_4[0] <= VR_W'(v0_3) - VR_W'(span);
+    vk_4[1] <= VR_W'(v0_3);
+    vk_4[2] <= VR_W'(v0_3) + VR_W'(span);
     ks_4    <= ks_3;
   end
 
@@ -161,7 +161,7 @@ module tdbs_dbsm_unwrap
   // ===========================================================================
   map_cell_t                cell_5;
   logic signed [DIFF_W-1:0] diff_5 [3];
-  logic signed [ VEL_W-1:0] vk_5   [3];
+  logic signed [  VR_W-1:0] vk_5   [3];
   logic signed [       1:0] ks_5;
 
   always_ff @(posedge i_clk) begin
@@ -178,7 +178,7 @@ module tdbs_dbsm_unwrap
   // ===========================================================================
   map_cell_t                cell_6;
   logic        [DIFF_W-1:0] err_6  [3];
-  logic signed [ VEL_W-1:0] vk_6   [3];
+  logic signed [  VR_W-1:0] vk_6   [3];
   logic signed [       1:0] ks_6;
 
   always_ff @(posedge i_clk) begin
@@ -193,18 +193,18 @@ module tdbs_dbsm_unwrap
   // ===========================================================================
   // Stage 7: alias choice
   // ===========================================================================
-  map_cell_t               cell_7;
-  logic signed [      1:0] k_7;
-  logic signed [      1:0] h_7;
-  logic signed [VEL_W-1:0] vr_7;
+  map_cell_t              cell_7;
+  logic signed [     1:0] k_7;
+  logic signed [     1:0] h_7;
+  logic signed [VR_W-1:0] vr_7;
 
-  logic        [      2:0] allowed;
-  logic signed [      1:0] k_pick;
-  logic signed [      2:0] k_delta;
-  logic signed [      1:0] h_pick;
-  logic                    zero_beats_plus;
-  logic                    zero_beats_minus;
-  logic                    plus_beats_minus;
+  logic        [     2:0] allowed;
+  logic signed [     1:0] k_pick;
+  logic signed [     2:0] k_delta;
+  logic signed [     1:0] h_pick;
+  logic                   zero_beats_plus;
+  logic                   zero_beats_minus;
+  logic                   plus_beats_minus;
 
   always_comb begin
     allowed = 3'b111;
@@ -259,7 +259,7 @@ module tdbs_dbsm_unwrap
   // ===========================================================================
   map_cell_t                     cell_8;
   logic signed [            1:0] k_8;
-  logic signed [      VEL_W-1:0] vr_8;
+  logic signed [       VR_W-1:0] vr_8;
   logic signed [      SIG_W-1:0] sine_8;
   logic        [TRIG_ADDR_W-1:0] abs_8;
 
@@ -290,7 +290,7 @@ module tdbs_dbsm_unwrap
   // ===========================================================================
   map_cell_t                 cell_9;
   logic signed [        1:0] k_9;
-  logic signed [  VEL_W-1:0] vr_9;
+  logic signed [   VR_W-1:0] vr_9;
   logic signed [  SIG_W-1:0] sine_9;
   logic        [ ASIN_W-1:0] asin_9;
   logic        [  COS_W-1:0] cos_9;
@@ -325,7 +325,7 @@ module tdbs_dbsm_unwrap
   // ===========================================================================
   map_cell_t                 cell_10;
   logic signed [        1:0] k_10;
-  logic signed [  VEL_W-1:0] vr_10;
+  logic signed [   VR_W-1:0] vr_10;
   logic signed [  SIG_W-1:0] sine_10;
   logic signed [  ANG_W-1:0] coarse_10;
   logic signed [ PROD_W-1:0] prodx_10;
@@ -354,7 +354,7 @@ module tdbs_dbsm_unwrap
   // ===========================================================================
   map_cell_t                cell_11;
   logic signed [       1:0] k_11;
-  logic signed [ VEL_W-1:0] vr_11;
+  logic signed [  VR_W-1:0] vr_11;
   logic signed [ SIG_W-1:0] sine_11;
   logic signed [ ANG_W-1:0] coarse_11;
   logic signed [PRED_W-1:0] vpred_11;
@@ -398,7 +398,7 @@ module tdbs_dbsm_unwrap
   // ===========================================================================
   map_cell_t                cell_12;
   logic signed [       1:0] k_12;
-  logic signed [ VEL_W-1:0] vr_12;
+  logic signed [  VR_W-1:0] vr_12;
   logic signed [ SIG_W-1:0] sine_12;
   logic signed [ ANG_W-1:0] coarse_12;
   logic signed [DIFF_W-1:0] resid_12;

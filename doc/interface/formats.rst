@@ -88,7 +88,7 @@ Bytes   Size   Field
 ======  =====  ==================================================================
 0-1     16     Range bin r
 2-3     16     Doppler bin d (natural index, 0 to N_d − 1)
-4-5     16     Unwrapped radial velocity v_r, Q8.8 m/s
+4-5     16     Unwrapped radial velocity v_r, Q8.8 m/s, saturated at ±128 m/s
 6-7     16     Azimuth, binary angle (65,536 a turn), DBS or coarse (flag bit 3)
 8-9     16     Power, unsigned Q8.8 log2
 10-11   16     Coarse sine, Q1.10 sign-extended to 16 bits

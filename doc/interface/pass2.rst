@@ -531,7 +531,10 @@ predicted velocity v_p0 at the stored coarse sine (section 9.8 with
 * otherwise (CONF = 0, or N_tx = 1): {−1, 0, +1}.
 
 k is the member with the smallest |v_k − v_p0|, ties going to 0, then +1,
-then −1. The cell's radial velocity is v_r = v_k.
+then −1. The cell's radial velocity is v_r = v_k. The candidates are exact
+over the whole register range of ``VEL_SPAN``, so |v_k| reaches 1.5 times
+the span (384 m/s at the largest span), and a candidate beyond ±128 m/s is
+compared at its full value.
 
 A chosen k other than k_s means that the beamformer corrected the TX phase
 for the wrong hypothesis, which moves the beam by the TX-group phase step.
@@ -662,7 +665,7 @@ Field          Value
 =============  ============================================================
 Range bin      r
 Doppler bin    d (natural)
-v_r            rnd_8(v_r), Q8.8 m/s
+v_r            sat_16(rnd_8(v_r)), Q8.8 m/s
 Azimuth        θ_out, which for every listed cell is θ_c
 Power          POWER
 Coarse sine    σ' sign-extended to 16 bits

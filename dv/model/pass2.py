@@ -668,8 +668,9 @@ def map_cells(cfg, words, ego_result, seq):
         kk = int(k[r, dd])
         flags = (int(g and mover[r, dd])) | ((not g) << 1) | (int(conf[r, dd]) << 2) \
             | (int(dbs[r, dd]) << 3) | ((kk == 1) << 4) | ((kk == -1) << 5)
-        entries.append(list_entry(int(r), int(dd), int(rnd(v_r[r, dd], 8)), int(theta_out[r, dd]),
-                                  int(power[r, dd]), int(sigma[r, dd]), flags, seq))
+        entries.append(list_entry(int(r), int(dd), int(sat(rnd(v_r[r, dd], 8), 16)),
+                                  int(theta_out[r, dd]), int(power[r, dd]), int(sigma[r, dd]),
+                                  flags, seq))
     return MapResult(v_r, k, sigma, theta_c, theta_out, dbs, mover, listed, image, entries,
                      min(65535, int(dbs.sum())))
 
