@@ -75,17 +75,15 @@ module tdbs_dbsm_reader
       ar_addr_nxt  = ar_addr_r + AXI_ADDR_W'(BURST_BEATS * 16);
     end
 
+    // A raised AR is held through a flush until taken. Its beats stay
+    // reserved and are dropped as they return.
     if (i_flush) begin
-      ar_valid_nxt = 1'b0;
       bursts_left_nxt = '0;
     end
 
     // beats are reserved when AR is raised
     if (raise_ar) begin
       outstanding_nxt = outstanding_nxt + BURST_BEATS_CNT;
-    end
-    if (i_flush && ar_valid_r && !i_ar_ready) begin
-      outstanding_nxt = outstanding_nxt - BURST_BEATS_CNT;
     end
     if (i_r_valid) begin
       outstanding_nxt = outstanding_nxt - 1'b1;
@@ -254,9 +252,15 @@ module tdbs_dbsm_reader
 
   a_ar_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_ar_valid && !i_ar_ready && !i_flush |=> o_ar_valid && $stable(
+                   o_ar_valid && !i_ar_ready |=> o_ar_valid && $stable(
       o_ar
   ));
+
+  a_no_ar_in_flush :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_flush && !o_ar_valid |=> !o_ar_valid);
+
+  a_start_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> !o_busy);
 `endif
 
 endmodule

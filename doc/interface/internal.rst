@@ -124,7 +124,7 @@ ctl flush (level)             Drop the stage's frame: consume and discard inputs
                               dbf hold their ready low instead, section 11.4), issue no new
                               requests, finish owed W beats with strobes off, receive all
                               outstanding responses. Held until the stage's units are idle.
-                              A raised valid or AW is held until taken, even during a flush,
+                              A raised valid, AW or AR is held until taken, even in a flush,
                               except on the image, grid and list streams: their dma skids
                               clear in the pass-2 flush cycle, so a beat may drop there. The
                               dma latches a pass-2 flush of any length and holds it for its
@@ -203,6 +203,11 @@ grid ``o_grid_valid``                  Follows the beat queue in cycle 0, where 
 dbsm stream valids                     ``o_pt_valid``, ``o_list_valid`` and ``o_img_valid`` behave
                                        as grid ``o_grid_valid``, with the flush in place of the
                                        abort.
+dbsm ``o_cm_ar_valid``                 An AR high in cycle 0 is held until taken. No new AR
+                                       rises from cycle 1 until the next frame starts. The R
+                                       beats of every AR raised before the flush, taken before
+                                       or during it, are received and discarded, and
+                                       ``o_idle`` stays low until the last of them has arrived.
 dbsm ``o_p2_done_valid``               From a register, a cycle after the frame completes. A
                                        done decided before the flush can still show in cycle 0.
                                        None is decided in a flush cycle.
