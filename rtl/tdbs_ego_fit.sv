@@ -446,10 +446,14 @@ module tdbs_ego_fit
     state_nxt = state_r;
     case (state_r)
       ST_IDLE: begin
-        if (i_start) state_nxt = ST_FILL;
+        if (i_start) begin
+          state_nxt = ST_FILL;
+        end
       end
       ST_FILL: begin
-        if (i_fill_done) state_nxt = ST_TAIL;
+        if (i_fill_done) begin
+          state_nxt = ST_TAIL;
+        end
       end
       ST_TAIL: begin
         state_nxt = (usable_r < CNT_W'(2)) ? ST_FINISH : ST_DRAW1;
@@ -463,16 +467,22 @@ module tdbs_ego_fit
       ST_CAPTURE:    state_nxt = ST_SOLVE_PAIR;
       ST_SOLVE_PAIR: state_nxt = ST_PAIR_WAIT;
       ST_PAIR_WAIT: begin
-        if (pair_done) state_nxt = pair_valid ? ST_HYPOTHESIS : ST_NEXT;
+        if (pair_done) begin
+          state_nxt = pair_valid ? ST_HYPOTHESIS : ST_NEXT;
+        end
       end
       ST_HYPOTHESIS: state_nxt = ST_DISTANCE;
       ST_DISTANCE:   state_nxt = ST_TOLERANCE;
       ST_TOLERANCE:  state_nxt = ST_EVAL;
       ST_EVAL: begin
-        if (eval_addr_r == last_word) state_nxt = ST_DRAIN;
+        if (eval_addr_r == last_word) begin
+          state_nxt = ST_DRAIN;
+        end
       end
       ST_DRAIN: begin
-        if (drain_r == '0) state_nxt = (pass_r == PASS_CONSENSUS) ? ST_NEXT : ST_SOLVE;
+        if (drain_r == '0) begin
+          state_nxt = (pass_r == PASS_CONSENSUS) ? ST_NEXT : ST_SOLVE;
+        end
       end
       ST_NEXT: begin
         if (hyp_r == HYP_IDX_W'(HYPOTHESES - 1)) begin

@@ -140,7 +140,9 @@ module tdbs_ego_pair
     state_nxt = state_r;
     case (state_r)
       ST_IDLE: begin
-        if (i_start) state_nxt = ST_PRODUCT;
+        if (i_start) begin
+          state_nxt = ST_PRODUCT;
+        end
       end
       ST_PRODUCT: state_nxt = ST_COMBINE;
       ST_COMBINE: state_nxt = ST_DIVIDE;
@@ -148,7 +150,9 @@ module tdbs_ego_pair
         state_nxt = det_ok ? ST_DIVIDE_WAIT : ST_IDLE;
       end
       ST_DIVIDE_WAIT: begin
-        if (&div_seen_r) state_nxt = ST_SIGN;
+        if (&div_seen_r) begin
+          state_nxt = ST_SIGN;
+        end
       end
       default: state_nxt = ST_IDLE;
     endcase

@@ -217,18 +217,38 @@ module tdbs_ego_solve
   always_comb begin
     state_nxt = state_r;
     case (state_r)
-      ST_IDLE:        if (i_start) state_nxt = ST_LOAD;
-      ST_LOAD:        state_nxt = ST_DET;
-      ST_DET:         state_nxt = ST_DET_WAIT;
-      ST_DET_WAIT:    if (mul_done[0]) state_nxt = ST_NUM_X;
-      ST_NUM_X:       state_nxt = ST_NUM_X_WAIT;
-      ST_NUM_X_WAIT:  if (mul_done[0]) state_nxt = ST_NUM_Y;
-      ST_NUM_Y:       state_nxt = ST_NUM_Y_WAIT;
-      ST_NUM_Y_WAIT:  if (mul_done[0]) state_nxt = ST_CHECK;
-      ST_CHECK:       state_nxt = ST_DIVIDE;
-      ST_DIVIDE:      state_nxt = solvable_r ? ST_DIVIDE_WAIT : ST_DONE;
-      ST_DIVIDE_WAIT: if (&div_seen_r) state_nxt = ST_DONE;
-      default:        state_nxt = ST_IDLE;
+      ST_IDLE: begin
+        if (i_start) begin
+          state_nxt = ST_LOAD;
+        end
+      end
+      ST_LOAD:   state_nxt = ST_DET;
+      ST_DET:    state_nxt = ST_DET_WAIT;
+      ST_DET_WAIT: begin
+        if (mul_done[0]) begin
+          state_nxt = ST_NUM_X;
+        end
+      end
+      ST_NUM_X:  state_nxt = ST_NUM_X_WAIT;
+      ST_NUM_X_WAIT: begin
+        if (mul_done[0]) begin
+          state_nxt = ST_NUM_Y;
+        end
+      end
+      ST_NUM_Y:  state_nxt = ST_NUM_Y_WAIT;
+      ST_NUM_Y_WAIT: begin
+        if (mul_done[0]) begin
+          state_nxt = ST_CHECK;
+        end
+      end
+      ST_CHECK:  state_nxt = ST_DIVIDE;
+      ST_DIVIDE: state_nxt = solvable_r ? ST_DIVIDE_WAIT : ST_DONE;
+      ST_DIVIDE_WAIT: begin
+        if (&div_seen_r) begin
+          state_nxt = ST_DONE;
+        end
+      end
+      default:   state_nxt = ST_IDLE;
     endcase
     if (i_flush) begin
       state_nxt = ST_IDLE;

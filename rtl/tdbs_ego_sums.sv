@@ -84,4 +84,40 @@ module tdbs_ego_sums
   logic unused;
   assign unused = ^{lane_valid[0], lane_valid[1]};
 
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+`ifndef SYNTHESIS
+  logic [    1:0] valid_bits;
+  logic [    1:0] inlier_bits;
+  logic [CNT_W:0] count_next;
+  logic [SCC_W:0] cc_next;
+  logic [SSS_W:0] ss_next;
+
+  assign valid_bits  = {lane_valid[1], lane_valid[0]};
+  assign inlier_bits = {lane_inlier[1], lane_inlier[0]};
+  assign count_next  = (CNT_W + 1)'(sums_r.count) + (CNT_W + 1)'(pair_count_r);
+  assign cc_next     = (SCC_W + 1)'(sums_r.cc) + (SCC_W + 1)'(pair_cc_r);
+  assign ss_next     = (SSS_W + 1)'(sums_r.ss) + (SSS_W + 1)'(pair_ss_r);
+
+  a_lane_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid[1] |-> i_valid[0]);
+
+  a_inlier_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (inlier_bits & ~valid_bits) == '0);
+
+  a_flush_empties :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_flush |=> valid_bits == '0 && inlier_bits == '0);
+
+  a_clear :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_clear |=> o_sums == '0);
+
+  // Lanes are valid only after a clear, so the sums are known here
+  a_sums_no_wrap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      valid_bits[0]
+  ) && !i_clear |-> !count_next[CNT_W] && !cc_next[SCC_W] && !ss_next[SSS_W]);
+`endif
+
 endmodule
