@@ -562,6 +562,7 @@ async def test_large_span(dut):
     cases = [(0xC8_0000, 32, 3, 30.0, 0.0, True), (0xC8_0000, 64, 2, 12.0, -40.0, True),
              (0xFF_FFFF, 32, 3, 38.0, 20.0, True), (0xFF_FFFF, 64, 1, 25.0, 150.0, True),
              (0xFF_FFFF, 32, 3, 20.0, -10.0, False)]
+    saturated = 0
     for span, n_d, n_tx, speed, heading, good in cases:
         cfg = make_cfg(n_d, n_tx, vel_span=span)
         ego = ego_result(speed, heading, good)
@@ -572,10 +573,14 @@ async def test_large_span(dut):
                         float(rng.uniform(-width, width)))
         _, expect = await run_checked(bench, cfg, ego, scene.words)
         wide = int(np.count_nonzero(np.abs(expect.v_r) >= 128 * 65536))
-        dut._log.info("span %#08x n_d %d n_tx %d good %d: %d cells beyond 128 m/s, %d listed",
-                      span, n_d, n_tx, good, wide, len(expect.entries))
+        clipped = sum(e[4:6] in (b"\xff\x7f", b"\x00\x80") for e in expect.entries)
+        dut._log.info("span %#08x n_d %d n_tx %d good %d: %d cells beyond 128 m/s, %d listed, "
+                      "%d with v_r saturated", span, n_d, n_tx, good, wide, len(expect.entries),
+                      clipped)
         assert wide > 0, "no cell beyond 128 m/s"
+        saturated += clipped
         bench.reset_outputs()
+    assert saturated > 0, "no list entry with a saturated v_r"
 
 
 @cocotb.test()
