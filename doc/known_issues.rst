@@ -234,7 +234,7 @@ tdbs_rfft          135,866      102,544      14,973         +496        +1,399
 tdbs_cube           46,725       48,010      29,576         +510        +1,841
 tdbs_dfft          124,732      125,653      76,376         +439        +1,276
 tdbs_grid           52,954       53,313      50,441         +241        +1,426
-tdbs_dbsm          124,986      110,323      20,328         +255        +1,179
+tdbs_dbsm          110,323      111,157      20,420         +379        +1,334
 tdbs_dbf           331,899      326,683      46,235         +509        +1,193
 =============  ===========  ===========  ==========  ============  ===========
 
@@ -250,8 +250,9 @@ formed from ``i_col_valid``, ``o_col_ready`` and ``i_flush`` in the same cycle,
 and the worst path ran from ``i_flush`` to the write enables of the last delay
 line (+80 ps). After it the worst path runs from ``i_dop_ready`` to the output
 queue's drain counters. The tdbs_dbsm row is
-the RTL before and after its point FIFO moved into a register file (one
-fakeregfile_128x64), both measured in this release. The tdbs_dbf row is the
+the RTL before and after its alias candidates and v_r widened to 26 bits and
+its cell-map read was kept raised through a flush. Its worst path runs from
+``i_flush`` to the reader's FIFO count. The tdbs_dbf row is the
 RTL before the shared √3/2 products of the beam stage and after them, with the
 registered merge outputs and the held flush of this release. tdbs_ego,
 tdbs_grid, tdbs_dma, tdbs_ctl and tdbs_cfar changed after their last synthesis

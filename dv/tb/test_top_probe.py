@@ -675,7 +675,6 @@ async def edge_values(dut):
 
 
 @needs(FULL)
-@known("vel_span_wrap")
 def test_probe_edge_values():
     harness.run("dv.tb.test_top_probe", "edge_values", name="probe_edge_values")
 

@@ -18,8 +18,6 @@ LANDED = set(UNITS)
 KNOWN = {
     "size_shrink": "a 128-sample frame straight after a 512-sample frame is dropped with "
     "INPUT_OVERFLOW although each frame meets the input rate",
-    "vel_span_wrap": "at VEL_SPAN above about 150 m/s the alias candidates wrap in 24 bits, "
-    "so image, grid and list differ from the model",
 }
 
 REGISTERS = ("ctl",)
