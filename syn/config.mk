@@ -17,6 +17,48 @@ export VERILOG_FILES  ?= $(addprefix $(REPO_DIR)/,$(shell grep -v '^\s*$$' $(REP
 # The constraints read DESIGN_NAME, and a unit run takes the unit budget
 export SDC_FILE        = $(SYN_DIR)/constraint.sdc
 
+# =============================================================================
+# Sub-unit designs
+# =============================================================================
+# A sub-module laid out alone is elaborated with the parameters of its
+# instance in the unit. A module placed at several parameter sets is laid out
+# once a set, under a DESIGN_NICKNAME made of the module name and the index.
+# The largest of the 22 arcsine stages stands for all of them, which differ
+# only in their shifts and angle constant
+TOP_PARAMS.tdbs_dbf_front       = SIDE_W 19
+TOP_PARAMS.tdbs_dbsm_asin_stage = ITER 5 SIDE_W 92
+TOP_PARAMS.tdbs_rfft_stage_0    = STAGE 0
+TOP_PARAMS.tdbs_rfft_stage_1    = STAGE 1
+TOP_PARAMS.tdbs_rfft_stage_2    = STAGE 2
+TOP_PARAMS.tdbs_rfft_stage_3    = STAGE 3
+TOP_PARAMS.tdbs_rfft_stage_4    = STAGE 4
+TOP_PARAMS.tdbs_rfft_stage_5    = STAGE 5
+TOP_PARAMS.tdbs_rfft_stage_6    = STAGE 6
+TOP_PARAMS.tdbs_rfft_stage_7    = STAGE 7
+TOP_PARAMS.tdbs_rfft_stage_8    = STAGE 8
+TOP_PARAMS.tdbs_dfft_stage_0    = POS 0
+TOP_PARAMS.tdbs_dfft_stage_1    = POS 1
+TOP_PARAMS.tdbs_dfft_stage_2    = POS 2
+TOP_PARAMS.tdbs_dfft_stage_3    = POS 3
+TOP_PARAMS.tdbs_dfft_stage_4    = POS 4
+TOP_PARAMS.tdbs_dfft_stage_5    = POS 5
+TOP_PARAMS.tdbs_dfft_stage_6    = POS 6
+TOP_PARAMS.tdbs_dfft_stage_7    = POS 7
+
+# A stage module needs a nickname of its own. Without one it would be laid
+# out at its default parameters, and slang ignores a parameter that the
+# module does not have.
+STAGED_MODULES = tdbs_rfft_stage tdbs_dfft_stage
+STAGE_PARAMS   = $(if $(filter $(DESIGN_NAME)_%,$(DESIGN_NICKNAME)),$(TOP_PARAMS.$(DESIGN_NICKNAME)))
+
+ifneq ($(filter $(STAGED_MODULES),$(DESIGN_NAME)),)
+  ifeq ($(STAGE_PARAMS),)
+    $(error $(DESIGN_NAME) needs DESIGN_NICKNAME=$(DESIGN_NAME)_<index>)
+  endif
+endif
+
+export VERILOG_TOP_PARAMS ?= $(TOP_PARAMS.$(DESIGN_NICKNAME))
+
 export NUM_CORES      ?= $(shell nproc)
 
 # =============================================================================
@@ -60,7 +102,11 @@ export GDS_ALLOW_EMPTY = fake.*
 # =============================================================================
 # Floorplan and placement
 # =============================================================================
-export CORE_UTILIZATION ?= 40
+# The RAM macro of tdbs_rfft_stage_1 is 37.6 um tall with its halo, which is
+# more than the side of its core at 40 % (36 um)
+CORE_UTILIZATION.tdbs_rfft_stage_1 = 25
+
+export CORE_UTILIZATION ?= $(or $(CORE_UTILIZATION.$(DESIGN_NICKNAME)),40)
 export PLACE_DENSITY    ?= 0.60
 export MACRO_PLACE_HALO  = 2 2
 

@@ -47,6 +47,31 @@ set unit_input_min      [expr {$unit_insertion + $unit_clock_to_q - $unit_skew}]
 set unit_output_min     30
 
 # =============================================================================
+# Sub-unit budget
+# =============================================================================
+# A unit too large to lay out whole is laid out by its sub-modules, which keep
+# the unit budget on their ports except where noted below
+set units {tdbs_ingest tdbs_itfm tdbs_rfft tdbs_cube tdbs_dfft tdbs_cfar
+           tdbs_dbf tdbs_ego tdbs_dbsm tdbs_grid tdbs_dma tdbs_ctl}
+set sub_unit [expr {$design != "tdbs_top" && $design ni $units}]
+
+# These inputs go into arithmetic before their first register. In the unit
+# every one of them is driven straight from a flop of the neighbouring
+# sub-unit, so outside the sub-unit the path holds only that flop's
+# clock-to-output (about 110 ps at WC in the unit netlists) and the wire.
+set register_inputs [dict create \
+  tdbs_ego_sums        {i_ux i_uy} \
+  tdbs_ego_prep        {i_log2_nd i_n_tx i_span i_vx10 i_vy10} \
+  tdbs_ego_kinematics  {i_vx i_vy} \
+  tdbs_dbsm_unwrap     {i_const} \
+  tdbs_dbsm_asin_stage {i_x i_y i_e} \
+  tdbs_rfft_stage      {i_re i_im} \
+  tdbs_dfft_stage      {i_x}]
+
+set register_clock_to_q 150
+set register_input_max  [expr {round($clock_period * $wire_share) + $register_clock_to_q}]
+
+# =============================================================================
 # Port delays
 # =============================================================================
 if {$design == "tdbs_top"} {
@@ -66,6 +91,14 @@ set_input_delay  -min $input_min  -clock core_clock $data_inputs
 set_output_delay -max $output_max -clock core_clock [all_outputs]
 set_output_delay -min $output_min -clock core_clock [all_outputs]
 
+set register_ports {}
+if {[dict exists $register_inputs $design]} {
+  foreach name [dict get $register_inputs $design] {
+    lappend register_ports {*}[get_ports $name]
+  }
+  set_input_delay -max $register_input_max -clock core_clock $register_ports
+}
+
 # =============================================================================
 # Timing exceptions
 # =============================================================================
@@ -81,6 +114,24 @@ if {[dict exists $reset_outputs $design]} {
   set reset_limit [expr {$clock_period - $block_input_max - $block_output_max + $input_max + $output_max}]
   set_max_delay $reset_limit -from [get_ports i_rst_n] \
     -to [get_ports [dict get $reset_outputs $design]]
+}
+
+# A sub-unit path from an input straight to an output sits in the middle of a
+# unit path, where the two port budgets together take more than the cycle. It
+# stands where the wire stands in the unit budget, so it is held to the wire
+# share inside the sub-unit. The port delays stay, so the limit adds them back.
+if {$sub_unit} {
+  set through_max   [expr {round($clock_period * $wire_share)}]
+  set budget_inputs $data_inputs
+  foreach port $register_ports {
+    set budget_inputs [lsearch -all -inline -not -exact $budget_inputs $port]
+  }
+  set_max_delay [expr {$through_max + $input_max + $output_max}] \
+    -from $budget_inputs -to [all_outputs]
+  if {[llength $register_ports] > 0} {
+    set_max_delay [expr {$through_max + $register_input_max + $output_max}] \
+      -from $register_ports -to [all_outputs]
+  }
 }
 
 # =============================================================================
