@@ -162,9 +162,88 @@ are listed in doc/known_issues.rst.
 `make pnr` takes one design at a time, named by `DESIGN_NAME`, through the
 stock OpenROAD flow with `syn/config.mk` and the one constraint file
 `syn/constraint.sdc`. The constraint file applies the whole-block budget to
-`tdbs_top` and the unit budget to any unit. The units below 60,000 cells
-(tdbs_ingest, tdbs_cfar, tdbs_dma, tdbs_ctl, tdbs_cube, tdbs_grid) are laid
-out whole at full size, and two of them have been. tdbs_ego, tdbs_itfm, tdbs_dbsm, tdbs_rfft, tdbs_dfft
-and tdbs_dbf are too large for a 24 GB machine whole and are to be laid out
-at reduced sizes or by sub-unit, which has not been done. The whole block is
+`tdbs_top` and the unit budget to every other design. The six units below
+60,000 cells (tdbs_ingest, tdbs_cfar, tdbs_dma, tdbs_ctl, tdbs_cube and
+tdbs_grid) are laid out whole at full size. tdbs_ego, tdbs_itfm, tdbs_dbsm,
+tdbs_rfft, tdbs_dfft and tdbs_dbf are too large for a 24 GB machine whole and
+have no size parameters, so they are laid out by sub-unit. Each sub-unit
+design is a module of the unit's RTL, elaborated with the parameters of its
+instance, and none but tdbs_dbf_front is above 41,000 cells. The 22 arcsine
+CORDIC stages of tdbs_dbsm differ only in their shifts and angle constant, so
+the largest (`ITER` 5) stands for all of them. The FFT stages differ in their
+delay memory and rotator, so each is laid out under a `DESIGN_NICKNAME` made
+of the module name and the stage index:
+
+```
+make pnr DESIGN_NAME=tdbs_ego_sums
+make pnr DESIGN_NAME=tdbs_rfft_stage DESIGN_NICKNAME=tdbs_rfft_stage_2
+make pnr-report DESIGN_NAME=tdbs_rfft_stage_2
+```
+
+A sub-unit keeps the unit budget on its ports with two exceptions. An input
+that goes into arithmetic straight from a flop of the neighbouring sub-unit
+sees 750 ps outside instead of 1,800 ps, and a path from an input straight to
+an output is held to 600 ps inside the sub-unit.
+
+The table lists every layout design with its size. Cells are standard cells
+and area is standard-cell area, with the RAM macros counted apart. Whole
+units are counted in the unit synthesis of `make synth`, sub-units in
+`make synth DESIGN_NAME=<module>` (with `DESIGN_NICKNAME` for a stage), and
+the part of each large unit that its designs leave out in the unit synthesis.
+
+| Unit | Design | Instances | Cells | Area (µm²) | RAM macros |
+|---|---|---:|---:|---:|---:|
+| tdbs_ingest | tdbs_ingest (whole) | 1 | 23,762 | 3,082 | 0 |
+| tdbs_cfar | tdbs_cfar (whole) | 1 | 35,886 | 4,600 | 3 |
+| tdbs_dma | tdbs_dma (whole) | 1 | 40,132 | 5,603 | 12 |
+| tdbs_ctl | tdbs_ctl (whole) | 1 | 45,515 | 6,618 | 0 |
+| tdbs_cube | tdbs_cube (whole) | 1 | 47,998 | 6,460 | 12 |
+| tdbs_grid | tdbs_grid (whole) | 1 | 53,015 | 6,389 | 16 |
+| tdbs_ego, 79,424 cells | tdbs_ego_pair | 1 | 10,848 | 1,356 | 0 |
+| | tdbs_ego_sums | 1 | 21,276 | 2,868 | 0 |
+| | tdbs_ego_solve | 1 | 8,684 | 1,196 | 0 |
+| | tdbs_ego_prep | 1 | 12,331 | 1,544 | 0 |
+| | tdbs_ego_kinematics | 1 | 6,868 | 885 | 0 |
+| | left out: own logic of tdbs_ego and tdbs_ego_fit, detection and fit-list RAMs | | 19,277 | | 6 |
+| tdbs_itfm, 66,749 cells | tdbs_itfm_track | 1 | 40,541 | 5,115 | 0 |
+| | tdbs_itfm_read | 1 | 22,162 | 3,029 | 4 |
+| | left out: own logic of tdbs_itfm | | 3,855 | | 0 |
+| tdbs_dbsm, 110,302 cells | tdbs_dbsm_unwrap | 1 | 23,360 | 3,010 | 0 |
+| | tdbs_dbsm_rowbuf | 1 | 23,549 | 3,272 | 16 |
+| | tdbs_dbsm_reader | 1 | 3,276 | 472 | 2 |
+| | tdbs_dbsm_splat | 1 | 2,562 | 340 | 0 |
+| | tdbs_dbsm_classify | 1 | 1,362 | 242 | 0 |
+| | tdbs_dbsm_asin_stage (`ITER` 5) | 22 | 2,575 | 334 | 0 |
+| | left out: own logic of tdbs_dbsm with the reciprocal divider, point queue and target-list FIFO | | 5,257 | | 3 |
+| tdbs_rfft, 102,537 cells | tdbs_rfft_stage_0 | 1 | 13,416 | 1,561 | 2 |
+| | tdbs_rfft_stage_1 | 1 | 2,079 | 243 | 1 |
+| | tdbs_rfft_stage_2 | 1 | 30,130 | 3,783 | 0 |
+| | tdbs_rfft_stage_3 | 1 | 9,566 | 1,325 | 0 |
+| | tdbs_rfft_stage_4 | 1 | 16,221 | 1,998 | 0 |
+| | tdbs_rfft_stage_5 | 1 | 3,847 | 506 | 0 |
+| | tdbs_rfft_stage_6 | 1 | 13,803 | 1,650 | 0 |
+| | tdbs_rfft_stage_7 | 1 | 2,403 | 298 | 0 |
+| | tdbs_rfft_stage_8 | 1 | 1,620 | 194 | 0 |
+| | left out: own logic of tdbs_rfft and tdbs_rfft_path, window RAMs | | 9,064 | | 4 |
+| tdbs_dfft, 124,706 cells | tdbs_dfft_stage_0 | 1 | 4,844 | 622 | 8 |
+| | tdbs_dfft_stage_1 | 1 | 23,363 | 2,854 | 4 |
+| | tdbs_dfft_stage_2 | 1 | 4,931 | 629 | 3 |
+| | tdbs_dfft_stage_3 | 1 | 23,782 | 2,887 | 2 |
+| | tdbs_dfft_stage_4 | 1 | 4,599 | 587 | 1 |
+| | tdbs_dfft_stage_5 | 1 | 23,336 | 2,844 | 3 |
+| | tdbs_dfft_stage_6 | 1 | 4,590 | 588 | 1 |
+| | tdbs_dfft_stage_7 | 1 | 21,503 | 3,121 | 0 |
+| | tdbs_dfft_out | 1 | 2,383 | 315 | 0 |
+| | left out: own logic of tdbs_dfft with the window, window RAMs | | 11,234 | | 4 |
+| tdbs_dbf, 326,680 cells | tdbs_dbf_front | 1 | 50,954 | 6,389 | 0 |
+| | tdbs_dbf_merge | 1 | 26,906 | 3,610 | 3 |
+| | tdbs_dbf_pick | 1 | 5,268 | 895 | 0 |
+| | tdbs_dbf_cal | 1 | 4,482 | 626 | 0 |
+| | left out: tdbs_dbf_beam, own logic of tdbs_dbf | | 239,176 | | 0 |
+
+tdbs_dbf_beam is one module of about 239,000 cells whose only sub-modules are
+its 16 log tables, so it can be laid out neither whole nor by sub-unit.
+tdbs_dbf_front has no sub-module of useful size either (its two quarter-wave
+tables have about 1,100 cells each), so it is laid out whole above the
+40,000-cell size that the other sub-units keep to. The whole block is
 synthesized and timed by `make synth sta` but not laid out.
