@@ -56,9 +56,9 @@ set units {tdbs_ingest tdbs_itfm tdbs_rfft tdbs_cube tdbs_dfft tdbs_cfar
 set sub_unit [expr {$design != "tdbs_top" && $design ni $units}]
 
 # These inputs go into arithmetic before their first register. In the unit
-# every one of them is driven straight from a flop of the neighbouring
-# sub-unit, so outside the sub-unit the path holds only that flop's
-# clock-to-output (about 110 ps at WC in the unit netlists) and the wire.
+# every one of them is driven straight from a flop, of the unit's own logic or
+# of a neighbouring sub-unit, so outside the sub-unit the path holds only that
+# flop's clock-to-output (about 110 ps at WC in the unit netlists) and the wire.
 set register_inputs [dict create \
   tdbs_ego_sums        {i_ux i_uy} \
   tdbs_ego_prep        {i_log2_nd i_n_tx i_span i_vx10 i_vy10} \

@@ -181,9 +181,9 @@ make pnr-report DESIGN_NAME=tdbs_rfft_stage_2
 ```
 
 A sub-unit keeps the unit budget on its ports with two exceptions. An input
-that goes into arithmetic straight from a flop of the neighbouring sub-unit
-sees 750 ps outside instead of 1,800 ps, and a path from an input straight to
-an output is held to 600 ps inside the sub-unit.
+that goes into arithmetic straight from a flop of the unit or of a neighbouring
+sub-unit sees 750 ps outside instead of 1,800 ps, and a path from an input
+straight to an output is held to 600 ps inside the sub-unit.
 
 The table lists every layout design with its size. Cells are standard cells
 and area is standard-cell area, with the RAM macros counted apart. Whole
