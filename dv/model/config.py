@@ -160,6 +160,21 @@ STAGED_MASK = {
 STAGED = list(STAGED_MASK)
 
 
+# Legal range of each staged field of section 4.3 that has one, as (smallest,
+# largest). A frame whose set breaks any of them is dropped with BAD_CONFIG.
+LEGAL_RANGE = {
+    "n_s":        (128, 512),
+    "n_l":        (32, 256),
+    "n_tx":       (1, 3),
+    "chirp_gap":  (16, 0xFF_FFFF),
+    "sat_weight": (0, 0x8000),
+    "cfar_rank":  (1, 24),
+}
+SIZE_FIELDS = ("n_s", "n_l", "n_tx")
+BUFFER_FIELDS = ("cube_base0", "cube_base1", "cmap_base")
+BUFFER_ALIGN = 256
+
+
 def s16(value):
     value &= 0xFFFF
     return value - 0x10000 if value & 0x8000 else value
@@ -238,8 +253,18 @@ class Config:
     def cube_samples(self):
         return self.n_r * self.n_l * 4 * self.n_tx
 
+    # BAD_CONFIG check
+    def out_of_range(self):
+        """Fields that break their legal range or alignment."""
+        bad = [name for name, (low, high) in LEGAL_RANGE.items() if not low <= getattr(self, name) <= high]
+        bad += [name for name in BUFFER_FIELDS if getattr(self, name) % BUFFER_ALIGN]
+        return bad
+
     def valid(self):
-        return (128 <= self.n_s <= 512 and 32 <= self.n_l <= 256 and 1 <= self.n_tx <= 3)
+        return not self.out_of_range()
+
+    def sizes_valid(self):
+        return not set(SIZE_FIELDS) & set(self.out_of_range())
 
     def copy(self, **changes):
         cfg = replace(self, **changes)

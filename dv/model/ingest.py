@@ -229,9 +229,9 @@ class Ingest:
                 self.carry_duplicate += 1
             return
 
-        # an out-of-range index begins no frame unless the next set is itself out of range
+        # an out-of-range index begins no frame unless the next sizes are themselves out of range
         upcoming = self.ctl.upcoming_config()
-        if upcoming.valid() and (loop >= upcoming.n_l or tx >= upcoming.n_tx):
+        if upcoming.sizes_valid() and (loop >= upcoming.n_l or tx >= upcoming.n_tx):
             if self.ctl.may_start():
                 self.carry_duplicate += 1
             return

@@ -78,6 +78,7 @@ class FrameModel(ing.AcqFrame):
     queue_position: int = 0
     start_cycle_record: int = None
     counted: bool = False
+    bad_fields: list = field(default_factory=list)
     drop_stage: int = None
     record_unknown: set = field(default_factory=set)
     _expect: dict = field(default_factory=dict)
@@ -423,8 +424,10 @@ class TopModel:
 
     def upcoming_config(self):
         """The set the next frame start would take."""
-        if self.commit or self.active is None:
+        if self.commit:
             return Config.from_regs(self.staged)
+        if self.active is None:
+            return Config.from_regs({})
         return self.active
 
     def frame_start(self, cycle, loop, tx):
@@ -444,7 +447,8 @@ class TopModel:
                     self.tables_active[name] = list(self.tables_staging[name])
                 tables[name] = self.tables_active[name]
             self.tables_written = set()
-            self.active = Config.from_regs(self.staged, tables)
+            # before the first COMMIT a frame takes the reset values
+            self.active = Config.from_regs(self.staged if self.commit else {}, tables)
             self.commit = False
         cfg = self.active.copy()
 
@@ -452,7 +456,8 @@ class TopModel:
         self.frames.append(frame)
         observed = self.oracle(seq)
 
-        if not cfg.valid():
+        frame.bad_fields = cfg.out_of_range()
+        if frame.bad_fields:
             self._drop_at_start(frame, ing.DROP_BAD_CONFIG, cycle)
         elif self.count == 0 or self.queue:
             self._drop_at_start(frame, ing.DROP_NO_DESCRIPTOR, cycle)
