@@ -130,11 +130,22 @@ whether CI runs it, and the unit tests that cover it as well.
    * - Staged fields outside their legal range
      - ``test_top_probe.py::test_probe_illegal_fields`` (CFAR rank 0 and 25,
        SAT_CTRL.WEIGHT 0x8001, cube and cell-map base not 256-byte aligned;
-       each frame must be dropped with BAD_CONFIG and acquire nothing, which
-       is taken from the specification because the model checks the frame
-       sizes only)
+       every record must match the model, which drops each of these frames
+       with BAD_CONFIG, and a frame dropped at its start must cause no data
+       burst)
      - yes
-     - none
+     - ctl ``test_start_outcomes``, model ``test_model_config.py`` (every
+       legal range of the staged fields at both edges from both sides,
+       against its own table)
+   * - Frame sizes, cube base 1 and CHIRP_GAP outside their legal range
+     - ``test_top_probe.py::test_probe_illegal_sizes`` (N_s 127 and 513, N_l
+       31 and 257, N_tx 0, cube base 1 one byte off alignment and CHIRP_GAP
+       15, each followed by a legal 128 × 32 × 1 frame, all checked against
+       the model. With N_l at 31 the chirp of loop 31 begins a second
+       BAD_CONFIG frame, and with CHIRP_GAP at 15 every chirp of the radar
+       frame begins one, because the discarding ends after 16 cycles)
+     - yes
+     - ctl ``test_start_outcomes``, model ``test_model_config.py``
 
 3. Stage watchdogs
 ==================

@@ -681,9 +681,8 @@ def test_probe_edge_values():
 # =============================================================================
 # Staged fields outside their legal range
 # =============================================================================
-# Each set breaks one range of the staged-field table and must be dropped with
-# BAD_CONFIG at its frame start. The model checks only the frame sizes, so the
-# expectation is taken from the specification here.
+# Each set breaks one range of the staged-field table. The model decides every
+# frame's outcome, and a frame it drops at its start must cause no data burst.
 RID_DESCRIPTOR = 17
 ILLEGAL = {
     "rank_zero": {"cfar_rank": 0},
@@ -692,6 +691,53 @@ ILLEGAL = {
     "cube_misaligned": {"cube_base0": BASES[0] + 0x80},
     "cmap_misaligned": {"cmap_base": 0x00_0300_0040},
 }
+# the ranges that ILLEGAL leaves out, each at its first illegal value
+ILLEGAL_MORE = {
+    "samples_under": {"n_s": 127},
+    "samples_over": {"n_s": 513},
+    "loops_under": {"n_l": 31},
+    "loops_over": {"n_l": 257},
+    "tx_zero": {"n_tx": 0},
+    "cube1_misaligned": {"cube_base1": BASES[1] + 0x01},
+    "gap_under": {"chirp_gap": 15},
+}
+
+
+async def run_plan(env, report, case, cfg, samples, plan):
+    """One radar frame of the legal stream for each (name, change) of `plan`,
+    with the changed set committed before it."""
+    first = 0
+    for n, (name, change) in enumerate(plan):
+        if n:
+            await stage_registers(env, cfg.copy(**change))
+        mark_w, mark_r = len(env.dram.write_log), len(env.dram.read_log)
+        await env.send(make_stream(case, cfg, samples, 1))
+        model = await settle_records(env, 600_000)
+        if len(env.host.captures) < len(model.started()):
+            break
+        frames = model.started()[first:]
+        first = len(model.started())
+        captures = {c.record["seq"]: c.record for c in env.host.captures}
+        want = [drop_name(f.drop) if f.drop else "kept" for f in frames]
+        seen = [drop_name(captures[f.seq]["reason"]) if captures[f.seq]["dropped"] else "kept"
+                for f in frames if f.seq in captures]
+        env.note(f"{name}: model {want}, records {seen}")
+        if not frames:
+            report.fail(f"{name} {change}: no frame started")
+            continue
+        if change and frames[0].drop != ing.DROP_BAD_CONFIG:
+            report.fail(f"{name} {change}: model outcome {want[0]}, the set is out of range")
+        if seen != want:
+            report.fail(f"{name} {change}: records {seen}, model {want}")
+        if not any(f.acquiring for f in frames):
+            traffic = ([b for b in env.dram.write_log[mark_w:] if b.awid != WID_RECORD]
+                       + [b for b in env.dram.read_log[mark_r:] if b.arid != RID_DESCRIPTOR])
+            if traffic:
+                report.fail(f"{name}: {len(traffic)} data bursts for frames dropped at their start")
+        await cycles(env.dut.clk, 5_000)
+    model = env.build_model()
+    check_all(env, model, report, BASES)
+    return model
 
 
 @cocotb.test()
@@ -707,28 +753,34 @@ async def illegal_fields(dut):
     await start(env, cfg, scene)
 
     plan = [("legal", {})] + list(ILLEGAL.items()) + [("legal again", {})]
-    for n, (name, change) in enumerate(plan):
-        if n:
-            await stage_registers(env, cfg.copy(**change))
-        mark_w, mark_r = len(env.dram.write_log), len(env.dram.read_log)
-        await env.send(make_stream(case, cfg, samples, 1))
-        if not await env.wait_records(n + 1, 600_000):
-            break
-        record = env.host.captures[n].record
-        seen = drop_name(record["reason"]) if record["dropped"] else "kept"
-        want = "kept" if name.startswith("legal") else "DROP_BAD_CONFIG"
-        env.note(f"{name}: record {seen}")
-        if seen != want:
-            report.fail(f"{name} {change}: record {seen}, expected {want} (staged field out of range)")
-        if want != "kept":
-            traffic = ([b for b in env.dram.write_log[mark_w:] if b.awid != WID_RECORD]
-                       + [b for b in env.dram.read_log[mark_r:] if b.arid != RID_DESCRIPTOR])
-            if traffic:
-                report.fail(f"{name}: {len(traffic)} data bursts for a frame that must acquire nothing")
-        await cycles(dut.clk, 5_000)
+    await run_plan(env, report, case, cfg, samples, plan)
     finish(env, report)
 
 
 @needs(FULL)
 def test_probe_illegal_fields():
     harness.run("dv.tb.test_top_probe", "illegal_fields", name="probe_illegal_fields")
+
+
+@cocotb.test()
+async def illegal_sizes(dut):
+    """Frame sizes, the second cube base and CHIRP_GAP each outside its legal
+    range in turn, with a legal frame after each."""
+    env = TopEnv(dut, seed=262)
+    case = dict(POINT, seed=262, clip=[[2, 0, 1]])
+    cfg = make_config(case)
+    samples, scene = make_samples(case, cfg)
+    env.watchdog(4_000_000, "illegal sizes")
+    report = Report(env)
+    await start(env, cfg, scene)
+
+    plan = [("legal", {})]
+    for name, change in ILLEGAL_MORE.items():
+        plan += [(name, change), (f"legal after {name}", {})]
+    await run_plan(env, report, case, cfg, samples, plan)
+    finish(env, report)
+
+
+@needs(FULL)
+def test_probe_illegal_sizes():
+    harness.run("dv.tb.test_top_probe", "illegal_sizes", name="probe_illegal_sizes")
