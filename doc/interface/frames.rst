@@ -44,7 +44,9 @@ still yields records. After a frame ends at its last position, every chirp
 start with that index is discarded and counted as a duplicate of the next
 frame, until a chirp start with another index or CHIRP_GAP cycles. All
 duplicates counted before a frame starts belong to the next frame that
-acquires. ``CHIRP_GAP`` values below 16 act as 16.
+acquires. A set with ``CHIRP_GAP`` below 16 drops its frames with BAD_CONFIG
+(section 4.3), and the discarding after such a drop counts the gap as 16
+cycles.
 
 When a frame is dropped at its start or during acquisition, the block
 discards chirps until a (0, 0) chirp start (which starts a frame), until a
