@@ -428,3 +428,96 @@ PR-11).
      - The dma holds the flush for its writers until they are idle
        (section 11.3).
      - ``test_dma_flush_hold``.
+
+6. RTL review and top-level probes
+==================================
+
+The itfm, rfft, dfft, dbsm and ego RTL and the top were read against the
+interface specification and the house style by a reviewer who had not
+written them. Separately, new top-level cases probed combinations that no
+earlier case exercised (frame sizes changed between frames, a ring of one
+descriptor with a late host, soft resets while frames stream, interrupt
+clears racing record writes, buffers at the top of the address space, every
+field at its largest and smallest legal value, and illegal fields). No data
+corruption, hang or lost beat was found in the RTL that was read. The table
+lists the findings of both.
+
+.. list-table:: Findings of the RTL review and the probes
+   :header-rows: 1
+   :widths: 6 34 8 27 25
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - RR-1
+     - VEL_SPAN 0xC8_0000 (200 m/s), N_d 32, N_tx 3, v = (30, 0) m/s,
+       cell d 15: the alias candidates v_0 ± VEL_SPAN were cut to 24 bits,
+       so 293.75 m/s wrapped to 37.75 m/s and won the choice (k = +1
+       instead of −1). VEL_SPAN is legal up to 256 m/s. At 0xFF_FFFF the
+       image, grid and target list of a 512 × 32 × 3 frame differed from
+       the model.
+     - major
+     - The dbsm candidates and v_r are 26 bits wide, exact up to 1.5 times
+       the span, and the target-list v_r saturates to 16 bits (section
+       9.7). The ego candidates were already 26 bits wide.
+     - dbsm ``test_dbsm_large_span``, ego ``test_large_span``,
+       ``test_probe_edge_values``.
+   * - RR-2
+     - A flush while dbsm's cell-map read request was raised and not taken
+       withdrew the request and gave back its 16 beats, against the rule
+       that a raised valid is held until taken (section 11.3). A dma that
+       commits a grant on valid alone would then send beats the reader no
+       longer counted, and the flush would never end.
+     - major
+     - The request stays raised until taken, its beats stay reserved and
+       are dropped on arrival, and the reader is idle only when they have
+       all come.
+     - dbsm ``test_dbsm_flush_request``.
+   * - RR-3
+     - The Doppler FFT's datapath enable of all eight stages and their
+       delay-line macros was formed in one cycle from ``i_col_valid``,
+       ``o_col_ready`` and ``i_flush``, with +80 ps before placement.
+     - minor
+     - The advance is decided a cycle ahead and registered in each stage.
+     - ``make synth sta DESIGN_NAME=tdbs_dfft`` (+439 ps); dfft flush and
+       ready tests.
+   * - RR-4
+     - A one-cycle pass-1 flush with three detections in dbf's queue and
+       ego's ready low: the three detections of the flushed frame went to
+       ego after the flush. ctl holds the flush until dbf is idle, so the
+       block was not affected.
+     - minor
+     - The queue is emptied while the held flush is high.
+     - dbf ``test_flush_detection_queue``.
+   * - RR-5
+     - The model checked only frame sizes for BAD_CONFIG and took the
+       staged values before the first COMMIT, so a test writing any other
+       illegal field would have expected the frame kept.
+     - major (testbench)
+     - The model predicts every BAD_CONFIG condition of section 4.3 and
+       takes the reset set before the first COMMIT.
+     - Model ``test_model_config``; ``test_probe_illegal_fields`` and
+       ``test_probe_illegal_sizes``.
+   * - RR-6
+     - Section 5.1 said CHIRP_GAP values below 16 act as 16, while section
+       4.3 makes them a bad configuration.
+     - minor
+     - Such a set drops its frames with BAD_CONFIG, and the discarding
+       after the drop counts 16 cycles.
+     - ``test_probe_illegal_sizes``.
+   * - RR-7
+     - The host model's poll read a one-descriptor ring without returned
+       descriptors forever, and the simulation grew to 6.8 GB.
+     - minor (testbench)
+     - A poll reads the ring at most once round.
+     - ``test_probe_ring_of_one``.
+   * - RR-8
+     - tdbs_top had no assertions, and tdbs_rfft_path and tdbs_ego_sums
+       none either. Some widths were unnamed and some files began with a
+       summary of their steps.
+     - style
+     - Port, fork, AXI hold and flush assertions at the end of the top and
+       of both modules; widths named; summaries removed.
+     - Every top-level case (assertions run in the Verilator build).
