@@ -22,6 +22,31 @@ The receiver may deliver one beat a cycle in bursts, but on average no more
 than one chirp of N_s beats per 4·N_r cycles, where N_r is the range FFT size
 (section 7.3). A faster stream overflows the chirp store and drops the frame.
 
+A frame boundary at which N_r falls, or N_r stays and ``FFT_SCALE.RFFT``
+changes, needs a longer gap at the ADC. The range FFT reads a chirp only once
+the next chirp start has closed it (section 5.3), and it begins a transform of
+another size or scaling only after every earlier transform has left. It can
+therefore be busy with the earlier frame for up to 9·N_r cycles after that
+frame's last chirp start, and for 5·N_r cycles after the frame's end. The
+table gives the earliest first chirp start of the later frame, with N_r the
+range FFT size of the earlier frame.
+
+=====================================  =====================================================
+Change at the frame boundary           Later frame's first chirp start
+=====================================  =====================================================
+N_r falls, or FFT_SCALE.RFFT changes   After the earlier frame has ended at its last
+                                       position or by its ``CHIRP_GAP`` time-out
+                                       (section 5.1), at least 9·N_r cycles after the
+                                       earlier frame's last chirp start and at least 5·N_r
+                                       cycles after its end
+Any other                              At the rate above, with the earlier frame's N_r
+=====================================  =====================================================
+
+At 512 samples a chirp, for example, a frame of 128 samples may begin 4,608
+cycles after the last chirp start of the frame before. A shorter gap, or a
+first chirp start that itself ends the earlier frame, can overflow the chirp
+store, and the later frame is then dropped with INPUT_OVERFLOW.
+
 6.2 Cube
 --------
 

@@ -83,6 +83,17 @@ async def pause_host(env, state):
 # =============================================================================
 # Frame sizes changed on every frame, no gap at the ADC
 # =============================================================================
+def boundary_gap(previous, following):
+    """Cycles from the last chirp start of one frame to the first of the next:
+    9·N_r of the earlier frame when N_r falls or the range scaling changes
+    (interface specification, section 6.1), the chirp period otherwise."""
+    n_r = 1 << (previous.n_s - 1).bit_length()
+    n_r_next = 1 << (following.n_s - 1).bit_length()
+    if n_r_next < n_r or following.rfft_scale != previous.rfft_scale:
+        return max(9 * n_r, chirp_period(previous.n_s))
+    return chirp_period(previous.n_s)
+
+
 SWEEP = [
     {"name": "sweep_a", "n_s": 128, "n_l": 32, "n_tx": 1, "seed": 201, "speed": 9.0},
     {"name": "sweep_b", "n_s": 256, "n_l": 33, "n_tx": 2, "seed": 202, "speed": 9.0},
@@ -95,7 +106,8 @@ SWEEP = [
 async def size_sweep(dut):
     """Each radar frame has its own N_s, N_l and N_tx. The next frame's set is
     staged and committed while the frame before acquires, and the next frame's
-    first chirp follows the last chirp of the one before at the chirp rate."""
+    first chirp follows the last chirp of the one before at the chirp rate, or
+    9·N_r after it where N_r falls."""
     env = TopEnv(dut, seed=201)
     configs = [make_config(case) for case in SWEEP]
     # one table set for every frame: tables cannot be written while frames are live
@@ -108,7 +120,9 @@ async def size_sweep(dut):
 
     stream = Stream(start_cycle=0, seed=201)
     starts = []
-    for cfg, (data, _) in zip(configs, samples):
+    for k, (cfg, (data, _)) in enumerate(zip(configs, samples)):
+        if k:
+            stream.idle(boundary_gap(configs[k - 1], cfg) - chirp_period(configs[k - 1].n_s))
         starts.append(stream.cycle)
         stream.frame(data, cfg.n_tx, chirp_period(cfg.n_s))
     stream.idle(4 * chirp_period(512))
@@ -145,9 +159,9 @@ def test_probe_size_sweep():
 
 @cocotb.test()
 async def size_shrink(dut):
-    """512 samples a chirp, then 128, with the second frame's chirps at their own
-    rate from the first frame's last chirp. Every chirp starts at least 4·N_r +
-    96 cycles after the one before in its own frame, so both frames are kept."""
+    """512 samples a chirp, then 128. Every chirp starts 4·N_r + 96 cycles after
+    the one before in its own frame, and the first 128-sample chirp 9·512
+    cycles after the last 512-sample chirp, so both frames are kept."""
     env = TopEnv(dut, seed=205)
     first = make_config(dict(SWEEP[0], n_s=512, seed=205))
     second = make_config(dict(SWEEP[0], seed=206))
@@ -157,6 +171,7 @@ async def size_shrink(dut):
     data_second, _ = make_samples(dict(SWEEP[0], seed=206), second)
     stream = Stream(start_cycle=0, seed=205)
     stream.frame(data_first, 1, chirp_period(512))
+    stream.idle(boundary_gap(first, second) - chirp_period(512))
     boundary = stream.cycle
     stream.frame(data_second, 1, chirp_period(128))
     stream.idle(4 * chirp_period(512))
