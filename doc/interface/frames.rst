@@ -28,10 +28,19 @@ An acquiring frame ends when
 
 Every position not accepted when the frame ends counts as missing. A chirp
 start in cycle c + CHIRP_GAP or later, c being the cycle of the last chirp
-start, finds the frame ended. Chirps that arrive while ``CTRL.ENABLE`` is 0
-are not counted. A chirp
-that repeats the last index of a frame that ended at its last position is
-discarded, and counted as a duplicate of the next frame.
+start, finds the frame ended. A chirp that repeats the last index of a frame
+that ended at its last position is discarded, and counted as a duplicate of
+the next frame.
+
+``CTRL.ENABLE`` gates frame starts only. A frame that is acquiring when
+ENABLE falls is not ended or dropped by it. The frame keeps accepting and
+counting its chirps as it would with ENABLE at 1, and it ends by one of the
+events above. A (0, 0) chirp start while ENABLE is 0 ends it in the same way
+as a (0, 0) that begins a new frame, but the (0, 0) chirp itself is
+discarded and no frame begins. While ENABLE is 0 and no frame is acquiring,
+every chirp is discarded and counted in no record, including a repeat of the
+last index of a frame that ended at its last position. Software that must
+stop at once uses a soft reset (section 3.2).
 
 A chirp start does not begin a frame while the ingest output queue has fewer
 than two free entries; the chirp is discarded and not counted. A (0, 0) chirp
@@ -56,10 +65,11 @@ dropped still costs exactly one record.
 
 No frame starts until a ``RING_SETUP`` write has been accepted since the last
 hardware or soft reset. ``STATUS.RING_READY`` reads 1 from then on, and only a
-hardware reset or the end of a soft reset clears it. While it is 0, a chirp
-start is treated exactly as while ``CTRL.ENABLE`` is 0: the chirp is
-discarded, it is not counted in any record, it neither ends nor begins a frame
-and it queues no record, so it can never block a later ``RING_SETUP``. Each such
+hardware reset or the end of a soft reset clears it. While it is 0, no frame
+is acquiring, and a chirp start is treated exactly as one while
+``CTRL.ENABLE`` is 0: the chirp is discarded, it is not counted in any
+record, it begins no frame and it queues no record, so it can never block a
+later ``RING_SETUP``. Each such
 chirp start that arrives while ``CTRL.ENABLE`` is 1 increments
 ``NO_RING_COUNT``. A write to ``CTRL`` takes effect in the cycle before
 ``o_s_axil_bvalid`` rises for it: a chirp-start beat in that cycle or later

@@ -544,6 +544,49 @@ async def test_out_of_range_before_frame(dut):
 
 
 @cocotb.test()
+async def test_enable_falls_in_frame(dut):
+    """ENABLE falling leaves the acquiring frame to take and count its chirps.
+    A (0, 0) then ends it and begins nothing, and later chirps are discarded
+    uncounted until ENABLE returns."""
+    bench = IngestBench(dut)
+    await bench.start(max_missing=100)
+    last = NL * NTX
+    await bench.send(frame(range(0, 10)))
+    dut.i_enable.value = 0
+    await bench.send(frame([10, 11, 12, 12, 13]))
+    await bench.send(frame([0, 1, 2]) + idle(50) + chirp(0, loop_tx=(NL + 8, 0)) + idle(GAP + 50))
+    dut.i_enable.value = 1
+    await bench.send(frame(range(last)))
+    await bench.drain()
+
+    expected = chirps_of(range(0, 14), 0) + [MS(0, 14, last - 14), FE(0)]
+    expected += chirps_of(range(last), 1) + [FE(1)]
+    bench.expect(expected)
+    bench.expect_end(0, missing=last - 14, duplicate=1)
+    bench.expect_end(1)
+    assert bench.starts == [(0, True), (1, True)], bench.starts
+
+
+@cocotb.test()
+async def test_enable_low_repeat_of_last(dut):
+    """A repeat of the last index after the frame ended there is not counted
+    while ENABLE is 0."""
+    bench = IngestBench(dut)
+    await bench.start()
+    last = NL * NTX
+    await bench.send(frame(range(last)))
+    dut.i_enable.value = 0
+    await bench.send(chirp(last - 1) + idle(50))
+    dut.i_enable.value = 1
+    await bench.send(frame(range(last)))
+    await bench.drain()
+
+    bench.expect(chirps_of(range(last), 0) + [FE(0)] + chirps_of(range(last), 1) + [FE(1)])
+    bench.expect_end(0)
+    bench.expect_end(1)
+
+
+@cocotb.test()
 async def test_duplicate_count_saturates(dut):
     """1,030 backward chirp starts leave the duplicate count at 1,023; the gap then ends the frame."""
     bench = IngestBench(dut)
