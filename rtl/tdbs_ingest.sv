@@ -455,8 +455,8 @@ module tdbs_ingest
 
         default: begin
           if (armed_r && is_last_index) begin
-            // repeat of the last index of a frame that ended there
-            pending_dup_nxt = count_add(pending_dup_nxt, CNT_W'(1));
+            // repeat of the last index of a frame that ended there, counted while enabled
+            pending_dup_nxt = count_add(pending_dup_nxt, CNT_W'(i_enable));
           end else begin
             armed_nxt = 1'b0;
             if (next_cfg_ok && (NL_W'(s0_loop_r) >= i_next_cfg.n_loops
