@@ -19,8 +19,8 @@ module tb_itfm_front
     input logic [     23:0] i_cfg_gap,
 
     // context fields of every tag packed side by side
-    input logic [        NUM_CTX*NS_W-1:0] i_ctx_samples,
-    input logic [       NUM_CTX*NTX_W-1:0] i_ctx_ntx,
+    input logic [       NUM_CTX*NS_W-1:0] i_ctx_samples,
+    input logic [      NUM_CTX*NTX_W-1:0] i_ctx_ntx,
     input logic [NUM_CTX*RFFT_STAGES-1:0] i_ctx_scale,
 
     input  logic             i_start_ok,
