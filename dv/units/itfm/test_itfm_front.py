@@ -95,9 +95,9 @@ class FrontBench:
         dut.i_cfg_gap.value = frame.chirp_gap
 
     def schedule(self, frames, gaps):
-        """Chirp starts by cycle: each frame's chirps at its own period, and
-        gaps[k] cycles from the last chirp start of frame k to the first of
-        frame k + 1."""
+        """Chirp starts by cycle: each frame's chirps 4·N_r + 96 cycles apart,
+        and gaps[k] cycles from the last chirp start of frame k to the first
+        of frame k + 1. Beats come one a cycle from the chirp start."""
         starts = []
         cycle = 0
         for k, frame in enumerate(frames):
