@@ -25,12 +25,12 @@ than one chirp of N_s beats per 4·N_r cycles, where N_r is the range FFT size
 A frame boundary at which N_r falls or ``FFT_SCALE.RFFT`` changes needs a
 longer gap at the ADC. The range FFT reads a chirp only once the next chirp
 start has closed it (section 5.3), and it begins a transform of another size
-or scaling only after every earlier transform has left. It can therefore be
-busy with the earlier frame for up to 9·N_r cycles after that frame's last
-chirp start, and for up to 5·N_r cycles after the frame's end. The table
-gives the earliest first chirp start of the later frame. The earlier frame is
-the last frame that acquired before it, and N_r is the earlier frame's range
-FFT size.
+or scaling only after every earlier transform has left. It can therefore
+still be working on the earlier frame about 9·N_r cycles after that frame's
+last chirp start, or 5·N_r cycles after the frame's end if that is later. The
+table gives the earliest first chirp start of the later frame. The earlier
+frame is the last frame that acquired before it, and N_r is the earlier
+frame's range FFT size.
 
 =====================================  =====================================================
 Change at the frame boundary           Later frame's first chirp start
