@@ -19,8 +19,10 @@ tuser.CRC        11          Receiver CRC error, may be set on any beat
 ===============  ==========  ================================================
 
 The receiver may deliver one beat a cycle in bursts, but on average no more
-than one chirp of N_s beats per 4·N_r cycles, where N_r is the range FFT size
-(section 7.3). A faster stream overflows the chirp store and drops the frame.
+than one chirp of N_s beats per 4·N_r + 16 cycles, where N_r is the range FFT
+size (section 7.3). The range FFT takes 4·N_r cycles a chirp and a few more
+at each chirp boundary, so a stream at exactly 4·N_r overflows the chirp store
+after some chirps. A faster stream drops the frame with INPUT_OVERFLOW.
 
 A frame boundary at which N_r falls or ``FFT_SCALE.RFFT`` changes needs a
 longer gap at the ADC. The range FFT reads a chirp only once the next chirp
