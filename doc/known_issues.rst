@@ -586,9 +586,15 @@ built and weaknesses found by tests, probes or reasoning.
      - CFAR spends 2·g + 24 cycles filling its window per row, so at N_d =
        32, N_tx = 1 and g = 3 it uses 496 of its 512 cycles per block.
    * - Receiver margin
-     - The range FFT needs 4·N_r cycles per chirp, which equals the
-       receiver's average limit; two chirps in a faster burst overflow the
-       chirp store.
+     - The range FFT needs 4·N_r cycles per chirp and a few cycles at each
+       chirp boundary, so the receiver's average limit is 4·N_r + 16 cycles
+       a chirp, and two chirps in a faster burst overflow the chirp store.
+       Where N_r falls or the range FFT scaling changes between frames, the
+       later frame must start about 9·N_r cycles after the earlier frame's
+       last chirp (interface specification, section 6.1), because the
+       chirp store cannot hold the short chirps while the long transforms
+       drain. A first chirp that itself ends the earlier frame overflows
+       at any gap there.
    * - Processing is serial across frames
      - One cell-map buffer, so a frame's pass 1 starts only after the
        previous frame's output is complete.

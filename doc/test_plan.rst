@@ -82,16 +82,21 @@ whether CI runs it, and the unit tests that cover it as well.
      - ``test_top_reset.py::test_reset_in_flight``
      - yes
      - dma ``test_dma_soft``
-   * - Frame sizes changed at every frame boundary with no gap at the ADC
+   * - Frame sizes changed at every frame boundary
      - ``test_top_probe.py::test_probe_size_sweep`` (128 × 32 × 1, 256 × 33 ×
        2, 128 × 32 × 3 and 160 × 48 × 1 back to back, each set staged and
-       committed while the frame before acquires)
+       committed while the frame before acquires, with the gap of the
+       interface specification, section 6.1, where N_r falls)
      - yes
      - none
-   * - N_s reduced from 512 to 128 with no gap at the ADC
+   * - N_s reduced from 512 to 128
      - ``test_top_probe.py::test_probe_size_shrink`` (512 × 32 × 1 then 128 ×
        32 × 1, every chirp 4·N_r + 96 cycles after the one before in its own
-       frame, so both frames must be kept and match the model)
+       frame and the first 128-sample chirp 9·512 cycles after the last
+       512-sample chirp, interface specification, section 6.1, so both
+       frames must be kept and match the model); the chain bench
+       ``test_itfm_front.py`` gives the shorter gaps and checks a clean
+       INPUT_OVERFLOW drop
      - yes
      - none
    * - Soft reset with ENABLE kept while radar frames arrive

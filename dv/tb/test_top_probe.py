@@ -17,7 +17,7 @@ from dv.tb.clock import cycles
 from dv.tb.env import CheckFailure, TopEnv
 from dv.tb.regs import CTRL_COMMIT, CTRL_ENABLE, CTRL_SOFT_RESET, IRQ_ALL, REG, SLVERR
 from dv.tb.scenario import BASES, hann, make_config, make_defects, make_samples, make_stream
-from dv.tb.units import FULL, known, needs
+from dv.tb.units import FULL, needs
 
 POINT = {"name": "probe_point", "n_s": 128, "n_l": 32, "n_tx": 1, "seed": 241, "road": False}
 ROAD = {"name": "probe_road", "n_s": 128, "n_l": 32, "n_tx": 1, "seed": 221, "speed": 9.0}
@@ -195,7 +195,6 @@ async def size_shrink(dut):
 
 
 @needs(FULL)
-@known("size_shrink")
 def test_probe_size_shrink():
     harness.run("dv.tb.test_top_probe", "size_shrink", name="probe_size_shrink")
 

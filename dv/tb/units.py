@@ -15,10 +15,7 @@ LANDED = set(UNITS)
 
 # Known mismatches, each written up with inputs, expected and seen values. A test
 # listed here runs and is reported as an expected failure until the issue is fixed.
-KNOWN = {
-    "size_shrink": "a 128-sample frame straight after a 512-sample frame is dropped with "
-    "INPUT_OVERFLOW although each frame meets the input rate",
-}
+KNOWN = {}
 
 REGISTERS = ("ctl",)
 ACQUISITION = ("ingest", "itfm", "rfft", "cube", "dma", "ctl")
