@@ -521,3 +521,29 @@ lists the findings of both.
      - Port, fork, AXI hold and flush assertions at the end of the top and
        of both modules; widths named; summaries removed.
      - Every top-level case (assertions run in the Verilator build).
+   * - RR-9
+     - A 512 × 32 × 1 frame followed by a 128 × 32 × 1 frame, every chirp
+       4·N_r + 96 cycles after the one before in its own frame and the first
+       short chirp 2,144 cycles after the last long one: the second frame
+       was dropped with INPUT_OVERFLOW. The range FFT was still draining the
+       512-point transforms while the short chirps filled the chirp store.
+       The receiver rate of section 6.1 was also a few cycles short of what
+       the range FFT takes a chirp.
+     - major
+     - Section 6.1 gives the gap at a frame boundary where N_r falls or the
+       range FFT scaling changes (9·N_r after the earlier frame's last chirp
+       start and 5·N_r after its end) and the average rate as one chirp per
+       4·N_r + 16 cycles. Holding several short chirps in the store would
+       need a new chirp store.
+     - ``test_itfm_front.py`` (ingest, itfm and rfft together: gaps on
+       both sides of the rule, a clean drop below it);
+       ``test_probe_size_shrink`` and ``test_probe_size_sweep``.
+   * - RR-10
+     - Section 5.1 did not say what ENABLE falling during a frame's
+       acquisition does, and ingest counted a repeat of a finished frame's
+       last index as a duplicate of the next frame while ENABLE was 0.
+     - minor
+     - ENABLE gates frame starts only: an acquiring frame ends by the usual
+       events and a (0, 0) while ENABLE is 0 ends it without beginning a
+       frame. Ingest counts duplicates only while ENABLE is 1.
+     - ingest ``enable_low_repeat_of_last``.

@@ -168,9 +168,18 @@ module tdbs_ingest_expand
     end
   end
 
-  // The DC accumulators restart from zero on the first beat of every frame
+  // The DC accumulators restart from zero on the first beat of every frame.
+  // They are reset as well, because the cell models of a gate-level run carry
+  // an unknown start value through that clear.
   always_ff @(posedge i_clk) begin
-    acc_r <= acc_nxt;
+    if (!i_rst_n) begin
+      acc_r <= '0;
+    end else begin
+      acc_r <= acc_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
     if (emit) begin
       out_r <= item;
     end
