@@ -43,6 +43,11 @@ rtl/tdbs_cube_wr.sv
 rtl/tdbs_cube_wr_out.sv
 rtl/tdbs_dbf.sv
 rtl/tdbs_dbf_beam.sv
+rtl/tdbs_dbf_beam_acc.sv
+rtl/tdbs_dbf_beam_log.sv
+rtl/tdbs_dbf_beam_peak.sv
+rtl/tdbs_dbf_beam_power.sv
+rtl/tdbs_dbf_beam_rotate.sv
 rtl/tdbs_dbf_cal.sv
 rtl/tdbs_dbf_cmw.sv
 rtl/tdbs_dbf_front.sv

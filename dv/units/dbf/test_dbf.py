@@ -374,7 +374,9 @@ ROOT = Path(__file__).resolve().parents[3]
 BUILD = ROOT / "build" / "dbf"
 RTL = ["rtl/tdbs_dbf_pkg.sv", "rtl/tdbs_dbf_quarter_rom.sv",
        "rtl/tdbs_dbf_cal.sv", "rtl/tdbs_dbf_front.sv", "rtl/tdbs_dbf_beam.sv",
-       "rtl/tdbs_dbf_pick.sv", "rtl/tdbs_dbf_cmw.sv", "rtl/tdbs_dbf_merge.sv", "rtl/tdbs_dbf.sv"]
+       "rtl/tdbs_dbf_beam_acc.sv", "rtl/tdbs_dbf_beam_rotate.sv", "rtl/tdbs_dbf_beam_power.sv",
+       "rtl/tdbs_dbf_beam_log.sv", "rtl/tdbs_dbf_beam_peak.sv", "rtl/tdbs_dbf_pick.sv",
+       "rtl/tdbs_dbf_cmw.sv", "rtl/tdbs_dbf_merge.sv", "rtl/tdbs_dbf.sv"]
 SEED = 20262
 
 

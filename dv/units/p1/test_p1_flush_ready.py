@@ -525,7 +525,9 @@ DFFT_RTL = ["rtl/tdbs_dfft_twiddle_rom.sv", "rtl/tdbs_dfft_stage.sv", "rtl/tdbs_
             "rtl/tdbs_dfft_out.sv", "rtl/tdbs_dfft.sv", "rtl/tdbs_cfar.sv",
             "rtl/tdbs_cfar_order.sv"]
 DBF_RTL = ["rtl/tdbs_dbf_pkg.sv", "rtl/tdbs_dbf_quarter_rom.sv", "rtl/tdbs_dbf_cal.sv",
-           "rtl/tdbs_dbf_front.sv", "rtl/tdbs_dbf_beam.sv", "rtl/tdbs_dbf_pick.sv",
+           "rtl/tdbs_dbf_front.sv", "rtl/tdbs_dbf_beam.sv", "rtl/tdbs_dbf_beam_acc.sv",
+           "rtl/tdbs_dbf_beam_rotate.sv", "rtl/tdbs_dbf_beam_power.sv", "rtl/tdbs_dbf_beam_log.sv",
+           "rtl/tdbs_dbf_beam_peak.sv", "rtl/tdbs_dbf_pick.sv",
            "rtl/tdbs_dbf_cmw.sv", "rtl/tdbs_dbf_merge.sv", "rtl/tdbs_dbf.sv"]
 BENCHES = {
     "dfft": ("tb_p1", DFFT_RTL, ROOT / "dv/units/p1/tb_p1.sv",
