@@ -149,8 +149,10 @@ module tdbs_dbf_beam
     logic        [ POW_W-1:0] power_m  [GROUP_BINS];
     logic        [ LOG_W-1:0] log_o    [GROUP_BINS];
 
-    // accumulation and stage I
-    tdbs_dbf_beam_acc u_acc (
+    // accumulation and stage I, one instance a part
+    tdbs_dbf_beam_acc #(
+        .IMAG(1'b0)
+    ) u_acc_re (
         .i_clk       (i_clk),
         .i_valid     (i_valid),
         .i_u_re      (i_u_re[lane]),
@@ -160,12 +162,26 @@ module tdbs_dbf_beam
         .i_cell_done (cell_done),
         .i_group     (issue.group),
         .i_n_tx      (seq_cell_r.n_tx),
-        .o_s0_re     (s0_re_i),
-        .o_s0_im     (s0_im_i),
-        .o_a_re      (a_re_i),
-        .o_a_im      (a_im_i),
-        .o_d_re      (d_re_i),
-        .o_d_im      (d_im_i)
+        .o_s0        (s0_re_i),
+        .o_a         (a_re_i),
+        .o_d         (d_re_i)
+    );
+
+    tdbs_dbf_beam_acc #(
+        .IMAG(1'b1)
+    ) u_acc_im (
+        .i_clk       (i_clk),
+        .i_valid     (i_valid),
+        .i_u_re      (i_u_re[lane]),
+        .i_u_im      (i_u_im[lane]),
+        .i_ch        (i_info.ch),
+        .i_group_done(group_done),
+        .i_cell_done (cell_done),
+        .i_group     (issue.group),
+        .i_n_tx      (seq_cell_r.n_tx),
+        .o_s0        (s0_im_i),
+        .o_a         (a_im_i),
+        .o_d         (d_im_i)
     );
 
     // stages J and K

@@ -26,6 +26,8 @@ export SDC_FILE        = $(SYN_DIR)/constraint.sdc
 # The largest of the 22 arcsine stages stands for all of them, which differ
 # only in their shifts and angle constant
 TOP_PARAMS.tdbs_dbf_front       = SIDE_W 19
+TOP_PARAMS.tdbs_dbf_beam_acc_0  = IMAG 0
+TOP_PARAMS.tdbs_dbf_beam_acc_1  = IMAG 1
 TOP_PARAMS.tdbs_dbsm_asin_stage = ITER 5 SIDE_W 92
 TOP_PARAMS.tdbs_rfft_stage_0    = STAGE 0
 TOP_PARAMS.tdbs_rfft_stage_1    = STAGE 1
@@ -48,7 +50,7 @@ TOP_PARAMS.tdbs_dfft_stage_7    = POS 7
 # A stage module needs a nickname of its own. Without one it would be laid
 # out at its default parameters, and slang ignores a parameter that the
 # module does not have.
-STAGED_MODULES = tdbs_rfft_stage tdbs_dfft_stage
+STAGED_MODULES = tdbs_rfft_stage tdbs_dfft_stage tdbs_dbf_beam_acc
 STAGE_PARAMS   = $(if $(filter $(DESIGN_NAME)_%,$(DESIGN_NICKNAME)),$(TOP_PARAMS.$(DESIGN_NICKNAME)))
 
 ifneq ($(filter $(STAGED_MODULES),$(DESIGN_NAME)),)
