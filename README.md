@@ -173,12 +173,15 @@ instance, and none but tdbs_dbf_front is above 41,000 cells. The 22 arcsine
 CORDIC stages of tdbs_dbsm differ only in their shifts and angle constant, so
 the largest (`ITER` 5) stands for all of them. The FFT stages differ in their
 delay memory and rotator, so each is laid out under a `DESIGN_NICKNAME` made
-of the module name and the stage index:
+of the module name and the stage index. The beam accumulators of tdbs_dbf
+are laid out the same way, one design for the real part (`IMAG` 0) and one for
+the imaginary part (`IMAG` 1):
 
 ```
 make pnr DESIGN_NAME=tdbs_ego_sums
 make pnr DESIGN_NAME=tdbs_rfft_stage DESIGN_NICKNAME=tdbs_rfft_stage_2
 make pnr-report DESIGN_NAME=tdbs_rfft_stage_2
+make pnr DESIGN_NAME=tdbs_dbf_beam_acc DESIGN_NICKNAME=tdbs_dbf_beam_acc_1
 ```
 
 A sub-unit keeps the unit budget on its ports with two exceptions. An input
@@ -240,11 +243,24 @@ the part of each large unit that its designs leave out in the unit synthesis.
 | | tdbs_dbf_merge | 1 | 26,906 | 3,610 | 3 |
 | | tdbs_dbf_pick | 1 | 5,268 | 895 | 0 |
 | | tdbs_dbf_cal | 1 | 4,482 | 626 | 0 |
-| | left out: tdbs_dbf_beam, own logic of tdbs_dbf | | 239,176 | | 0 |
+| | tdbs_dbf_beam_acc_0 | 2 | 32,372 | 4,235 | 0 |
+| | tdbs_dbf_beam_acc_1 | 2 | 31,809 | 4,164 | 0 |
+| | tdbs_dbf_beam_rotate | 2 | 21,182 | 2,564 | 0 |
+| | tdbs_dbf_beam_power | 2 | 36,767 | 4,240 | 0 |
+| | tdbs_dbf_beam_log | 2 | 3,922 | 504 | 0 |
+| | tdbs_dbf_beam_peak | 2 | 5,570 | 818 | 0 |
+| | left out: own logic of tdbs_dbf_beam | | 349 | | 0 |
+| | left out: own logic of tdbs_dbf | | not measured | | 0 |
 
-tdbs_dbf_beam is one module of about 239,000 cells whose only sub-modules are
-its 16 log tables, so it can be laid out neither whole nor by sub-unit.
-tdbs_dbf_front has no sub-module of useful size either (its two quarter-wave
+The beam stage of tdbs_dbf is laid out by lane and pipeline stage. Each of
+its two lanes holds the bin accumulators with the TX-group sums (one design
+for each part), the hypothesis rotation, the squares and powers, the log2
+powers and the peak tracking. The unit total above is from the unit synthesis
+before the beam stage was split, and the beam designs were synthesized alone,
+so together they come to more than that total. The unit has not been
+synthesized since, so the own logic of tdbs_dbf is not given. The own logic
+of tdbs_dbf_beam is counted with its stage modules as black boxes.
+tdbs_dbf_front has no sub-module of useful size (its two quarter-wave
 tables have about 1,100 cells each), so it is laid out whole above the
 40,000-cell size that the other sub-units keep to. The whole block is
 synthesized and timed by `make synth sta` but not laid out.
