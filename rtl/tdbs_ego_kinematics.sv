@@ -230,18 +230,20 @@ module tdbs_ego_kinematics
     cordic_z_in   = '0;
 
     case (state_r)
-      // CAN starts with omega * m_y, the result with the turn by +gamma
+      // CAN starts with omega * m_y, the result with the turn by +gamma. The
+      // operands do not wait for the starts, which arrive late from the
+      // sequencer and its flush, so a start only enables the loads.
       ST_IDLE: begin
+        mul_b       = magnitude(i_mount_y);
+        mul_neg     = i_mount_y[MOUNT_W-1];
+        cordic_x_in = CORDIC_W'(i_vx) <<< GUARD;
+        cordic_y_in = CORDIC_W'(i_vy) <<< GUARD;
+        cordic_z_in = Z_W'({i_mount_yaw, 8'b0});
         if (i_can_start) begin
           mul_start = 1'b1;
-          mul_b     = magnitude(i_mount_y);
-          mul_neg   = i_mount_y[MOUNT_W-1];
           state_nxt = ST_LEVER_Y;
         end else if (i_result_start) begin
           cordic_start = 1'b1;
-          cordic_x_in  = CORDIC_W'(i_vx) <<< GUARD;
-          cordic_y_in  = CORDIC_W'(i_vy) <<< GUARD;
-          cordic_z_in  = Z_W'({i_mount_yaw, 8'b0});
           state_nxt    = ST_YAW_ROTATE;
         end
       end
