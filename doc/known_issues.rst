@@ -213,16 +213,17 @@ Macros                  110
 ======================  ===========
 
 The worst path runs inside tdbs_dbsm, from the unwrap output to the second
-arcsine stage. These whole-block figures come from the RTL before the registered
-Doppler FFT enable, the dbf detection queue flush and the dbsm changes of this
-release, whose units were synthesized again alone (table below) but not joined. The earlier whole-block figure (+944 ps, 1,290,394 cells,
-105 macros) came from unit netlists of an older RTL.
+arcsine stage. These whole-block figures come from the RTL before the changes
+of this release to dfft, dbf, dbsm, ego and ingest. Those units were
+synthesized again alone (table below, except dbf and ingest) but the block was
+not joined again, because the session's layouts had the machine. The earlier
+whole-block figure (+944 ps, 1,290,394 cells, 105 macros) came from unit
+netlists of an older RTL.
 
-The units changed in the last two releases were also synthesized alone with
-the unit budget (``make synth sta DESIGN_NAME=<unit>``). The table gives
-their figures. Worst
-slack is over every path with the unit budget, and no endpoint fails in any
-of them.
+The units changed in the last releases were also synthesized alone with the
+unit budget (``make synth sta DESIGN_NAME=<unit>``). The table gives their
+figures. Worst slack is over every path with the unit budget, and no endpoint
+fails in the after column.
 
 =============  ===========  ===========  ==========  ============  ===========
 Unit           Cells        Cells        Area (µm²)  Worst slack   Flop-to-flop
@@ -235,6 +236,7 @@ tdbs_cube           46,725       48,010      29,576         +510        +1,841
 tdbs_dfft          124,732      125,653      76,376         +439        +1,276
 tdbs_grid           52,954       53,313      50,441         +241        +1,426
 tdbs_dbsm          110,323      111,157      20,420         +379        +1,334
+tdbs_ego            79,430       79,458      15,837         +546        +1,562
 tdbs_dbf           331,899      326,683      46,235         +509        +1,193
 =============  ===========  ===========  ==========  ============  ===========
 
@@ -249,15 +251,21 @@ Before it, the enable of the eight stages and their delay-line macros was
 formed from ``i_col_valid``, ``o_col_ready`` and ``i_flush`` in the same cycle,
 and the worst path ran from ``i_flush`` to the write enables of the last delay
 line (+80 ps). After it the worst path runs from ``i_dop_ready`` to the output
-queue's drain counters. The tdbs_dbsm row is
-the RTL before and after its alias candidates and v_r widened to 26 bits and
-its cell-map read was kept raised through a flush. Its worst path runs from
-``i_flush`` to the reader's FIFO count. The tdbs_dbf row is the
-RTL before the shared √3/2 products of the beam stage and after them, with the
-registered merge outputs and the held flush of this release. tdbs_ego,
-tdbs_grid, tdbs_dma, tdbs_ctl and tdbs_cfar changed after their last synthesis
-and were not synthesized again, except tdbs_ctl, which gave 45,166 cells
-without timing before its pose-source change; a coarse Yosys count of the dbf
+queue's drain counters. The tdbs_ego row is the RTL before and after
+its kinematics took fixed CORDIC and multiplier operands while idle. Before
+it, a soft reset or flush reached the CORDIC's operand negation through the
+start decision and failed the unit budget by 194.5 ps at 12 endpoints. The
+tdbs_dbsm row is the RTL before and after its alias candidates and v_r
+widened to 26 bits and its cell-map read was kept raised through a flush. Its
+worst path runs from ``i_flush`` to the reader's FIFO count. The tdbs_dbf row
+is the RTL before the shared √3/2 products of the beam stage and after them;
+the beam module has since been split into stage modules without a change of
+logic and the detection queue is emptied by the held flush, and tdbs_dbf was
+not synthesized whole again. The tdbs_ingest row is before its duplicate
+count was gated by ENABLE and its DC accumulators were reset. tdbs_grid,
+tdbs_dma, tdbs_ctl and tdbs_cfar changed after their last synthesis and were
+not synthesized again, except tdbs_ctl, which gave 45,166 cells without timing
+before its pose-source change; a coarse Yosys count of the dbf
 beam stage alone fell from 6,693 to 6,600 cells.
 
 2.2 Code coverage

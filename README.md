@@ -203,11 +203,11 @@ the part of each large unit that its designs leave out in the unit synthesis.
 | tdbs_ctl | tdbs_ctl (whole) | 1 | 45,515 | 6,618 | 0 |
 | tdbs_cube | tdbs_cube (whole) | 1 | 47,998 | 6,460 | 12 |
 | tdbs_grid | tdbs_grid (whole) | 1 | 53,015 | 6,389 | 16 |
-| tdbs_ego, 79,424 cells | tdbs_ego_pair | 1 | 10,848 | 1,356 | 0 |
+| tdbs_ego, 79,458 cells | tdbs_ego_pair | 1 | 10,848 | 1,356 | 0 |
 | | tdbs_ego_sums | 1 | 21,276 | 2,868 | 0 |
 | | tdbs_ego_solve | 1 | 8,684 | 1,196 | 0 |
 | | tdbs_ego_prep | 1 | 12,331 | 1,544 | 0 |
-| | tdbs_ego_kinematics | 1 | 6,868 | 885 | 0 |
+| | tdbs_ego_kinematics | 1 | 6,810 | 882 | 0 |
 | | left out: own logic of tdbs_ego and tdbs_ego_fit, detection and fit-list RAMs | | 19,277 | | 6 |
 | tdbs_itfm, 66,749 cells | tdbs_itfm_track | 1 | 40,541 | 5,115 | 0 |
 | | tdbs_itfm_read | 1 | 22,162 | 3,029 | 4 |
