@@ -547,3 +547,33 @@ lists the findings of both.
        events and a (0, 0) while ENABLE is 0 ends it without beginning a
        frame. Ingest counts duplicates only while ENABLE is 1.
      - ingest ``enable_low_repeat_of_last``.
+   * - RR-11
+     - tdbs_ego synthesized alone failed the unit budget by 194.5 ps at 12
+       endpoints: a soft reset or flush chose the kinematics' CORDIC
+       operands through its start decision, ahead of the 30-bit negation
+       at the CORDIC's start.
+     - major
+     - The kinematics holds the result-start operands at the CORDIC and
+       the CAN-start operands at the multiplier while idle, and a start
+       only enables the loads.
+     - ``make synth sta DESIGN_NAME=tdbs_ego`` (+546 ps); ego unit and
+       top-level ego cases.
+   * - RR-12
+     - The dbf beam module was one module of about 239,000 cells, which no
+       layout by sub-unit could take.
+     - minor
+     - Split into the bin accumulators (real and imaginary), the rotation,
+       the power, the log and the peak stages, each below 37,000 cells,
+       with the same registers at the same stages.
+     - dbf and pass-1 unit tests; a co-simulation of the old and new beam
+       modules over 600,000 cycles without a mismatch.
+   * - RR-13
+     - The mapper's azimuth target is met on the bench's scene seeds but
+       not on seeds 300 to 307 (0.283° RMS, 3.2° worst): near broadside
+       a Doppler neighbour of a point, with a coarse angle about 3° off,
+       is classed as a mover and drawn at its coarse angle brighter than
+       the point's DBS cells.
+     - major
+     - Open (known issues, section 3).
+     - A run of the dbsm azimuth bench with those seeds, bit exact with
+       the model.
