@@ -332,25 +332,39 @@ the flow's final reports and both routed databases. The table gives the
 figures it printed for the two layouts that finished, both at full size on
 the current RTL of their units.
 
-=====================  ===============  ===============
-Figure                 tdbs_ingest      tdbs_cfar
-=====================  ===============  ===============
-Worst setup, WC (ps)   +255.2           +209.8
-Worst setup, BC (ps)   +794.7           +679.3
-TNS, WC and BC         0                0
-Worst hold, BC (ps)    +24.1            +9.1
-Worst hold, WC (ps)    +46.7            +58.1
-Area (µm²)             3,209            8,996
-Utilization            42 %             41 %
-Macros                 0                3
-Router DRC             0                0
-Flow time              52 minutes       97 minutes
-=====================  ===============  ===============
+=====================  ===============  ===============  ===============
+Figure                 tdbs_ingest      tdbs_cfar        tdbs_dma
+=====================  ===============  ===============  ===============
+Cells placed           about 24,000     about 20,000     40,716
+Worst setup, WC (ps)   +255.2           +209.8           +174.1
+Worst setup, BC (ps)   +794.7           +679.3           +701.4
+TNS, WC and BC         0                0                0
+Worst hold, BC (ps)    +24.1            +9.1             +13.3
+Worst hold, WC (ps)    +46.7            +58.1            +74.4
+Area (µm²)             3,209            8,996            7,651
+Utilization            42 %             41 %             45 %
+Macros                 0                3                12
+Router DRC             0                0                0
+Flow time              52 minutes       97 minutes       158 minutes
+Routing peak memory    8.2 GB           13.7 GB          16.5 GB
+=====================  ===============  ===============  ===============
 
 The worst setup path of each runs from an input port (tdbs_ingest) or to an
-output port (tdbs_cfar) under the unit budget. Register-to-register setup
-slack is +604 ps (tdbs_ingest) and +1,318 ps (tdbs_cfar) at WC. tdbs_dma,
-tdbs_ctl, tdbs_cube and tdbs_grid were not laid out.
+output port (tdbs_cfar, tdbs_dma) under the unit budget. Register-to-register
+setup slack is +604 ps (tdbs_ingest), +1,318 ps (tdbs_cfar) and +1,355 ps
+(tdbs_dma) at WC. The tdbs_dma layout ran on the current RTL of the unit,
+with the flow's eight threads in detailed routing. The tdbs_ingest layout is
+of the RTL before two small changes of this release (the duplicate count
+gated by ENABLE and the reset DC accumulators); its layout on the current RTL
+has reached global routing. tdbs_ctl, tdbs_cube and tdbs_grid have also
+reached global routing on their current RTL and wait for detailed routing,
+which takes one design at a time on this machine. Detailed routing peaked at
+8 to 16.5 GB for these 20,000 to 41,000 cells, so the 48,000-cell tdbs_cube
+and 53,000-cell tdbs_grid, whose dies are two to three times wider because
+of their RAM macros, may not route in 24 GB. The macro halo of tdbs_cube and
+tdbs_grid is 5 µm, because 2 µm left channels between their RAMs that the
+power grid could not strap (tdbs_grid) and cells that detailed placement
+could not legalize (tdbs_cube).
 
 The gate-level runs of ``make gls`` start each routed netlist from X in
 Icarus and run the unit's own cocotb test against its RTL run. tdbs_ingest
