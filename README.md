@@ -143,20 +143,23 @@ and the open issues.
 | Noise-floor rise with one 20 dB burst a chirp | 3 dB | −0.1 dB at most | `make test` |
 | Noise-floor rise, 20 dB burst over 45 % of every chirp on all RX | 3 dB | −6.8 dB | `make test` |
 | Noise-only full-size frames flagged, 3.6 and 206 LSB RMS | under 1 % | 0 of 150 each | `make test` |
-| Whole-block slow-corner timing before placement | 3.0 ns | +1,178.7 ps, no failing endpoint, 1,056,890 cells | `make synth sta` |
+| Whole-block slow-corner timing before placement | 3.0 ns | +1,178.7 ps, no failing endpoint, 1,056,890 cells, on the RTL before the dfft, dbf, dbsm, ego and ingest changes of this release | `make synth sta` |
 | Line and branch coverage per unit, on its unit testbenches | 90 % | at least 97.6 % of lines and 97.7 % of branches after exclusions | `make coverage-ci` |
 | Functional coverage bins | every bin | 92 of 92 | `make coverage-ci` |
-| Layout of the units below 60,000 cells | no violation | tdbs_ingest and tdbs_cfar: all nets routed, 0 DRC, worst setup +255 and +210 ps (WC), worst hold +24 and +9 ps (BC); tdbs_dma, tdbs_ctl, tdbs_cube and tdbs_grid not run | `make pnr pnr-report` |
+| Layout of the units below 60,000 cells | no violation | tdbs_ingest, tdbs_cfar and tdbs_dma: all nets routed, 0 DRC, worst setup +255, +210 and +174 ps (WC), worst hold +24, +9 and +13 ps (BC); tdbs_ingest on the RTL before two small changes; tdbs_ctl, tdbs_cube and tdbs_grid globally routed only | `make pnr pnr-report` |
 
 ## Status
 
 This is not a release. Every unit runs at the top level under the top-level
 testbench, and every feature listed above is exercised by a top-level test.
-Two unit layouts (tdbs_ingest and tdbs_cfar) have finished clean, and the
-other ten units have not been laid out. The whole block is synthesized and
-timed on its current RTL, and its netlist leaves reset from X with every
-control output known; no frame has run on it. These and every other weakness
-are listed in doc/known_issues.rst.
+Three unit layouts (tdbs_ingest, tdbs_cfar and tdbs_dma) have finished clean,
+the tdbs_ingest one on the RTL before two small changes. tdbs_ctl, tdbs_cube
+and tdbs_grid are globally routed and wait for detailed routing, and the six
+larger units have sub-unit layout designs that have not been laid out. The
+whole block was synthesized and timed on the RTL before this release's unit
+changes, each of which was synthesized alone, and its netlist leaves reset
+from X with every control output known; no frame has run on it. These and
+every other weakness are listed in doc/known_issues.rst.
 
 ## Physical design
 
