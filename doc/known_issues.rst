@@ -393,27 +393,34 @@ built and weaknesses found by tests, probes or reasoning.
    * - Item
      - Reason
    * - Layouts not finished
-     - tdbs_ingest and tdbs_cfar are laid out clean (section 2.4).
-       tdbs_dma, tdbs_ctl, tdbs_cube and tdbs_grid were not started,
-       because the final CI run needed the machine and every one of them
-       needs more memory than one layout can share with another. The first
-       ingest layout of this release was stopped by the kernel's
-       out-of-memory killer in detailed routing, when a simulation build
-       beside it reached 18 GB, and was resumed from global routing. The
-       minimum input delay counts only the BC clock insertion, while the
-       WC insertion is larger, so the flow still pads some short input
-       paths at WC.
+     - tdbs_ingest, tdbs_cfar and tdbs_dma are laid out clean (section 2.4).
+       tdbs_ctl, tdbs_cube and tdbs_grid are globally routed on their
+       current RTL and were not routed in detail, because detailed routing
+       takes 8 to 16.5 GB and runs one design at a time, and tdbs_dma's
+       took 100 minutes on a machine shared with the tests of this release.
+       The ingest layout is of the RTL before two small changes and was
+       started again to global routing. Detailed routing of tdbs_cube and
+       tdbs_grid may not fit in 24 GB (section 2.4). The minimum input delay
+       counts only the BC clock insertion, while the WC insertion is larger,
+       so the flow still pads some short input paths at WC.
    * - Gate-level run of tdbs_ingest
-     - test_dc_removal fails on the routed netlist from X pessimism of the
-       cell models at the DC accumulators, which have no reset (section
-       2.4). The other 12 cases pass. The failing case stays in
-       ``make gls``.
+     - test_dc_removal failed on the routed netlist of the earlier ingest
+       RTL from X pessimism of the cell models at the DC accumulators,
+       which had no reset (section 2.4). The other 12 cases passed. The
+       accumulators are now reset, but the new RTL has not been laid out,
+       so ``make gls`` has not run on it.
    * - Six units too large to lay out whole
-     - tdbs_ego (about 72,000 cells), tdbs_itfm (about 67,000 after its
-       reduction), tdbs_dbsm (110,000), tdbs_rfft (103,000), tdbs_dfft
-       (125,000) and tdbs_dbf (327,000) are at or beyond what a 24 GB
-       machine lays out (about 60,000 cells take 18 GB). No reduced-size
-       or sub-unit layout of them has been run.
+     - tdbs_ego (about 79,000 cells), tdbs_itfm (67,000), tdbs_dbsm
+       (111,000), tdbs_rfft (103,000), tdbs_dfft (126,000) and tdbs_dbf
+       (327,000) are beyond what a 24 GB machine lays out. ``make pnr``
+       takes them by sub-unit, each sub-unit a module of the unit's RTL of
+       at most 41,000 cells, except tdbs_dbf_front (51,000), with the part
+       of each unit that its sub-units leave out listed in the README. No
+       sub-unit has been laid out. The tdbs_dbf beam stages were split
+       into modules for this and their cells do not add up to the unit's
+       earlier total (README). The sub-unit cell counts of tdbs_dbsm and
+       tdbs_dfft were taken before their changes of this release, which
+       moved each unit by under 1 %.
    * - Whole-block gate-level runs
      - ``make gls-top`` starts the joined whole-block netlist from X in
        Icarus and checks every control output known after reset, which
