@@ -378,7 +378,10 @@ flops start at random or all-one values, and fails there when the frame-start
 clear is removed. tdbs_cfar passes its two short cases (test_detection_cap
 and test_flush, with ``GLS_TESTCASE``); its two long cases (about 300,000
 cycles) were not run, because Icarus simulates the netlist at about 6 cycles
-a second.
+a second. tdbs_dma passes all five cases of its main bench (test_dma) on its
+routed netlist. Its flush, held-flush and soft-reset benches are separate
+testbenches that ``make gls`` does not run, so they were not run on the
+netlist.
 
 3. Open items
 =============
