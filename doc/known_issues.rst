@@ -164,12 +164,12 @@ The table gives each figure with the make target that measured it.
    * - CI run time on a clean clone
      - 90 minutes
      - 39 minutes on 8 cores in all, of which the two pytest sessions of
-       ``make coverage-ci`` took 9.4 and 7.6 minutes and ``make formal``
-       8.3 minutes, with a niced whole-block timing run beside part of it. Everything before
-       the mutants used 109 core-minutes, measured from the CPU time of
-       the run's processes; the mutants used about 52 core-minutes in the
-       last run that measured them. About 160 core-minutes, or 80 to 90
-       minutes on two cores, estimated (section 3)
+       ``make coverage-ci`` took 12.7 and 7.9 minutes and ``make formal``
+       6.8 minutes. The CPU time of this run was not recorded. Scaled from
+       the last measured run (109 core-minutes before the mutants and
+       about 52 in the mutants) by the longer test sessions, it is about
+       185 core-minutes, or about 95 minutes on two cores, above the
+       90-minute aim (section 3)
      - ``bash .ci/run``
 
 2.1 Synthesis and timing
@@ -492,8 +492,11 @@ built and weaknesses found by tests, probes or reasoning.
        two induction proofs run by ``make test-long``; neither decided in
        30 to 56 minutes. Simulation covers the rest.
    * - CI on two cores
-     - The two-core CI time is an estimate from CPU time (about 160
-       core-minutes), not a measurement on a two-core machine. The coverage
+     - The two-core CI time is an estimate (about 185 core-minutes, about
+       95 minutes on two cores, above the 90-minute aim and below the
+       120-minute limit), not a measurement on a two-core machine. The
+       probe cases and unit benches added in this release account for
+       most of the growth. The coverage
        step runs the unit tests and the top-level cases as two pytest
        sessions one after the other, so each session's slowest test leaves
        cores idle at its end.
