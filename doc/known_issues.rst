@@ -429,8 +429,9 @@ built and weaknesses found by tests, probes or reasoning.
        Icarus and checks every control output known after reset, which
        passed on the netlist of section 2.1 (``test_top_reset_from_x``).
        Its second case, the smallest frame on the netlist in Verilator,
-       was not run, because the Verilator build of about a million cells
-       did not fit beside the final CI run.
+       has not been run. A Verilator build of about a million cells needs
+       more memory than the machine had beside its layouts, and the netlist
+       is of the RTL before this release's unit changes.
    * - Reset feed-through paths
      - No unit passes a data or handshake input to an output without a
        register. Two reset paths remain by design: dma holds
