@@ -601,7 +601,18 @@ built and weaknesses found by tests, probes or reasoning.
        and it asserts bit exactness, good health and the 0.25° RMS target.
        It misses the target because its ego speed is 1.1 % low, which
        moves a point 45° from broadside by about 0.6°. The mapper bench
-       uses the true sensor velocity and is not affected.
+       uses the true sensor velocity and is not affected. The speed error
+       comes from the scene, not the arithmetic. All of its points lie on
+       one side within 61° of azimuth, within 45° of broadside to the
+       velocity, where v_r depends little on speed and much on angle, and
+       at N_tx 1 and 20 dB the coarse sine has a spread of about 0.011. On
+       600 seeds of this scene the model's speed error is 0.094 m/s RMS
+       and −0.017 m/s mean, and the chosen seed is a draw about 1.2 σ out.
+       Given true sines and true v_r, the model's fit is within
+       0.0023 m/s RMS, and at N_tx 3 the same scene gives 0.023 m/s RMS.
+       The small negative mean is the shrinkage of a least-squares fit on
+       a noisy angle and would need an SNR-dependent angle variance, which
+       the detection word does not carry.
    * - Azimuth target on other scene seeds
      - The mapper bench draws its eight frames from seeds 100 to 107. With
        seeds 300 to 307 in their place it misses the target at 0.283° RMS

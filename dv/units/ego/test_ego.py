@@ -31,7 +31,7 @@ QUEUE_FRAMES = 12
 QUEUE_HEADING_BOUND = 0.5
 # grid heading bound of the stale-yaw turn, degrees
 TURN_HEADING_BOUND = 0.5
-# speed bias beside a crawling jam, as measured when the second refit was designed
+# speed bias beside a crawling jam, held to the ego speed target (m/s RMS)
 SLOW_JAM_BIAS = 0.10
 
 INPUTS = ("i_flush", "i_soft_reset", "i_det_valid", "i_start", "i_start_tag", "i_time",
