@@ -94,6 +94,7 @@ module tdbs_dbsm
   logic [RECIP_W-1:0] div_quotient;
   logic               div_zero;
   logic               div_request;
+  logic               band_settled;
 
   assign div_request = state_r == ST_CONST && !div_issued_r;
 
@@ -110,14 +111,14 @@ module tdbs_dbsm
       .i_num     (1'b1),
       .i_den     (speed_r),
       .o_valid   (div_out_valid),
-      .i_ready   (1'b1),
+      .i_ready   (band_settled),
       .o_quo     (div_quotient),
       .o_div_zero(div_zero)
   );
 
   logic div_done;
 
-  assign div_done = state_r == ST_CONST && div_issued_r && div_out_valid;
+  assign div_done = state_r == ST_CONST && div_issued_r && div_out_valid && band_settled;
 
   // ===========================================================================
   // Cell-map reader
@@ -499,10 +500,19 @@ module tdbs_dbsm
   // ===========================================================================
   // Frame constants
   // ===========================================================================
-  logic signed [ VEL_W-1:0] vx_rounded;
-  logic        [ATOL_W-1:0] atol_base;
-  logic        [ATOL_W-1:0] atol_scaled;
-  logic signed [ VEL_W-1:0] vy_rounded;
+  localparam int BAND_ATOL_W = $clog2(BAND_ATOL_MAX + 1);
+  localparam int ANGLE_PROD_W = BAND_ATOL_W + 16;
+  localparam int HALF_PROD_W = VEL_W - 8 + BAND_ANGLE_W;
+  localparam int BAND_SETTLE = 5;
+
+  logic signed [       VEL_W-1:0] vx_rounded;
+  logic        [      ATOL_W-1:0] atol_base;
+  logic        [      ATOL_W-1:0] atol_scaled;
+  logic signed [       VEL_W-1:0] vy_rounded;
+  logic        [ BAND_ATOL_W-1:0] band_atol_r;
+  logic        [ANGLE_PROD_W-1:0] angle_prod_r;
+  logic        [ HALF_PROD_W-1:0] half_prod_r;
+  logic        [             2:0] band_wait_r;
 
   always_comb begin
     vx_rounded = (i_ego.vx + VEL_W'(32)) >>> 6;
@@ -538,7 +548,30 @@ module tdbs_dbsm
     if (div_done) begin
       const_r.recip <= div_quotient;
     end
+
+    // stationary band R and H
+    band_atol_r <= const_r.atol > ATOL_W'(BAND_ATOL_MAX) ? BAND_ATOL_W'(BAND_ATOL_MAX) :
+        BAND_ATOL_W'(const_r.atol);
+    angle_prod_r <= band_atol_r * ANGLE_PROD_W'(TWO_PI_Q13);
+    const_r.band_angle <= BAND_ANGLE_W'((angle_prod_r + ANGLE_PROD_W'(4096)) >> 13);
+    half_prod_r <= speed_r[VEL_W-1:8] * const_r.band_angle;
+    const_r.band_half <= BAND_HALF_W'((half_prod_r + HALF_PROD_W'(65536)) >> 17);
   end
+
+  // R and H are recomputed every cycle from the captured inputs and settle
+  // BAND_SETTLE cycles after the start. The reciprocal is held until then,
+  // because a zero or overflowing divide finishes sooner.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      band_wait_r <= '0;
+    end else if (start) begin
+      band_wait_r <= 3'(BAND_SETTLE);
+    end else if (band_wait_r != '0) begin
+      band_wait_r <= band_wait_r - 1'b1;
+    end
+  end
+
+  assign band_settled = band_wait_r == '0;
 
   // ===========================================================================
   // Outputs
@@ -596,6 +629,9 @@ module tdbs_dbsm
 
   a_done_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_p2_done_valid |=> !o_p2_done_valid);
+
+  a_band_settled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == ST_RUN |-> band_settled);
 `endif
 
 endmodule

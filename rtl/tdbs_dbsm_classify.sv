@@ -118,7 +118,8 @@ module tdbs_dbsm_classify
 
   logic unused;
   assign unused = ^{i_const.tag, i_const.log2_nd, i_const.n_tx, i_const.vel_span, i_const.vx10,
-                    i_const.vy10, i_const.recip, i_const.vtol, i_const.xlim,
+                    i_const.vy10, i_const.recip, i_const.vtol, i_const.xlim, i_const.band_angle,
+                    i_const.band_half,
                     angle_rounded[Z_W-1:ANG_W]};
   assign o_cell = cell_3;
 

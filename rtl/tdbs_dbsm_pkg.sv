@@ -32,10 +32,16 @@ package tdbs_dbsm_pkg;
   localparam int PIX_W = 11;
   localparam int EXP_W = 9;
   localparam int WEIGHT_W = 9;
+  localparam int BAND_ANGLE_W = 17;
+  localparam int BAND_HALF_W = 16;
 
   // Sine offset of one alias step, round(1024 / (2 N_tx))
   localparam int OFF_TX3 = 171;
   localparam int OFF_TX2 = 256;
+
+  // Stationary band: round(2 pi 2^13), and the largest angle tolerance used (90 deg)
+  localparam int TWO_PI_Q13 = 51472;
+  localparam int BAND_ATOL_MAX = 16384;
 
   // ===========================================================================
   // Frame constants
@@ -54,6 +60,8 @@ package tdbs_dbsm_pkg;
     logic [VEL_W-1:0]        vtol;
     logic [ATOL_W-1:0]       atol;
     logic [XC_W-1:0]         xlim;
+    logic [BAND_ANGLE_W-1:0] band_angle;
+    logic [BAND_HALF_W-1:0]  band_half;
   } frame_const_t;
 
   // ===========================================================================

@@ -17,7 +17,7 @@ module tdbs_dbsm_unwrap
     output asin_side_t              o_side
 );
 
-  localparam int STAGES = 13;
+  localparam int STAGES = 14;
   localparam int DS_W = DOP_W + 2;
   localparam int P0_W = DS_W + VEL_W + 1;
   localparam int PROD_W = V10_W + COS_W + 1;
@@ -26,6 +26,9 @@ module tdbs_dbsm_unwrap
   localparam int XPART_W = VR_W + HALF_RECIP_W + 1;
   localparam int XPROD_W = VR_W + RECIP_W + 1;
   localparam int XRND_W = XPROD_W - 17;
+  localparam int SLOPE_W = 17;
+  localparam int WIDEN_W = SLOPE_W + BAND_ANGLE_W;
+  localparam int BAND_W = WIDEN_W - 7;
 
   localparam logic signed [X_W-1:0] X_MAX = X_W'((1 << (X_W - 1)) - 1);
   localparam logic signed [X_W-1:0] X_MIN = X_W'(-(1 << (X_W - 1)));
@@ -330,6 +333,8 @@ module tdbs_dbsm_unwrap
   logic signed [  ANG_W-1:0] coarse_10;
   logic signed [ PROD_W-1:0] prodx_10;
   logic signed [ PROD_W-1:0] prody_10;
+  logic signed [ PROD_W-1:0] crossx_10;
+  logic signed [ PROD_W-1:0] crossy_10;
   logic signed [XPROD_W-1:0] xprod_10;
 
   logic signed [    COS_W:0] cos1;
@@ -346,25 +351,32 @@ module tdbs_dbsm_unwrap
     coarse_10 <= sine_9[SIG_W-1] ? -ANG_W'(asin_9) : ANG_W'(asin_9);
     prodx_10  <= i_const.vx10 * cos1;
     prody_10  <= i_const.vy10 * sine1_scaled;
+    crossx_10 <= i_const.vx10 * sine1_scaled;
+    crossy_10 <= i_const.vy10 * cos1;
     xprod_10  <= (XPROD_W'(xhigh_9) <<< HALF_RECIP_W) + XPROD_W'(xlow_9);
   end
 
   // ===========================================================================
-  // Stage 11: v_pred and x
+  // Stage 11: v_pred, x and the band slope
   // ===========================================================================
-  map_cell_t                cell_11;
-  logic signed [       1:0] k_11;
-  logic signed [  VR_W-1:0] vr_11;
-  logic signed [ SIG_W-1:0] sine_11;
-  logic signed [ ANG_W-1:0] coarse_11;
-  logic signed [PRED_W-1:0] vpred_11;
-  logic signed [   X_W-1:0] x_11;
+  map_cell_t                 cell_11;
+  logic signed [        1:0] k_11;
+  logic signed [   VR_W-1:0] vr_11;
+  logic signed [  SIG_W-1:0] sine_11;
+  logic signed [  ANG_W-1:0] coarse_11;
+  logic signed [ PRED_W-1:0] vpred_11;
+  logic signed [    X_W-1:0] x_11;
+  logic        [SLOPE_W-1:0] slope_11;
 
-  logic signed [PROD_W+1:0] pred_sum;
-  logic signed [ XPROD_W:0] x_rounded_full;
-  logic signed [XRND_W-1:0] x_rounded;
-  logic                     x_high;
-  logic                     x_low;
+  logic signed [ PROD_W+1:0] half_rounded;
+  logic signed [ PROD_W+1:0] cross_up;
+  logic signed [ PROD_W+1:0] cross_down;
+
+  logic signed [ PROD_W+1:0] pred_sum;
+  logic signed [  XPROD_W:0] x_rounded_full;
+  logic signed [ XRND_W-1:0] x_rounded;
+  logic                      x_high;
+  logic                      x_low;
 
   // The saturation tests compare the product with constants, in parallel
   // with the rounding subtract rather than after it.
@@ -375,6 +387,12 @@ module tdbs_dbsm_unwrap
     x_rounded = XRND_W'(x_rounded_full >>> 18);
     x_high = xprod_10 <= XPROD_W'(X_HIGH_PROD);
     x_low = xprod_10 > XPROD_W'(X_LOW_PROD);
+
+    // T + H = (|crossx - crossy| + H 2^17 + 2^16) >> 17, with both signs of
+    // the difference summed in parallel and the sign picked after
+    half_rounded = (PROD_W + 2)'({i_const.band_half, 1'b1, 16'b0});
+    cross_up = (PROD_W + 2)'(crossx_10) - (PROD_W + 2)'(crossy_10) + half_rounded;
+    cross_down = (PROD_W + 2)'(crossy_10) - (PROD_W + 2)'(crossx_10) + half_rounded;
   end
 
   always_ff @(posedge i_clk) begin
@@ -384,6 +402,7 @@ module tdbs_dbsm_unwrap
     sine_11   <= sine_10;
     coarse_11 <= coarse_10;
     vpred_11  <= PRED_W'(pred_sum >>> 9);
+    slope_11  <= (crossx_10 >= crossy_10) ? SLOPE_W'(cross_up >>> 17) : SLOPE_W'(cross_down >>> 17);
     if (x_high) begin
       x_11 <= X_MAX;
     end else if (x_low) begin
@@ -394,18 +413,19 @@ module tdbs_dbsm_unwrap
   end
 
   // ===========================================================================
-  // Stage 12: clamp, x test, velocity residual
+  // Stage 12: clamp, x test, velocity residual, band product
   // ===========================================================================
-  map_cell_t                cell_12;
-  logic signed [       1:0] k_12;
-  logic signed [  VR_W-1:0] vr_12;
-  logic signed [ SIG_W-1:0] sine_12;
-  logic signed [ ANG_W-1:0] coarse_12;
-  logic signed [DIFF_W-1:0] resid_12;
-  logic signed [  XC_W-1:0] xc_12;
-  logic                     x_ok_12;
+  map_cell_t                 cell_12;
+  logic signed [        1:0] k_12;
+  logic signed [   VR_W-1:0] vr_12;
+  logic signed [  SIG_W-1:0] sine_12;
+  logic signed [  ANG_W-1:0] coarse_12;
+  logic signed [ DIFF_W-1:0] resid_12;
+  logic signed [   XC_W-1:0] xc_12;
+  logic                      x_ok_12;
+  logic        [WIDEN_W-1:0] widen_12;
 
-  logic signed [   X_W-1:0] xlim;
+  logic signed [    X_W-1:0] xlim;
 
   always_comb begin
     xlim = X_W'($signed({1'b0, i_const.xlim}));
@@ -425,36 +445,63 @@ module tdbs_dbsm_unwrap
     end else begin
       xc_12 <= XC_W'(x_11);
     end
-    x_ok_12 <= x_11 <= xlim && x_11 >= -xlim;
+    x_ok_12  <= x_11 <= xlim && x_11 >= -xlim;
+    widen_12 <= slope_11 * i_const.band_angle;
   end
 
   // ===========================================================================
-  // Stage 13: mover test
+  // Stage 13: band and residual magnitude
   // ===========================================================================
-  asin_side_t               side_13;
+  map_cell_t                cell_13;
+  logic signed [       1:0] k_13;
+  logic signed [  VR_W-1:0] vr_13;
+  logic signed [ SIG_W-1:0] sine_13;
+  logic signed [ ANG_W-1:0] coarse_13;
+  logic        [DIFF_W-1:0] resid_abs_13;
+  logic        [BAND_W-1:0] band_13;
   logic signed [  XC_W-1:0] xc_13;
+  logic                     x_ok_13;
 
-  logic signed [DIFF_W-1:0] vtol;
+  logic        [ WIDEN_W:0] band_sum;
 
+  // BAND = 256 VTOL + rnd_8(widen), with VTOL moved under the rounding
   always_comb begin
-    vtol = DIFF_W'($signed({1'b0, i_const.vtol}));
+    band_sum = (WIDEN_W + 1)'(widen_12) + (WIDEN_W + 1)'({i_const.vtol, 8'h80});
   end
 
   always_ff @(posedge i_clk) begin
-    side_13.range_bin  <= cell_12.range_bin;
-    side_13.dop        <= cell_12.dop;
-    side_13.power      <= cell_12.word.power;
-    side_13.det        <= cell_12.word.det;
-    side_13.conf       <= cell_12.word.alias_conf;
-    side_13.alias_k    <= k_12;
-    side_13.sine       <= sine_12;
-    side_13.coarse     <= coarse_12;
-    side_13.v_r        <= vr_12;
-    side_13.mover      <= i_const.good && (resid_12 > vtol || resid_12 < -vtol);
-    side_13.x_ok       <= x_ok_12;
-    side_13.row_last   <= cell_12.row_last;
-    side_13.frame_last <= cell_12.frame_last;
-    xc_13              <= xc_12;
+    cell_13      <= cell_12;
+    k_13         <= k_12;
+    vr_13        <= vr_12;
+    sine_13      <= sine_12;
+    coarse_13    <= coarse_12;
+    resid_abs_13 <= resid_12[DIFF_W-1] ? DIFF_W'(-resid_12) : DIFF_W'(resid_12);
+    band_13      <= BAND_W'(band_sum >> 8);
+    xc_13        <= xc_12;
+    x_ok_13      <= x_ok_12;
+  end
+
+  // ===========================================================================
+  // Stage 14: mover test
+  // ===========================================================================
+  asin_side_t             side_14;
+  logic signed [XC_W-1:0] xc_14;
+
+  always_ff @(posedge i_clk) begin
+    side_14.range_bin  <= cell_13.range_bin;
+    side_14.dop        <= cell_13.dop;
+    side_14.power      <= cell_13.word.power;
+    side_14.det        <= cell_13.word.det;
+    side_14.conf       <= cell_13.word.alias_conf;
+    side_14.alias_k    <= k_13;
+    side_14.sine       <= sine_13;
+    side_14.coarse     <= coarse_13;
+    side_14.v_r        <= vr_13;
+    side_14.mover      <= i_const.good && resid_abs_13 > DIFF_W'(band_13);
+    side_14.x_ok       <= x_ok_13;
+    side_14.row_last   <= cell_13.row_last;
+    side_14.frame_last <= cell_13.frame_last;
+    xc_14              <= xc_13;
   end
 
   // ===========================================================================
@@ -476,8 +523,8 @@ module tdbs_dbsm_unwrap
   assign unused = ^{i_const.tag, i_const.heading, i_const.in_range, i_const.atol, asin0_2,
                     p0_rounded[P0_W-1:VEL_W], shifted[SINE_W:SIG_W],
                     x_rounded[XRND_W-1:X_W]};
-  assign o_xc = xc_13;
-  assign o_side = side_13;
+  assign o_xc = xc_14;
+  assign o_side = side_14;
 
   // ===========================================================================
   // Assertions

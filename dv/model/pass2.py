@@ -625,6 +625,25 @@ def angle_tolerance(cfg):
     return {1: 3 * atol, 2: atol + (atol >> 1)}.get(cfg.n_tx, atol)
 
 
+TWO_PI_Q13 = 51472             # round(2·pi·2^13)
+BAND_ANGLE_MAX = 16384
+
+
+def band_constants(cfg, speed):
+    """R and H of section 9.10, fixed once a frame."""
+    r = int(rnd(TWO_PI_Q13 * min(angle_tolerance(cfg), BAND_ANGLE_MAX), 13))
+    h = int(rnd((speed >> 8) * r, 17))
+    return r, h
+
+
+def stationary_band(cfg, speed, vx10, vy10, sigma):
+    """BAND of section 9.10 for cells of coarse sine sigma."""
+    sigma = np.asarray(sigma, dtype=np.int64)
+    r, h = band_constants(cfg, speed)
+    t = rnd(np.abs(vx10 * 32 * sigma - vy10 * COS_T[np.abs(sigma)]), 17)
+    return 256 * cfg.dbs_vtol + rnd((t + h) * r, 8)
+
+
 def map_cells(cfg, words, ego_result, seq):
     """Pass 2 over the cell map words [r, d]."""
     words = np.asarray(words, dtype=np.int64)
@@ -640,7 +659,8 @@ def map_cells(cfg, words, ego_result, seq):
     theta_c = np.sign(sigma) * ASIN_T[np.abs(sigma)]
     vpred = v_pred(vx10, vy10, sigma)
 
-    mover = g & (np.abs(v_r - vpred) > 256 * cfg.dbs_vtol)
+    band = stationary_band(cfg, ego_result.speed, vx10, vy10, sigma)
+    mover = g & (np.abs(v_r - vpred) > band)
     if in_range:
         recip = (1 << 40) // ego_result.speed
         x = sat(rnd(-v_r * recip, 18), 25)

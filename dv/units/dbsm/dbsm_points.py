@@ -32,6 +32,9 @@ ATOL          = 0x0300
 RFFT_SCALE    = 0x003
 DFFT_SCALE    = 0x00F
 
+# first scene seed of each set of eight frames
+SEED_BASES    = (100, 300)
+
 # (N_tx, mount yaw in degrees, vehicle yaw rate in rad/s) of each frame
 FRAMES = [
     (1, 90.0, 0.0),

@@ -504,6 +504,83 @@ async def test_standstill_movers(dut):
         bench.reset_outputs()
 
 
+def dbs_azimuth(ego, v_r, near):
+    """DBS azimuth of a stationary point with radial velocity v_r (m/s), the solution nearer
+    to near (degrees), in double precision."""
+    psi = ego.heading / DEG
+    c = max(-1.0, min(1.0, -v_r / (ego.speed / 65536)))
+    cands = [psi + math.degrees(math.acos(c)), psi - math.degrees(math.acos(c))]
+    return min(cands, key=lambda a: abs((a - near + 180) % 360 - 180))
+
+
+@cocotb.test()
+async def test_mover_band(dut):
+    """Stationary points with coarse angles off by up to 0.7 ATOL' are mapped by DBS and not
+    listed; movers outside the stationary band are listed; slower movers inside it are not."""
+    bench = Bench(dut, 20)
+    await bench.start()
+    rng = np.random.default_rng(20)
+    for n_tx, speed, heading in ((1, 12.0, 30.0), (3, 12.0, -20.0), (3, 30.0, 160.0)):
+        cfg = make_cfg(128, n_tx)
+        ego = ego_result(speed, heading)
+        scene = Scene(rng, cfg)
+        psi = ego.heading / DEG
+        v_s = ego.speed / 65536
+        dv = scene.dv()
+        delta = pass2.angle_tolerance(cfg) * 2 * math.pi / 65536
+        vtol = cfg.dbs_vtol / 256
+
+        def bearing(least):
+            while True:
+                theta = float(rng.uniform(-60, 60))
+                if abs(math.sin(math.radians(theta - psi))) >= least:
+                    return theta, math.radians(theta - psi)
+
+        # band half-width in double precision: VTOL, the slope over ATOL' and its curvature
+        def band(alpha):
+            return vtol + v_s * abs(math.sin(alpha)) * delta + v_s * delta ** 2 / 2
+
+        # stationary points whose coarse angle is off the DBS azimuth of their Doppler bin
+        stationary = []
+        for r in range(0, cfg.n_r, 4):
+            theta, alpha = bearing(0.5)
+            v_q = round(-v_s * math.cos(alpha) / dv) * dv
+            ideal = dbs_azimuth(ego, v_q, theta)
+            error = math.degrees(delta) * float(rng.uniform(-0.7, 0.7))
+            stationary.append((scene.place(r, ideal + error, v_q), ideal))
+
+        # movers at their own coarse angle, beyond the band or, slower, inside it
+        fast, slow = [], []
+        for r in range(1, cfg.n_r, 4):
+            theta, alpha = bearing(0.5)
+            own = float(rng.uniform(1.3 * band(alpha) + dv, 1.3 * band(alpha) + 3.0))
+            fast.append(scene.place(r, theta, -v_s * math.cos(alpha) + own * rng.choice([-1, 1])))
+        for r in range(3, cfg.n_r, 8):
+            theta, alpha = bearing(0.85)
+            own = float(rng.uniform(vtol + dv, band(alpha) - dv))
+            slow.append(scene.place(r, theta, -v_s * math.cos(alpha) + own * rng.choice([-1, 1])))
+
+        _, expect = await run_checked(bench, cfg, ego, scene.words)
+        listed = {}
+        for entry in [b for b in bench.list_beats if b[0]]:
+            data = entry[2]
+            listed[(data & 0xFFFF, (data >> 16) & 0xFFFF)] = (data >> 96) & 0xFF
+        worst = 0.0
+        for (r, d), ideal in stationary:
+            assert (r, d) not in listed, f"stationary point ({r}, {d}) listed"
+            got = bench.points[r * cfg.n_d + d][1]
+            worst = max(worst, abs(((got / DEG - ideal) + 180) % 360 - 180))
+        for r, d in fast:
+            assert listed.get((r, d), 0) & 0x9 == 0x1, f"mover ({r}, {d}) not listed as a mover"
+        for r, d in slow:
+            assert (r, d) not in listed, f"mover ({r}, {d}) inside the band listed"
+        dut._log.info("n_tx %d, %.0f m/s: %d stationary points, worst azimuth error %.4f deg; "
+                      "%d movers listed, %d inside the band not listed", n_tx, speed,
+                      len(stationary), worst, len(fast), len(slow))
+        assert worst < 0.02, f"azimuth error {worst:.4f} deg"
+        bench.reset_outputs()
+
+
 @cocotb.test()
 async def test_flush_and_soft_reset(dut):
     """A flush or soft reset in mid-frame leaves the next frame exact."""
@@ -653,9 +730,10 @@ async def test_azimuth_points(dut):
     bench = Bench(dut, 17, p_ready=1.0, latency=(60, 60))
     await bench.start()
     atol = int(os.environ.get("DBSM_ATOL", str(dbsm_points.ATOL)), 0)
+    seed_base = int(os.environ.get("DBSM_SEED_BASE", str(dbsm_points.SEED_BASES[0])))
     errors = []
     for index, (n_tx, mount_yaw, yaw_rate) in enumerate(dbsm_points.FRAMES):
-        frame = dbsm_points.point_frame(n_tx, mount_yaw, yaw_rate, seed=100 + index)
+        frame = dbsm_points.point_frame(n_tx, mount_yaw, yaw_rate, seed=seed_base + index)
         frame.cfg.dbs_atol = atol
         await run_checked(bench, frame.cfg, frame.ego, frame.words)
         image = np.array([bench.img_rows[r] for r in range(frame.cfg.n_r)], dtype=np.int64)
@@ -667,8 +745,9 @@ async def test_azimuth_points(dut):
         bench.reset_outputs()
     errors = np.array(errors)
     rms = math.sqrt(np.mean(errors ** 2))
-    dut._log.info("ATOL %#06x, azimuth over %d points: RMS %.4f deg, worst %.4f deg (target RMS "
-                  "%.2f deg)", atol, errors.size, rms, np.abs(errors).max(), dbsm_points.TARGET_RMS)
+    dut._log.info("seeds %d to %d, ATOL %#06x, azimuth over %d points: RMS %.4f deg, worst %.4f deg "
+                  "(target RMS %.2f deg)", seed_base, seed_base + len(dbsm_points.FRAMES) - 1, atol,
+                  errors.size, rms, np.abs(errors).max(), dbsm_points.TARGET_RMS)
     assert errors.size >= 200, f"only {errors.size} points"
     assert rms <= dbsm_points.TARGET_RMS, f"azimuth RMS error {rms:.4f} deg"
 
@@ -737,6 +816,11 @@ def test_dbsm():
                   "test_standstill_movers", "test_flush_and_soft_reset", "test_throughput"])
 
 
+def test_dbsm_mover_band():
+    run("tb_dbsm", name="dbsm_mover_band", sources=sources("tb_dbsm.sv"),
+        test_module="dv.units.dbsm.test_dbsm", testcase=["test_mover_band"])
+
+
 def test_dbsm_large_span():
     run("tb_dbsm", name="dbsm_span", sources=sources("tb_dbsm.sv"),
         test_module="dv.units.dbsm.test_dbsm", testcase=["test_large_span"])
@@ -756,6 +840,12 @@ def test_dbsm_azimuth_reset_tolerance():
     run("tb_dbsm", name="dbsm_azimuth_reset", sources=sources("tb_dbsm.sv"),
         test_module="dv.units.dbsm.test_dbsm", testcase=["test_azimuth_points"],
         extra_env={"DBSM_ATOL": "0x0100"})
+
+
+def test_dbsm_azimuth_second_seeds():
+    run("tb_dbsm", name="dbsm_azimuth_seeds", sources=sources("tb_dbsm.sv"),
+        test_module="dv.units.dbsm.test_dbsm", testcase=["test_azimuth_points"],
+        extra_env={"DBSM_SEED_BASE": str(dbsm_points.SEED_BASES[1])})
 
 
 def test_dbsm_arcsine():
