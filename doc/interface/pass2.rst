@@ -602,7 +602,7 @@ The two DBS solutions are the 16-bit angles
 with ψ_v = HEADING. With δ± = |wrap16(θ± − θ_c)|, the cell's DBS azimuth θ_d
 is θ+ when δ+ ≤ δ−, else θ−, and δ is the smaller distance. The tests are
 
-   MOVER  = |v_r − v_pred| > 256·VTOL
+   MOVER  = |v_r − v_pred| > BAND
    X_OK   = |x| ≤ 2^22 + 128·XTOL
    A_OK   = δ ≤ ATOL'
 
@@ -615,6 +615,31 @@ less precise:
 At the reset ATOL of 0x0100 (1.4°) a 4-channel array otherwise fails the test
 on many cells of a stationary point away from its Doppler peak, which then
 keep their coarse angle and pull the point's image off its azimuth.
+
+BAND is the half-width of the stationary band of the cell's beam. The
+predicted velocity changes with the angle at the rate
+v_t = v_x·sin θ − v_y·cos θ = v_s·sin(θ − ψ_v), so a stationary point within
+Δ of the coarse angle, with Δ = ATOL' in radians, predicts a velocity within
+Δ·(|v_t| + v_s·Δ/2) of v_pred. A cell is a mover only when no such point
+explains its velocity to within VTOL. Without the band, a cell whose coarse
+angle is a few degrees off near broadside, where v_p changes fastest, fails
+the test, keeps its coarse angle and is drawn away from its point. With
+S = SPEED the frame constants are
+
+   R = rnd_13(51,472·min(ATOL', 16,384))      (Δ, unsigned Q1.16 rad)
+   H = rnd_17(⌊S / 256⌋·R)                     (v_s·Δ/2, Q8.8 m/s)
+
+where 51,472 = round(2π·2^13), so a tolerance above 90° counts as 90° here.
+For each cell
+
+   T = rnd_17(|vx10·32·σ' − vy10·COS_T[|σ'|]|)  (|v_t|, Q8.8 m/s)
+   BAND = 256·VTOL + rnd_8((T + H)·R)           (Q8.16 m/s)
+
+At a standstill BAND is 256·VTOL. A mover whose own radial velocity lies
+inside the band cannot be told from a stationary point by its coarse angle
+and is mapped as one. At 10 m/s and the reset tolerances the band is
+±1.26 m/s (N_tx = 1) and ±0.75 m/s (N_tx = 3) at broadside, and close to
+±VTOL along the velocity.
 
 A cell takes its DBS azimuth when
 
@@ -791,6 +816,8 @@ Noise             Gaussian, 16 LSB RMS in each of I and Q at the ADC
 SNR               20 dB
 DBS_TOL           VTOL 0x80 and ATOL 0x0300, and again with the reset ATOL
                   of 0x0100, DBS_XTOL 0x148
+Scene seeds       100 to 107, one a frame, and 300 to 307 as a second set
+                  at ATOL 0x0300
 Points            31 a frame, 248 over eight frames
 ================  ==========================================================
 
@@ -811,4 +838,4 @@ row's highest pixel. Pixel j is centred on (j − 299.5) · 0.25°. The
 neighbouring Doppler cells of a point map to neighbouring azimuths, so the
 centroid interpolates between Doppler bins. The error is the measured
 azimuth less the true azimuth. The target is an RMS error of
-0.25° over all points.
+0.25° over all points of each set of eight frames.
