@@ -574,6 +574,10 @@ lists the findings of both.
        is classed as a mover and drawn at its coarse angle brighter than
        the point's DBS cells.
      - major
-     - Open (known issues, section 3).
-     - A run of the dbsm azimuth bench with those seeds, bit exact with
-       the model.
+     - A cell is a mover only outside the stationary band, VTOL widened
+       by the change of the prediction over the angle tolerance, so a
+       coarse-angle error inside the tolerance no longer makes a mover.
+       Slow movers near broadside are no longer listed (known issues).
+     - dbsm ``test_dbsm_azimuth_second_seeds`` (0.031° RMS) and
+       ``test_mover_band`` against double-precision geometry; dbsm and
+       top-level tests.

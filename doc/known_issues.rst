@@ -81,10 +81,11 @@ The table gives each figure with the make target that measured it.
      - 35,636
      - ``make test`` (ego unit testbench)
    * - Mapper azimuth error, 256 loops, 20 dB, 10 m/s, ±45° of broadside,
-       248 points, N_tx 1 and 3
+       248 points, N_tx 1 and 3, scene seeds 100 to 107 and 300 to 307
      - 0.25° RMS
-     - 0.049° RMS at ATOL 0x0300 (worst 0.227°), 0.063° RMS at the reset
-       ATOL of 0x0100 (worst 0.359°)
+     - 0.031° RMS at ATOL 0x0300 (worst 0.095°) and 0.055° RMS at the
+       reset ATOL of 0x0100 (worst 0.359°) on seeds 100 to 107; 0.031° RMS
+       at ATOL 0x0300 (worst 0.090°) on seeds 300 to 307
      - ``make test`` (dbsm unit testbench)
    * - Mapper azimuth error through the whole block, one frame, 31 points,
        with the block's own ego result
@@ -613,15 +614,15 @@ built and weaknesses found by tests, probes or reasoning.
        The small negative mean is the shrinkage of a least-squares fit on
        a noisy angle and would need an SNR-dependent angle variance, which
        the detection word does not carry.
-   * - Azimuth target on other scene seeds
-     - The mapper bench draws its eight frames from seeds 100 to 107. With
-       seeds 300 to 307 in their place it misses the target at 0.283° RMS
-       (worst 3.22°), still bit exact with the model. In two rows of the
-       N_tx 1 frame at mount yaw 135°, a Doppler neighbour of the point
-       has a coarse angle about 3° off, so the stationary prediction at
-       that angle is more than VTOL away and the cell is taken as a mover.
-       It keeps its coarse angle and is brighter than the DBS cells of the
-       point, so the read-out takes the coarse angle.
+   * - Slow movers near broadside
+     - A cell is a mover only when its v_r lies outside the stationary
+       band, VTOL widened by the change of the stationary prediction over
+       the angle tolerance (interface specification, section 9.10). At
+       10 m/s and the reset tolerances the band is ±1.26 m/s at broadside
+       for N_tx 1 and ±0.75 m/s for N_tx 3, so slower movers there are
+       mapped as stationary and not listed. In a model study of 60 movers
+       at 0.3 to 6 m/s, 55 were listed at N_tx 1 and 60 at N_tx 3 (48 and
+       56 at ATOL 0x0300), and no stationary row was listed.
    * - Grid merge rate
      - The grid takes one cell every other cycle so that it fits one-port
        RAMs. This adds about 1,850 cycles to the 128 × 64 × 12 latency and

@@ -137,7 +137,7 @@ and the open issues.
 | Grid heading in a turn with CAN yaw stale | 0.5° | 0.120° worst | `make test` |
 | Grid alignment, CAN fresh, three frames not good | 2 cells | 1.41 cells worst (pose within 0.13 cell) | `make test` |
 | Ego at 25 m/s, one TX, CAN yaw stale from reset | every frame after the first good, 0.1 m/s | every frame good, 0.017 m/s worst | `make test` |
-| Mapper azimuth, 256 loops, 20 dB, 10 m/s | 0.25° RMS | 0.049° (0.063° at the reset ATOL) | `make test` |
+| Mapper azimuth, 256 loops, 20 dB, 10 m/s, two sets of scene seeds | 0.25° RMS | 0.031° and 0.031° (0.055° at the reset ATOL) | `make test` |
 | Mapper azimuth through the whole block, one frame, its own ego result | 0.25° RMS | 0.259°, missed (ego speed 1.1 % low) | `make test-long` |
 | Arcsine against double precision | 0.01° | 0.000603° | `make test` |
 | Noise-floor rise with one 20 dB burst a chirp | 3 dB | −0.1 dB at most | `make test` |
