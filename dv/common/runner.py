@@ -2,9 +2,13 @@
 # runner.py : build and run a cocotb testbench on Verilator
 # =============================================================================
 
+import fcntl
+import hashlib
 import inspect
 import itertools
+import json
 import os
+import shutil
 import sys
 import zlib
 from pathlib import Path
@@ -76,6 +80,88 @@ if COVERAGE:
         return _plain_test(self, *args, plusargs=plusargs, **kwargs)
 
     cocotb_runner.Verilator.test = _test_with_coverage
+
+
+# =============================================================================
+# Shared builds
+# =============================================================================
+# Some testbenches build one model under several names (the dbsm benches, the
+# dma benches, dbf and p1 beside their flush benches). A build is recorded
+# under its Verilator and make commands with the contents of every file
+# Verilator read, and a later build that matches the record copies the binary
+# instead of compiling again. A lock per command makes a second worker wait
+# for a build in progress rather than start the same one.
+SHARED_DIR = ROOT / "build" / "shared"
+BUILD_ENV = ("MAKEFLAGS", "CXX", "CXXFLAGS", "CPPFLAGS", "LDFLAGS", "LDLIBS", "VERILATOR_ROOT")
+_plain_execute = cocotb_runner.Verilator._execute
+
+
+def _digest(parts):
+    digest = hashlib.sha256()
+    for part in parts:
+        digest.update(part if isinstance(part, bytes) else str(part).encode())
+        digest.update(b"\0")
+    return digest.hexdigest()
+
+
+def _inputs(build_dir, command):
+    """Hash of every file Verilator read for a build, and of the files on its command."""
+    text = (Path(build_dir) / "Vtop__ver.d").read_text().replace("\\\n", " ")
+    names = set(text.partition(":")[2].split())
+    names |= {arg for arg in command if os.path.isabs(arg) and os.path.isfile(arg)}
+    return {name: _digest([Path(name).read_bytes()]) for name in sorted(names)}
+
+
+def _still_valid(record):
+    binary = Path(record["binary"])
+    try:
+        stat = binary.stat()
+        if (stat.st_size, stat.st_mtime_ns) != (record["size"], record["mtime"]):
+            return False
+        inputs = record["inputs"].items()
+        return all(_digest([Path(name).read_bytes()]) == value for name, value in inputs)
+    except OSError:
+        return False
+
+
+def _execute_shared(self, cmds, cwd):
+    command = [str(arg) for arg in cmds[0]] if cmds else []
+    if "-Mdir" not in command:
+        return _plain_execute(self, cmds, cwd)
+    build_dir = Path(self.build_dir)
+    binary = build_dir / self.hdl_toplevel
+    generic = [[str(arg).replace(str(build_dir), "<build>") for arg in cmd] for cmd in cmds]
+    tools = [shutil.which(name) or name for name in ("g++", "make")]
+    env = [f"{name}={self.env.get(name, '')}" for name in BUILD_ENV]
+    key = _digest([json.dumps(generic)] + env + tools)
+    SHARED_DIR.mkdir(parents=True, exist_ok=True)
+    record_path = SHARED_DIR / f"{key}.json"
+
+    with open(SHARED_DIR / f"{key}.lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        record = json.loads(record_path.read_text()) if record_path.exists() else None
+        if record and record["build_dir"] != str(build_dir) and _still_valid(record):
+            temporary = binary.with_name(f".{binary.name}.copy")
+            shutil.copy2(record["binary"], temporary)
+            os.replace(temporary, binary)
+            self.log.info("Copied %s, built from the same command and files", record["binary"])
+            return None
+
+        _plain_execute(self, cmds, cwd)
+        try:
+            stat = binary.stat()
+            inputs = _inputs(build_dir, command)
+        except OSError:
+            return None
+        record = {"build_dir": str(build_dir), "binary": str(binary), "size": stat.st_size,
+                  "mtime": stat.st_mtime_ns, "inputs": inputs}
+        temporary = record_path.with_suffix(".tmp")
+        temporary.write_text(json.dumps(record, indent=1))
+        os.replace(temporary, record_path)
+    return None
+
+
+cocotb_runner.Verilator._execute = _execute_shared
 
 
 # =============================================================================
