@@ -112,19 +112,24 @@ coverage: $(VENV)/.done
 	exit $$status
 
 # CI form of make coverage, in place of make test, so every test runs once:
-# the unit and model tests on coverage builds, then the top-level cases on the
-# plain build with their functional bins. The code coverage report judges
-# every unit on its unit testbenches alone.
+# the unit and model tests on coverage builds, and the top-level cases on the
+# plain build with their functional bins. The two sessions run side by side
+# with TEST_JOBS workers each, so that the cores which one leaves idle near
+# its end go to the other. The top-level log is printed once both are done.
+# The code coverage report judges every unit on its unit testbenches alone.
 COVERAGE_CI_DIRS = $(filter-out dv/formal dv/tb,$(patsubst %/,%,$(wildcard dv/*/)))
+COVERAGE_CI_LOG  = $(BUILD)/coverage-ci-top.log
 
 coverage-ci: $(VENV)/.done
 	rm -rf $(BUILD)/coverage/data $(BUILD)/coverage/fcov $(BUILD)/coverage/runs.txt $(BUILD)/fcov \
-	  $(BUILD)/dv/top/runs
+	  $(BUILD)/dv/top/runs $(COVERAGE_CI_LOG)
 	status=0; \
+	TDBS_FCOV=1 $(PYTHON) -m pytest -q -n $(TEST_JOBS) --dist loadgroup --no-loadscope-reorder \
+	  --durations=15 dv/tb > $(COVERAGE_CI_LOG) 2>&1 & top=$$!; \
 	TDBS_COVERAGE=1 $(PYTHON) -m pytest -q -n $(TEST_JOBS) --dist loadgroup --no-loadscope-reorder \
 	  --durations=15 $(COVERAGE_CI_DIRS) || status=$$?; \
-	TDBS_FCOV=1 $(PYTHON) -m pytest -q -n $(TEST_JOBS) --dist loadgroup --no-loadscope-reorder \
-	  --durations=15 dv/tb || status=$$?; \
+	wait $$top || status=$$?; \
+	cat $(COVERAGE_CI_LOG); \
 	$(PYTHON) dv/coverage/report.py --code || status=$$?; \
 	$(PYTHON) dv/coverage/report.py --functional $(BUILD)/fcov || status=$$?; \
 	exit $$status
