@@ -81,6 +81,8 @@ class Bench:
         self.w_in_burst = False
         self.ctx_dirty = False
         self.idle = 0
+        self.status = 0
+        self.aw_count = 0
         # tb_cube_dma puts the AXI4 master of tdbs_dma at these ports
         self.axi_level = dut._name == "tb_cube_dma"
 
@@ -213,6 +215,7 @@ class Bench:
             if addr % 256 or int(d.o_aw_len.value) != 15:
                 m.errors.append(f"AW {addr:#x} len {int(d.o_aw_len.value)}")
             m.aw_queue.append(addr)
+            self.aw_count += 1
 
         # W: no bubble inside a burst, and at the client port never ahead of its AW
         w_valid = status & 4
@@ -265,6 +268,7 @@ class Bench:
             self.rd_done.append((self.cycle, int(d.o_rd_done_tag.value),
                                  int(d.o_rd_done_err.value), m.outstanding_reads))
         self.idle = status >> 7 & 1
+        self.status = status
         if self.idle and (m.r_bursts or status & 8 or status & 16):
             m.errors.append(f"reader idle with reads or samples pending at cycle {self.cycle}")
 
@@ -558,6 +562,94 @@ async def test_soft_reset(dut):
     bench.mem.errors = [e for e in bench.mem.errors if e != "strobes off"]
     fresh = frame_list(bench.rng, [(128, 33, 2), (256, 32, 1)])
     await write_and_read(bench, fresh)
+
+
+async def soft_reset_as_ctl(bench, least=5):
+    """Hold the soft reset as ctl does while the rest of the block is idle: at least five
+    cycles, and until no AW is raised and no W beat or B response is owed."""
+    m = bench.mem
+    bench.soft_reset = 1
+    bench.bin_queue = []
+    held = 0
+    while True:
+        await bench.tick()
+        held += 1
+        quiet = (not m.b_queue and m.w_open is None and not m.aw_queue and not m.w_early
+                 and not bench.status & 2)
+        if held >= least and quiet:
+            break
+        assert held < 20_000, "write drain in a soft reset"
+    bench.soft_reset = 0
+    bench.bin_current = None
+
+
+@cocotb.test()
+async def test_soft_reset_short(dut):
+    """Short soft resets with fast memory, in mid-frame and just after FRAME_END: nothing of
+    the abandoned frame is written or reported after the soft reset, and fresh frames after
+    it are written whole."""
+    bench = Bench(dut, 19, latency=(4, 12))
+    await bench.start()
+    rng = bench.rng
+    # (N_s, N_l, N_tx, chirps received before the stop or None for FRAME_END, bins or
+    # cycles after that)
+    plans = [(256, 32, 2, 4, 70), (128, 32, 1, None, 6), (256, 33, 3, 12, 150),
+             (128, 34, 2, None, 40), (512, 32, 1, 6, 300), (128, 32, 3, None, 20),
+             (128, 32, 3, 11, 90)]
+    for trial, (n_samples, n_loops, n_tx, chirps, delay) in enumerate(plans):
+        frame = CubeFrame(rng, trial % NUM_CTX, trial % 2, n_samples, n_loops, n_tx, BASES)
+        bench.use_frame(frame)
+        bench.queue_bins(frame)
+        ends, sent = len(bench.frame_end_seen), bench.bins_sent
+        if chirps is None:
+            await bench.run_until(lambda: len(bench.frame_end_seen) > ends, 400_000, "FRAME_END")
+            for _ in range(delay):
+                await bench.tick()
+        else:
+            # the stop falls early in the write-out of the pair that the last chirp completed
+            stop_at = sent + chirps * 4 * frame.n_r + delay
+            await bench.run_until(lambda: bench.bins_sent >= stop_at, 400_000, "mid-frame")
+        done = len(bench.cube_done)
+        await soft_reset_as_ctl(bench)
+        aws = bench.aw_count
+        for _ in range(3000):
+            await bench.tick()
+        assert len(bench.cube_done) == done, \
+            f"trial {trial}: cube_done of tag {bench.cube_done[-1][1]} after its soft reset"
+        assert bench.aw_count == aws, \
+            f"trial {trial}: {bench.aw_count - aws} AW of the abandoned frame after the soft reset"
+    bench.mem.errors = [e for e in bench.mem.errors if e != "strobes off"]
+    fresh = frame_list(rng, [(128, 33, 2), (256, 32, 1), (128, 32, 3), (200, 40, 2)])
+    await write_and_read(bench, fresh)
+
+
+@cocotb.test()
+async def test_soft_reset_error(dut):
+    """A write error of a frame that a soft reset abandons is not reported for the next one."""
+    bench = Bench(dut, 20)
+    await bench.start()
+    rng = bench.rng
+    m = bench.mem
+    frame = CubeFrame(rng, 0, 0, 128, 32, 2, BASES)
+    bench.use_frame(frame)
+    bad = frame.addr(0, 0, 0) & ~0xFF
+    m.b_err_addrs.add(bad)
+    bench.queue_bins(frame)
+    await bench.run_until(lambda: bench.bins_sent > 6000 and not m.b_queue
+                          and bad in m.writes, 100_000, "the error response")
+    bench.soft_reset = 1
+    bench.bin_queue = []
+    await bench.run_until(lambda: not m.b_queue and m.w_open is None and not m.aw_queue,
+                          20_000, "write drain")
+    for _ in range(100):
+        await bench.tick()
+    bench.soft_reset = 0
+    bench.bin_current = None
+    await bench.tick()
+    assert not bench.cube_done, "cube_done during a soft reset"
+    m.b_err_addrs.clear()
+    m.errors = [e for e in m.errors if e != "strobes off"]
+    await write_and_read(bench, frame_list(rng, [(128, 32, 1), (128, 33, 2)]))
 
 
 @cocotb.test()
