@@ -33,6 +33,7 @@ module tdbs_cube_wr
   localparam int unsigned STAGE_DEPTH = GROUP_SLOTS * SLOT_WORDS;
   localparam int unsigned STAGE_ADDR_W = $clog2(STAGE_DEPTH);
   localparam int unsigned JOB_DEPTH = 16;
+  localparam int unsigned JOB_CNT_W = $clog2(JOB_DEPTH + 1);
 
   // ===========================================================================
   // Input skid
@@ -395,6 +396,30 @@ module tdbs_cube_wr
       .o_count(job_count)
   );
 
+  // Jobs queued at a soft reset are dropped by the write-out, also after the
+  // soft reset ends, because their slots are free again
+  logic [JOB_CNT_W-1:0] stale_jobs_r;
+  logic [JOB_CNT_W-1:0] stale_jobs_nxt;
+  logic                 job_stale;
+
+  always_comb begin
+    if (i_soft_reset) begin
+      stale_jobs_nxt = job_count - JOB_CNT_W'(job_pop);
+    end else begin
+      stale_jobs_nxt = stale_jobs_r - JOB_CNT_W'(job_stale && job_pop);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stale_jobs_r <= '0;
+    end else begin
+      stale_jobs_r <= stale_jobs_nxt;
+    end
+  end
+
+  assign job_stale = stale_jobs_r != '0;
+
   // ===========================================================================
   // Write-out and AXI write port
   // ===========================================================================
@@ -405,6 +430,7 @@ module tdbs_cube_wr
       .i_soft_reset     (i_soft_reset),
       .i_job_valid      (job_valid),
       .i_job            (job_out),
+      .i_job_stale      (job_stale),
       .o_job_pop        (job_pop),
       .i_wr_pending     (wr_pending_r),
       .i_wr_group       (wr_slot_r[SLOT_W-1-:GROUP_W]),
@@ -427,9 +453,9 @@ module tdbs_cube_wr
       .o_cube_done_err  (o_cube_done_err)
   );
 
-  // The drop flag and the job count
+  // The drop flag
   logic unused_inputs;
-  assign unused_inputs = ^{in.drop, job_count};
+  assign unused_inputs = in.drop;
 
   // ===========================================================================
   // Assertions

@@ -12,6 +12,7 @@ module tdbs_cube_wr_out
     input  logic                                 i_soft_reset,
     input  logic                                 i_job_valid,
     input  job_t                                 i_job,
+    input  logic                                 i_job_stale,
     output logic                                 o_job_pop,
     input  logic                                 i_wr_pending,
     input  logic       [GROUP_W-1:0]             i_wr_group,
@@ -38,6 +39,7 @@ module tdbs_cube_wr_out
   localparam int unsigned WQ_CNT_W = $clog2(WQ_DEPTH + 1);
   localparam int unsigned AQ_DEPTH = 4;
   localparam int unsigned DQ_DEPTH = 4;
+  localparam int unsigned DQ_CNT_W = $clog2(DQ_DEPTH + 1);
   localparam int unsigned SEQ_CNT_W = 16;
   localparam int unsigned STRIDE_W = 17;
   localparam int unsigned OFFSET_W = 17;
@@ -79,6 +81,8 @@ module tdbs_cube_wr_out
   logic                            stage_stall;
   logic   [           LOG2N_W-1:0] log2_nr_r;
   logic   [           LOG2N_W-1:0] log2_nr_nxt;
+  logic                            stale_run_r;
+  logic                            stale_run_nxt;
 
   // setup arithmetic
   logic   [              NL_W-1:0] job_loops;
@@ -111,7 +115,7 @@ module tdbs_cube_wr_out
   // address queue
   logic   [$clog2(AQ_DEPTH+1)-1:0] aq_count;
   logic   [$clog2(WQ_DEPTH+1)-1:0] wq_count;
-  logic   [$clog2(DQ_DEPTH+1)-1:0] dq_count;
+  logic   [          DQ_CNT_W-1:0] dq_count;
   logic                            aq_push;
   logic                            aq_in_ready;
   logic                            aq_valid;
@@ -183,7 +187,7 @@ module tdbs_cube_wr_out
     case (state_r)
       ST_IDLE: begin
         if (i_job_valid) begin
-          if (i_soft_reset) begin
+          if (i_soft_reset || i_job_stale) begin
             o_job_pop = 1'b1;
           end else if (i_job.marker) begin
             o_job_pop = done_in_ready;
@@ -208,7 +212,7 @@ module tdbs_cube_wr_out
 
       default: begin
         if (beat_r == '0) begin
-          if (i_soft_reset) begin
+          if (i_soft_reset || stale_run_r) begin
             o_release_mask = o_active_mask;
             state_nxt    = ST_IDLE;
           end else if (wq_space_r >= WQ_BURST && aq_in_ready && !stage_stall) begin
@@ -232,6 +236,10 @@ module tdbs_cube_wr_out
       end
     endcase
 
+    // A job caught by a soft reset stops at its next burst boundary, even when
+    // the soft reset has ended by then
+    stale_run_nxt = (stale_run_r || i_soft_reset) && state_nxt != ST_IDLE;
+
     // staging read of the issued beat
     issue_zero = beat_r[3] ? !cur_r.odd_valid : !cur_r.even_valid;
     issue_last = beat_r == LAST_BEAT;
@@ -245,11 +253,13 @@ module tdbs_cube_wr_out
       beat_r      <= '0;
       burst_seq_r <= '0;
       rd_valid_r  <= 1'b0;
+      stale_run_r <= 1'b0;
     end else begin
       state_r     <= state_nxt;
       beat_r      <= beat_nxt;
       burst_seq_r <= burst_seq_nxt;
       rd_valid_r  <= issue;
+      stale_run_r <= stale_run_nxt;
     end
   end
 
@@ -321,6 +331,12 @@ module tdbs_cube_wr_out
 
   logic [  CREDIT_W-1:0] ready_bursts_r;
   logic [  CREDIT_W-1:0] ready_bursts_nxt;
+  logic [  CREDIT_W-1:0] open_bursts_r;
+  logic [  CREDIT_W-1:0] open_bursts_nxt;
+  logic [  CREDIT_W-1:0] stale_bursts_r;
+  logic [  CREDIT_W-1:0] stale_bursts_nxt;
+  logic [  DQ_CNT_W-1:0] stale_done_r;
+  logic [  DQ_CNT_W-1:0] stale_done_nxt;
   logic [  CREDIT_W-1:0] w_credit_r;
   logic [  CREDIT_W-1:0] w_credit_nxt;
   logic [BEAT_LEN_W-1:0] w_beat_r;
@@ -340,6 +356,7 @@ module tdbs_cube_wr_out
   logic                  done_err_r;
   logic                  done_err_nxt;
 
+  logic                  dropping;
   logic                  aw_fire;
   logic                  w_fire;
   logic                  w_last;
@@ -350,8 +367,10 @@ module tdbs_cube_wr_out
 
   // The AW and W side sees the soft reset a cycle late, so no input reaches
   // these outputs without a register. Valid and payload stay apart from the
-  // ready logic below.
-  assign o_wr_aw_valid = aq_valid && ready_bursts_r != '0 && (!soft_r || aw_hold_r);
+  // ready logic below. Bursts left without an AW by a soft reset are still
+  // dropped after it ends.
+  assign dropping      = soft_r || stale_bursts_r != '0;
+  assign o_wr_aw_valid = aq_valid && ready_bursts_r != '0 && (!dropping || aw_hold_r);
   assign o_wr_aw.addr  = aq_out;
   assign o_wr_aw.len   = LAST_BEAT;
   assign w_last        = w_beat_r == LAST_BEAT;
@@ -369,8 +388,17 @@ module tdbs_cube_wr_out
     w_fire = o_wr_w_valid && i_wr_w_ready;
 
     // Complete bursts whose AW was never raised are dropped on a soft reset
-    discard = soft_r && w_credit_r == '0 && ready_bursts_r != '0 && !aw_hold_r && wq_valid;
+    discard = dropping && w_credit_r == '0 && ready_bursts_r != '0 && !aw_hold_r && wq_valid;
     discard_last = discard && w_last;
+
+    // Bursts without an AW at a soft reset, other than one held on the bus
+    open_bursts_nxt = open_bursts_r + CREDIT_W'(burst_start) - CREDIT_W'(aw_fire) -
+        CREDIT_W'(discard_last);
+    if (soft_r) begin
+      stale_bursts_nxt = open_bursts_nxt - CREDIT_W'(o_wr_aw_valid && !i_wr_aw_ready);
+    end else begin
+      stale_bursts_nxt = stale_bursts_r - CREDIT_W'(discard_last);
+    end
 
     wq_pop = w_fire || discard;
     aq_pop = aw_fire || discard_last;
@@ -386,18 +414,32 @@ module tdbs_cube_wr_out
     retire_nxt = retire_r + SEQ_CNT_W'(i_wr_b_valid) + SEQ_CNT_W'(discard_last);
 
     // B responses return in order, so every one after the marker is the next frame's
-    done_pop = done_valid && (i_soft_reset || done_out.seq == retire_r);
-    done_valid_nxt = done_pop && !i_soft_reset;
+    done_pop = done_valid && (i_soft_reset || stale_done_r != '0 || done_out.seq == retire_r);
+    done_valid_nxt = done_pop && !i_soft_reset && stale_done_r == '0;
     done_err_nxt = err_r;
     err_nxt = err_r || b_err;
-    if (done_pop) begin
-      err_nxt = b_err && !i_soft_reset;
+    if (done_valid_nxt) begin
+      err_nxt = b_err;
+    end
+
+    // A soft reset drops the queued frame ends, and the responses it drains
+    // belong to the abandoned frames
+    if (i_soft_reset) begin
+      stale_done_nxt = dq_count - DQ_CNT_W'(done_pop);
+    end else begin
+      stale_done_nxt = stale_done_r - DQ_CNT_W'(stale_done_r != '0 && done_pop);
+    end
+    if (i_soft_reset || soft_r) begin
+      err_nxt = 1'b0;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ready_bursts_r <= '0;
+      open_bursts_r  <= '0;
+      stale_bursts_r <= '0;
+      stale_done_r   <= '0;
       w_credit_r     <= '0;
       w_beat_r       <= '0;
       wq_space_r     <= WQ_CNT_W'(WQ_DEPTH);
@@ -410,6 +452,9 @@ module tdbs_cube_wr_out
       done_valid_r   <= 1'b0;
     end else begin
       ready_bursts_r <= ready_bursts_nxt;
+      open_bursts_r  <= open_bursts_nxt;
+      stale_bursts_r <= stale_bursts_nxt;
+      stale_done_r   <= stale_done_nxt;
       w_credit_r     <= w_credit_nxt;
       w_beat_r       <= w_beat_nxt;
       wq_space_r     <= wq_space_nxt;
@@ -424,7 +469,7 @@ module tdbs_cube_wr_out
   end
 
   always_ff @(posedge i_clk) begin
-    if (done_pop) begin
+    if (done_valid_nxt) begin
       done_tag_r <= done_out.tag;
       done_err_r <= done_err_nxt;
     end
@@ -433,7 +478,7 @@ module tdbs_cube_wr_out
 
   // Queue counts are covered by the space and credit checks below
   logic unused_counts;
-  assign unused_counts = ^{aq_count, wq_count, dq_count, wq_in_ready};
+  assign unused_counts = ^{aq_count, wq_count, wq_in_ready};
 
   assign o_cube_done_valid = done_valid_r;
   assign o_cube_done_tag = done_tag_r;
