@@ -83,6 +83,7 @@ class Bench:
         self.idle = 0
         self.status = 0
         self.aw_count = 0
+        self.b_hold = None
         # tb_cube_dma puts the AXI4 master of tdbs_dma at these ports
         self.axi_level = dut._name == "tb_cube_dma"
 
@@ -163,7 +164,8 @@ class Bench:
 
         # B in order
         b_now = None
-        if m.b_queue and m.b_queue[0][0] <= self.cycle and rng.random() < m.p_ready:
+        if (m.b_queue and m.b_queue[0][0] <= self.cycle and rng.random() < m.p_ready
+                and m.b_queue[0][1] != self.b_hold):
             b_now = m.b_queue.pop(0)
 
         # control word
@@ -562,6 +564,45 @@ async def test_soft_reset(dut):
     bench.mem.errors = [e for e in bench.mem.errors if e != "strobes off"]
     fresh = frame_list(bench.rng, [(128, 33, 2), (256, 32, 1)])
     await write_and_read(bench, fresh)
+
+
+@cocotb.test()
+async def test_empty_frame_done(dut):
+    """A frame with no written pair right after another shares its burst count. Its
+    cube_done follows even when the next frame's first B arrives in the cycle the first
+    frame's cube_done is decided."""
+    bench = Bench(dut, 21, latency=(8, 16))
+    await bench.start()
+    rng = bench.rng
+    m = bench.mem
+    first = CubeFrame(rng, 0, 0, 128, 32, 1, BASES)
+    empty = CubeFrame(rng, 1, 1, 128, 32, 2, BASES, received_only=set())
+    third = CubeFrame(rng, 2, 0, 128, 32, 1, (0x12_0000_0000, 0x12_0010_0000))
+    for frame in (first, empty, third):
+        bench.use_frame(frame)
+    await bench.tick()
+    last_burst = first.addr(first.n_r - 8, first.n_loops - 2, first.n_tx - 1) & ~0xFF
+    bench.b_hold = last_burst
+    for frame in (first, empty, third):
+        bench.queue_bins(frame)
+
+    # the last B of the first frame waits until a B of the third is due behind it
+    def third_due():
+        return (len(m.b_queue) >= 2 and m.b_queue[0][1] == last_burst
+                and m.b_queue[1][0] <= bench.cycle and in_buffer(third, m.b_queue[1][1]))
+
+    await bench.run_until(third_due, 200_000, "a B of the third frame")
+    bench.b_hold = None
+    m.p_ready = 1.0
+    for _ in range(100_000):
+        await bench.tick()
+        if len(bench.cube_done) >= 3:
+            break
+    tags = [done[1] for done in bench.cube_done]
+    assert tags == [0, 1, 2], f"cube_done tags {tags}"
+    bench.check_clean()
+    check_image(bench, first)
+    check_image(bench, third)
 
 
 async def soft_reset_as_ctl(bench, least=5):
