@@ -49,6 +49,7 @@ module tdbs_cube_wr_out
   typedef struct packed {
     logic [TAG_W-1:0]     tag;
     logic [SEQ_CNT_W-1:0] seq;
+    logic                 empty;
   } done_t;
 
   typedef enum logic [1:0] {
@@ -76,6 +77,8 @@ module tdbs_cube_wr_out
   logic   [        BEAT_LEN_W-1:0] beat_nxt;
   logic   [         SEQ_CNT_W-1:0] burst_seq_r;
   logic   [         SEQ_CNT_W-1:0] burst_seq_nxt;
+  logic   [         SEQ_CNT_W-1:0] marker_seq_r;
+  logic   [         SEQ_CNT_W-1:0] marker_seq_nxt;
   logic   [          WQ_CNT_W-1:0] wq_space_r;
   logic   [          WQ_CNT_W-1:0] wq_space_nxt;
   logic                            stage_stall;
@@ -174,6 +177,7 @@ module tdbs_cube_wr_out
     done_push      = 1'b0;
     done_in.tag    = i_job.tag;
     done_in.seq    = burst_seq_r;
+    done_in.empty  = burst_seq_r == marker_seq_r;
     burst_start    = 1'b0;
     issue          = 1'b0;
     o_release_mask = '0;
@@ -236,6 +240,10 @@ module tdbs_cube_wr_out
       end
     endcase
 
+    // Burst count at the last frame end, or at a soft reset, which ends the
+    // bursts of the abandoned frames
+    marker_seq_nxt = (done_push || i_soft_reset) ? burst_seq_nxt : marker_seq_r;
+
     // A job caught by a soft reset stops at its next burst boundary, even when
     // the soft reset has ended by then
     stale_run_nxt = (stale_run_r || i_soft_reset) && state_nxt != ST_IDLE;
@@ -249,17 +257,19 @@ module tdbs_cube_wr_out
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      state_r     <= ST_IDLE;
-      beat_r      <= '0;
-      burst_seq_r <= '0;
-      rd_valid_r  <= 1'b0;
-      stale_run_r <= 1'b0;
+      state_r      <= ST_IDLE;
+      beat_r       <= '0;
+      burst_seq_r  <= '0;
+      marker_seq_r <= '0;
+      rd_valid_r   <= 1'b0;
+      stale_run_r  <= 1'b0;
     end else begin
-      state_r     <= state_nxt;
-      beat_r      <= beat_nxt;
-      burst_seq_r <= burst_seq_nxt;
-      rd_valid_r  <= issue;
-      stale_run_r <= stale_run_nxt;
+      state_r      <= state_nxt;
+      beat_r       <= beat_nxt;
+      burst_seq_r  <= burst_seq_nxt;
+      marker_seq_r <= marker_seq_nxt;
+      rd_valid_r   <= issue;
+      stale_run_r  <= stale_run_nxt;
     end
   end
 
@@ -363,6 +373,7 @@ module tdbs_cube_wr_out
   logic                  discard;
   logic                  discard_last;
   logic                  b_err;
+  logic [ SEQ_CNT_W-1:0] done_left;
   logic                  push_last;
 
   // The AW and W side sees the soft reset a cycle late, so no input reaches
@@ -413,12 +424,18 @@ module tdbs_cube_wr_out
     b_err = i_wr_b_valid && i_wr_b_resp != RESP_OKAY;
     retire_nxt = retire_r + SEQ_CNT_W'(i_wr_b_valid) + SEQ_CNT_W'(discard_last);
 
-    // B responses return in order, so every one after the marker is the next frame's
-    done_pop = done_valid && (i_soft_reset || stale_done_r != '0 || done_out.seq == retire_r);
+    // B responses return in order, so every one after the marker is the next frame's.
+    // The count may pass a marker's number: two markers share it after a frame
+    // without bursts, and a B can retire in the cycle the first one leaves.
+    done_left = done_out.seq - retire_r;
+    done_pop = done_valid && (i_soft_reset || stale_done_r != '0 || done_left == '0 ||
+                              done_left[SEQ_CNT_W-1]);
+    // A frame without bursts has no response of its own, so the errors seen so
+    // far stay with the frame after it
     done_valid_nxt = done_pop && !i_soft_reset && stale_done_r == '0;
-    done_err_nxt = err_r;
+    done_err_nxt = err_r && !done_out.empty;
     err_nxt = err_r || b_err;
-    if (done_valid_nxt) begin
+    if (done_valid_nxt && !done_out.empty) begin
       err_nxt = b_err;
     end
 

@@ -569,8 +569,8 @@ async def test_soft_reset(dut):
 @cocotb.test()
 async def test_empty_frame_done(dut):
     """A frame with no written pair right after another shares its burst count. Its
-    cube_done follows even when the next frame's first B arrives in the cycle the first
-    frame's cube_done is decided."""
+    cube_done follows, without the error of the next frame's first B, even when that B
+    arrives in the cycle the first frame's cube_done is decided."""
     bench = Bench(dut, 21, latency=(8, 16))
     await bench.start()
     rng = bench.rng
@@ -583,6 +583,7 @@ async def test_empty_frame_done(dut):
     await bench.tick()
     last_burst = first.addr(first.n_r - 8, first.n_loops - 2, first.n_tx - 1) & ~0xFF
     bench.b_hold = last_burst
+    m.b_err_addrs.add(third.base)
     for frame in (first, empty, third):
         bench.queue_bins(frame)
 
@@ -600,6 +601,8 @@ async def test_empty_frame_done(dut):
             break
     tags = [done[1] for done in bench.cube_done]
     assert tags == [0, 1, 2], f"cube_done tags {tags}"
+    errors = [done[2] for done in bench.cube_done]
+    assert errors == [0, 0, 1], f"cube_done errors {errors}, the third frame's first B failed"
     bench.check_clean()
     check_image(bench, first)
     check_image(bench, third)
