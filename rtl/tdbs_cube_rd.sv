@@ -596,6 +596,20 @@ module tdbs_cube_rd
 
   a_issue_owned_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) sq_issue && !sq_zero |-> loaded_r);
+
+  // The order queue and the pairs in the read pipeline are dropped only while
+  // the flush is high, so it must last until the reader is idle
+  a_flush_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_p1_flush && !o_rd_idle |=> i_p1_flush || i_soft_reset);
+
+  // A group's slots go back only at its last entry, whose lane 1 read follows
+  a_release_last_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   rob_release != '0 |-> sq_issue && sq_loop_end && sq_loop_r[0]);
+
+  a_no_stale_pair_out :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) stop |=> !o_col_valid);
 `endif
 
 endmodule

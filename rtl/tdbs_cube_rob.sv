@@ -156,6 +156,11 @@ module tdbs_cube_rob
                    i_rd_en |-> busy_r[i_rd_slot] &&
                    count_r[i_rd_slot] > CNT_W'(i_rd_beat));
 
+  // A slot is free again only with its release and all sixteen beats in
+  a_free_when_complete :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   (busy_r & ~busy_nxt & ~(released_r & complete)) == '0);
+
 `endif
 
 endmodule

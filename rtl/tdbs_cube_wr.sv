@@ -518,6 +518,13 @@ module tdbs_cube_wr
   a_tag_stable_in_frame :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    accept && frame_open_r && !i_soft_reset |-> in.tag == frame_tag_r);
+
+  // Jobs of an abandoned frame stay at the head of the queue until dropped
+  a_stale_jobs_queued :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) stale_jobs_r <= job_count);
+
+  a_no_job_in_soft_reset :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_soft_reset |-> !job_push);
 `endif
 
 endmodule

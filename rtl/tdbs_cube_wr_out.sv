@@ -536,6 +536,42 @@ module tdbs_cube_wr_out
   a_retire_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    (burst_seq_r - retire_r) <= SEQ_CNT_W'(2 * MAX_OUTSTANDING + 4));
+
+  // Bursts without an AW: the complete ones, the one being read from staging
+  // and the one whose last beat enters the W queue
+  a_open_bursts :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   open_bursts_r == ready_bursts_r + CREDIT_W'(beat_r != '0) +
+                   CREDIT_W'(rd_valid_r && rd_last_r));
+
+  // Work of an abandoned frame
+  a_stale_bursts_open :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) stale_bursts_r <= open_bursts_r);
+
+  a_stale_done_queued :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) stale_done_r <= dq_count);
+
+  a_no_stale_write_out :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   state_r == ST_IDLE && state_nxt == ST_SETUP |-> !i_soft_reset && !i_job_stale);
+
+  a_stale_job_stops :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   stale_run_r && state_r == ST_RUN && beat_r == '0 |=> state_r == ST_IDLE);
+
+  a_no_done_in_soft_reset :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_soft_reset |=> !o_cube_done_valid);
+
+  // Staging slots go back whole when a job ends
+  a_release_at_end :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   state_r != ST_IDLE && state_nxt == ST_IDLE |-> o_release_mask == o_active_mask);
+
+  // The head frame end is never further than the responses in flight
+  a_done_in_reach :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   done_valid |-> done_left[SEQ_CNT_W-1] ||
+                   done_left <= SEQ_CNT_W'(2 * MAX_OUTSTANDING + 4));
 `endif
 
 endmodule

@@ -373,6 +373,27 @@ module tdbs_grid
   a_merge_after_decay :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    state_r == ST_DECAY && state_nxt == ST_MERGE |-> decay_issued);
+
+  // A merge reads its word and writes it back a cycle later, so cells enter
+  // the one-port store at most every other cycle
+  a_cell_every_other :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cell_in |=> !cell_in);
+
+  // The rotator carries one pose item, in the pose step only
+  a_pose_item_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pose_rot_valid |-> state_r == ST_POSE);
+
+  a_pose_result_in_pose :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   rot_valid && rot_pose |-> state_r == ST_POSE || state_r == ST_FLUSH);
+
+  // Write-out reads start only after the last merge has been written back
+  a_out_after_drain :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) out_start |-> !rot_busy && !store_busy);
+
+  // A cut pass always starts the grid again
+  a_flush_restarts :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == ST_FLUSH |-> start_pending_r);
 `endif
 
 endmodule

@@ -230,6 +230,16 @@ module tdbs_grid_out
                    o_grid_valid && !i_grid_ready && !abort_r |=> abort_r || o_grid_valid && $stable(
       o_grid
   ));
+
+  // The queue never holds more than the reads it has room for
+  a_room_counted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   COUNT_W'(fifo_count) + COUNT_W'(rd_valid_r) + COUNT_W'(as_valid_r) <=
+                   COUNT_W'(FIFO_DEPTH));
+
+  // The tail step reads nothing and comes after the last row
+  a_tail_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) tail_r |-> !active_r && !o_ren);
 `endif
 
 endmodule

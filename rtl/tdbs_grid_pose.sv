@@ -395,6 +395,27 @@ module tdbs_grid_pose
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    state_r == ST_WAIT && mul_done && step_r == STEP_DIST
                    |-> product_rnd < MUL_P_W'(1 << (DIST_W - 1)));
+
+  a_yaw_turn_fits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   state_r == ST_WAIT && mul_done && step_r == STEP_YAW
+                   |-> product_rnd >= -(MUL_P_W'(1) <<< (MUL_A_W - 1)) &&
+                   product_rnd < (MUL_P_W'(1) <<< (MUL_A_W - 1)));
+
+  // The window shift handed to the decay pass is clamped to one window
+  a_shift_clamped :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_done && !o_clear |-> o_shift_x >= -10'sd256 && o_shift_x <= 10'sd256 &&
+                   o_shift_y >= -10'sd256 && o_shift_y <= 10'sd256);
+
+  // The old origin is the window of the pose before the move
+  a_old_origin :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   state_r == ST_APPLY && !i_abort |=> o_old_origin_x == ($past(
+      pos_x_r[23:16]
+  ) ^ 8'h80) && o_old_origin_y == ($past(
+      pos_y_r[23:16]
+  ) ^ 8'h80));
 `endif
 
 endmodule

@@ -336,6 +336,11 @@ module tdbs_grid_store
   a_decay_runs_through :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    i_decay_start ##1 !i_abort [* (1 << ADDR_W)] |=> o_decay_issued);
+
+  a_shift_in_window :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_decay_start && !i_clear |-> i_shift_x >= -10'sd256 && i_shift_x <= 10'sd256 &&
+                   i_shift_y >= -10'sd256 && i_shift_y <= 10'sd256);
 `endif
 
 endmodule
