@@ -201,7 +201,7 @@ module tdbs_cube_rd
         ar_valid_nxt = 1'b1;
         ar_nxt.addr  = base_r + AXI_ADDR_W'({rq_tile, rq_pair_r[2:0], 8'h00});
         ar_nxt.len   = BEAT_LEN_W'(BURST_BEATS - 1);
-        ar_nxt.slot  = 4'(rob_alloc_slot);
+        ar_nxt.slot  = $bits(ar_nxt.slot)'(rob_alloc_slot);
       end
 
       // next burst in TX, pair, column order

@@ -207,7 +207,7 @@ module tdbs_cube_wr_out
       ST_SETUP: begin
         addr_nxt     = job_base + AXI_ADDR_W'(pair_offset);
         stride_nxt   = STRIDE_W'({tiles, 11'h000});
-        col_last_nxt = COL_W'((MAX_NR >> 3) - 1) >> (LOG2N_W'(9) - job_log2_nr);
+        col_last_nxt = COL_W'((MAX_NR >> 3) - 1) >> (LOG2N_W'(RFFT_STAGES) - job_log2_nr);
         col_nxt      = '0;
         beat_nxt     = '0;
         log2_nr_nxt  = job_log2_nr;
