@@ -329,16 +329,17 @@ module tdbs_grid_pose
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r <= ST_IDLE;
+      step_r  <= STEP_TAU;
       done_r  <= 1'b0;
     end else begin
       state_r <= state_nxt;
+      step_r  <= step_nxt;
       done_r  <= done_nxt;
     end
   end
 
   // Pose and frame values are written before they are read in every frame
   always_ff @(posedge i_clk) begin
-    step_r         <= step_nxt;
     time_prev_r    <= time_prev_nxt;
     diff_r         <= diff_nxt;
     dt_r           <= dt_nxt;
