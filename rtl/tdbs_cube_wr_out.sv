@@ -12,6 +12,7 @@ module tdbs_cube_wr_out
     input  logic                                 i_soft_reset,
     input  logic                                 i_job_valid,
     input  job_t                                 i_job,
+    input  logic                                 i_job_stale,
     output logic                                 o_job_pop,
     input  logic                                 i_wr_pending,
     input  logic       [GROUP_W-1:0]             i_wr_group,
@@ -38,6 +39,7 @@ module tdbs_cube_wr_out
   localparam int unsigned WQ_CNT_W = $clog2(WQ_DEPTH + 1);
   localparam int unsigned AQ_DEPTH = 4;
   localparam int unsigned DQ_DEPTH = 4;
+  localparam int unsigned DQ_CNT_W = $clog2(DQ_DEPTH + 1);
   localparam int unsigned SEQ_CNT_W = 16;
   localparam int unsigned STRIDE_W = 17;
   localparam int unsigned OFFSET_W = 17;
@@ -47,6 +49,7 @@ module tdbs_cube_wr_out
   typedef struct packed {
     logic [TAG_W-1:0]     tag;
     logic [SEQ_CNT_W-1:0] seq;
+    logic                 empty;
   } done_t;
 
   typedef enum logic [1:0] {
@@ -74,11 +77,15 @@ module tdbs_cube_wr_out
   logic   [        BEAT_LEN_W-1:0] beat_nxt;
   logic   [         SEQ_CNT_W-1:0] burst_seq_r;
   logic   [         SEQ_CNT_W-1:0] burst_seq_nxt;
+  logic   [         SEQ_CNT_W-1:0] marker_seq_r;
+  logic   [         SEQ_CNT_W-1:0] marker_seq_nxt;
   logic   [          WQ_CNT_W-1:0] wq_space_r;
   logic   [          WQ_CNT_W-1:0] wq_space_nxt;
   logic                            stage_stall;
   logic   [           LOG2N_W-1:0] log2_nr_r;
   logic   [           LOG2N_W-1:0] log2_nr_nxt;
+  logic                            stale_run_r;
+  logic                            stale_run_nxt;
 
   // setup arithmetic
   logic   [              NL_W-1:0] job_loops;
@@ -111,7 +118,7 @@ module tdbs_cube_wr_out
   // address queue
   logic   [$clog2(AQ_DEPTH+1)-1:0] aq_count;
   logic   [$clog2(WQ_DEPTH+1)-1:0] wq_count;
-  logic   [$clog2(DQ_DEPTH+1)-1:0] dq_count;
+  logic   [          DQ_CNT_W-1:0] dq_count;
   logic                            aq_push;
   logic                            aq_in_ready;
   logic                            aq_valid;
@@ -170,6 +177,7 @@ module tdbs_cube_wr_out
     done_push      = 1'b0;
     done_in.tag    = i_job.tag;
     done_in.seq    = burst_seq_r;
+    done_in.empty  = burst_seq_r == marker_seq_r;
     burst_start    = 1'b0;
     issue          = 1'b0;
     o_release_mask = '0;
@@ -183,7 +191,7 @@ module tdbs_cube_wr_out
     case (state_r)
       ST_IDLE: begin
         if (i_job_valid) begin
-          if (i_soft_reset) begin
+          if (i_soft_reset || i_job_stale) begin
             o_job_pop = 1'b1;
           end else if (i_job.marker) begin
             o_job_pop = done_in_ready;
@@ -199,7 +207,7 @@ module tdbs_cube_wr_out
       ST_SETUP: begin
         addr_nxt     = job_base + AXI_ADDR_W'(pair_offset);
         stride_nxt   = STRIDE_W'({tiles, 11'h000});
-        col_last_nxt = COL_W'((MAX_NR >> 3) - 1) >> (LOG2N_W'(9) - job_log2_nr);
+        col_last_nxt = COL_W'((MAX_NR >> 3) - 1) >> (LOG2N_W'(RFFT_STAGES) - job_log2_nr);
         col_nxt      = '0;
         beat_nxt     = '0;
         log2_nr_nxt  = job_log2_nr;
@@ -208,7 +216,7 @@ module tdbs_cube_wr_out
 
       default: begin
         if (beat_r == '0) begin
-          if (i_soft_reset) begin
+          if (i_soft_reset || stale_run_r) begin
             o_release_mask = o_active_mask;
             state_nxt    = ST_IDLE;
           end else if (wq_space_r >= WQ_BURST && aq_in_ready && !stage_stall) begin
@@ -232,6 +240,14 @@ module tdbs_cube_wr_out
       end
     endcase
 
+    // Burst count at the last frame end, or at a soft reset, which ends the
+    // bursts of the abandoned frames
+    marker_seq_nxt = (done_push || i_soft_reset) ? burst_seq_nxt : marker_seq_r;
+
+    // A job caught by a soft reset stops at its next burst boundary, even when
+    // the soft reset has ended by then
+    stale_run_nxt = (stale_run_r || i_soft_reset) && state_nxt != ST_IDLE;
+
     // staging read of the issued beat
     issue_zero = beat_r[3] ? !cur_r.odd_valid : !cur_r.even_valid;
     issue_last = beat_r == LAST_BEAT;
@@ -241,15 +257,19 @@ module tdbs_cube_wr_out
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      state_r     <= ST_IDLE;
-      beat_r      <= '0;
-      burst_seq_r <= '0;
-      rd_valid_r  <= 1'b0;
+      state_r      <= ST_IDLE;
+      beat_r       <= '0;
+      burst_seq_r  <= '0;
+      marker_seq_r <= '0;
+      rd_valid_r   <= 1'b0;
+      stale_run_r  <= 1'b0;
     end else begin
-      state_r     <= state_nxt;
-      beat_r      <= beat_nxt;
-      burst_seq_r <= burst_seq_nxt;
-      rd_valid_r  <= issue;
+      state_r      <= state_nxt;
+      beat_r       <= beat_nxt;
+      burst_seq_r  <= burst_seq_nxt;
+      marker_seq_r <= marker_seq_nxt;
+      rd_valid_r   <= issue;
+      stale_run_r  <= stale_run_nxt;
     end
   end
 
@@ -321,6 +341,12 @@ module tdbs_cube_wr_out
 
   logic [  CREDIT_W-1:0] ready_bursts_r;
   logic [  CREDIT_W-1:0] ready_bursts_nxt;
+  logic [  CREDIT_W-1:0] open_bursts_r;
+  logic [  CREDIT_W-1:0] open_bursts_nxt;
+  logic [  CREDIT_W-1:0] stale_bursts_r;
+  logic [  CREDIT_W-1:0] stale_bursts_nxt;
+  logic [  DQ_CNT_W-1:0] stale_done_r;
+  logic [  DQ_CNT_W-1:0] stale_done_nxt;
   logic [  CREDIT_W-1:0] w_credit_r;
   logic [  CREDIT_W-1:0] w_credit_nxt;
   logic [BEAT_LEN_W-1:0] w_beat_r;
@@ -340,18 +366,22 @@ module tdbs_cube_wr_out
   logic                  done_err_r;
   logic                  done_err_nxt;
 
+  logic                  dropping;
   logic                  aw_fire;
   logic                  w_fire;
   logic                  w_last;
   logic                  discard;
   logic                  discard_last;
   logic                  b_err;
+  logic [ SEQ_CNT_W-1:0] done_left;
   logic                  push_last;
 
   // The AW and W side sees the soft reset a cycle late, so no input reaches
   // these outputs without a register. Valid and payload stay apart from the
-  // ready logic below.
-  assign o_wr_aw_valid = aq_valid && ready_bursts_r != '0 && (!soft_r || aw_hold_r);
+  // ready logic below. Bursts left without an AW by a soft reset are still
+  // dropped after it ends.
+  assign dropping      = soft_r || stale_bursts_r != '0;
+  assign o_wr_aw_valid = aq_valid && ready_bursts_r != '0 && (!dropping || aw_hold_r);
   assign o_wr_aw.addr  = aq_out;
   assign o_wr_aw.len   = LAST_BEAT;
   assign w_last        = w_beat_r == LAST_BEAT;
@@ -369,8 +399,17 @@ module tdbs_cube_wr_out
     w_fire = o_wr_w_valid && i_wr_w_ready;
 
     // Complete bursts whose AW was never raised are dropped on a soft reset
-    discard = soft_r && w_credit_r == '0 && ready_bursts_r != '0 && !aw_hold_r && wq_valid;
+    discard = dropping && w_credit_r == '0 && ready_bursts_r != '0 && !aw_hold_r && wq_valid;
     discard_last = discard && w_last;
+
+    // Bursts without an AW at a soft reset, other than one held on the bus
+    open_bursts_nxt = open_bursts_r + CREDIT_W'(burst_start) - CREDIT_W'(aw_fire) -
+        CREDIT_W'(discard_last);
+    if (soft_r) begin
+      stale_bursts_nxt = open_bursts_nxt - CREDIT_W'(o_wr_aw_valid && !i_wr_aw_ready);
+    end else begin
+      stale_bursts_nxt = stale_bursts_r - CREDIT_W'(discard_last);
+    end
 
     wq_pop = w_fire || discard;
     aq_pop = aw_fire || discard_last;
@@ -385,19 +424,39 @@ module tdbs_cube_wr_out
     b_err = i_wr_b_valid && i_wr_b_resp != RESP_OKAY;
     retire_nxt = retire_r + SEQ_CNT_W'(i_wr_b_valid) + SEQ_CNT_W'(discard_last);
 
-    // B responses return in order, so every one after the marker is the next frame's
-    done_pop = done_valid && (i_soft_reset || done_out.seq == retire_r);
-    done_valid_nxt = done_pop && !i_soft_reset;
-    done_err_nxt = err_r;
+    // B responses return in order, so every one after the marker is the next frame's.
+    // The count may pass a marker's number: two markers share it after a frame
+    // without bursts, and a B can retire in the cycle the first one leaves.
+    done_left = done_out.seq - retire_r;
+    done_pop = done_valid && (i_soft_reset || stale_done_r != '0 || done_left == '0 ||
+                              done_left[SEQ_CNT_W-1]);
+    // A frame without bursts has no response of its own, so the errors seen so
+    // far stay with the frame after it
+    done_valid_nxt = done_pop && !i_soft_reset && stale_done_r == '0;
+    done_err_nxt = err_r && !done_out.empty;
     err_nxt = err_r || b_err;
-    if (done_pop) begin
-      err_nxt = b_err && !i_soft_reset;
+    if (done_valid_nxt && !done_out.empty) begin
+      err_nxt = b_err;
+    end
+
+    // A soft reset drops the queued frame ends, and the responses it drains
+    // belong to the abandoned frames
+    if (i_soft_reset) begin
+      stale_done_nxt = dq_count - DQ_CNT_W'(done_pop);
+    end else begin
+      stale_done_nxt = stale_done_r - DQ_CNT_W'(stale_done_r != '0 && done_pop);
+    end
+    if (i_soft_reset || soft_r) begin
+      err_nxt = 1'b0;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ready_bursts_r <= '0;
+      open_bursts_r  <= '0;
+      stale_bursts_r <= '0;
+      stale_done_r   <= '0;
       w_credit_r     <= '0;
       w_beat_r       <= '0;
       wq_space_r     <= WQ_CNT_W'(WQ_DEPTH);
@@ -410,6 +469,9 @@ module tdbs_cube_wr_out
       done_valid_r   <= 1'b0;
     end else begin
       ready_bursts_r <= ready_bursts_nxt;
+      open_bursts_r  <= open_bursts_nxt;
+      stale_bursts_r <= stale_bursts_nxt;
+      stale_done_r   <= stale_done_nxt;
       w_credit_r     <= w_credit_nxt;
       w_beat_r       <= w_beat_nxt;
       wq_space_r     <= wq_space_nxt;
@@ -424,7 +486,7 @@ module tdbs_cube_wr_out
   end
 
   always_ff @(posedge i_clk) begin
-    if (done_pop) begin
+    if (done_valid_nxt) begin
       done_tag_r <= done_out.tag;
       done_err_r <= done_err_nxt;
     end
@@ -433,7 +495,7 @@ module tdbs_cube_wr_out
 
   // Queue counts are covered by the space and credit checks below
   logic unused_counts;
-  assign unused_counts = ^{aq_count, wq_count, dq_count, wq_in_ready};
+  assign unused_counts = ^{aq_count, wq_count, wq_in_ready};
 
   assign o_cube_done_valid = done_valid_r;
   assign o_cube_done_tag = done_tag_r;
@@ -474,6 +536,42 @@ module tdbs_cube_wr_out
   a_retire_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    (burst_seq_r - retire_r) <= SEQ_CNT_W'(2 * MAX_OUTSTANDING + 4));
+
+  // Bursts without an AW: the complete ones, the one being read from staging
+  // and the one whose last beat enters the W queue
+  a_open_bursts :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   open_bursts_r == ready_bursts_r + CREDIT_W'(beat_r != '0) +
+                   CREDIT_W'(rd_valid_r && rd_last_r));
+
+  // Work of an abandoned frame
+  a_stale_bursts_open :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) stale_bursts_r <= open_bursts_r);
+
+  a_stale_done_queued :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) stale_done_r <= dq_count);
+
+  a_no_stale_write_out :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   state_r == ST_IDLE && state_nxt == ST_SETUP |-> !i_soft_reset && !i_job_stale);
+
+  a_stale_job_stops :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   stale_run_r && state_r == ST_RUN && beat_r == '0 |=> state_r == ST_IDLE);
+
+  a_no_done_in_soft_reset :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_soft_reset |=> !o_cube_done_valid);
+
+  // Staging slots go back whole when a job ends
+  a_release_at_end :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   state_r != ST_IDLE && state_nxt == ST_IDLE |-> o_release_mask == o_active_mask);
+
+  // The head frame end is never further than the responses in flight
+  a_done_in_reach :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   done_valid |-> done_left[SEQ_CNT_W-1] ||
+                   done_left <= SEQ_CNT_W'(2 * MAX_OUTSTANDING + 4));
 `endif
 
 endmodule
