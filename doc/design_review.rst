@@ -439,8 +439,11 @@ earlier case exercised (frame sizes changed between frames, a ring of one
 descriptor with a late host, soft resets while frames stream, interrupt
 clears racing record writes, buffers at the top of the address space, every
 field at its largest and smallest legal value, and illegal fields). No data
-corruption, hang or lost beat was found in the RTL that was read. The table
-lists the findings of both.
+corruption, hang or lost beat was found in the RTL that was read. The cube
+and grid RTL were then read the same way. Three bugs of the cube writer
+were found and fixed (RR-14 to RR-16), each shown first by a failing cube
+unit case, and none in the grid. The table lists the findings of all of
+these.
 
 .. list-table:: Findings of the RTL review and the probes
    :header-rows: 1
@@ -581,3 +584,33 @@ lists the findings of both.
      - dbsm ``test_dbsm_azimuth_second_seeds`` (0.031° RMS) and
        ``test_mover_band`` against double-precision geometry; dbsm and
        top-level tests.
+   * - RR-14
+     - A soft reset of five cycles, as ctl gives once the dma is idle,
+       ended before the cube writer had dropped the abandoned frame's
+       jobs and bursts. The job in progress was then written out with its
+       strobes on, and queued jobs read and freed staging slots that the
+       next frame owned.
+     - critical
+     - The writer counts the stale jobs, bursts and frame ends at the
+       soft reset and keeps dropping exactly those after it falls. A job
+       caught mid-way stops at its next burst boundary.
+     - cube ``test_soft_reset_short``; cube, grid and top-level soft-reset
+       cases.
+   * - RR-15
+     - A write error of a frame abandoned by a soft reset stayed set and
+       was reported with the next frame, which was then dropped with
+       AXI_ERROR.
+     - major
+     - The error flag is cleared during a soft reset.
+     - cube ``test_soft_reset_error``.
+   * - RR-16
+     - A frame with no written pair shares the burst number of the frame
+       before it. When the next frame's first B retired in the cycle the
+       first frame end was reported, the retired count passed the second
+       one, whose frame end then never left the queue and stalled the
+       writer until a soft reset.
+     - major
+     - The frame end leaves once the count has reached or passed its
+       number, and a frame without bursts is marked so that a later
+       frame's error is not charged to it.
+     - cube ``test_empty_frame_done``.

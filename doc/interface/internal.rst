@@ -190,7 +190,12 @@ dfft ``o_dop_valid``                   Follows the output queue in cycle 0, wher
 cube ``o_wr_aw_valid``                 An AW may still rise in cycle 0 and is then held until
                                        taken. No new AW from cycle 1 until the cycle after the
                                        soft reset falls. Complete bursts whose AW was never
-                                       raised are dropped over the same cycles.
+                                       raised are dropped. A soft reset shorter than the drain
+                                       does not end it: the abandoned frames' queued jobs,
+                                       frame ends and bursts without an AW are still dropped
+                                       after it falls, and a job caught mid-way stops at its
+                                       next burst boundary. Work of a later frame is written
+                                       normally.
 cube ``o_wr_w`` (strobes)              A beat first offered in cycle 0 keeps its strobes. Beats
                                        first offered from cycle 1 until the cycle after the soft
                                        reset falls have them off.
