@@ -233,10 +233,10 @@ Unit           Cells        Cells        Area (µm²)  Worst slack   Flop-to-flo
 tdbs_ingest         23,374       23,762       3,082         +279        +1,248
 tdbs_itfm           78,330       66,753      14,237         +640        +1,448
 tdbs_rfft          135,866      102,544      14,973         +496        +1,399
-tdbs_cube           48,010       49,248      29,576         +457        +1,871
+tdbs_cube           48,010       49,248      29,661         +457        +1,871
 tdbs_dfft          124,732      125,653      76,376         +439        +1,276
 tdbs_grid           52,954       53,313      50,441         +241        +1,426
-tdbs_dbsm          111,157      119,189      20,420         +201        +1,329
+tdbs_dbsm          111,157      119,189      21,437         +201        +1,329
 tdbs_ego            79,430       79,458      15,837         +546        +1,562
 tdbs_dbf           331,899      326,683      46,235         +509        +1,193
 =============  ===========  ===========  ==========  ============  ===========
@@ -263,8 +263,7 @@ its mover test took the stationary band, which adds an unwrap stage with
 three multiplies. Its worst path now runs from ``i_p2_start_tag`` to the
 reader's burst count under the unit budget. The tdbs_cube row is before and
 after the writer's soft-reset and frame-end fixes (design review, RR-14 to
-RR-16); its worst path runs from ``i_ctx`` to the writer's address register.
-The area column of both rows is from before these changes. The tdbs_dbf row
+RR-16); its worst path runs from ``i_ctx`` to the writer's address register. The tdbs_dbf row
 is the RTL before the shared √3/2 products of the beam stage and after them;
 the beam module has since been split into stage modules without a change of
 logic and the detection queue is emptied by the held flush, and tdbs_dbf was
