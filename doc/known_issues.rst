@@ -6,10 +6,11 @@ Talavera-DBS Known Issues
 =========
 
 Every unit has RTL and its own testbench, and the units run together in the
-top-level testbench. The block is not yet a release: two of the six units
-that fit the machine whole are laid out, and the six larger units have no
-layout at reduced sizes. The whole block is synthesized and timed on its
-current RTL. This document
+top-level testbench. The block is not yet a release: three of the six
+units that fit the machine whole are laid out, and 11 of the 45 sub-unit
+designs of the six larger units. The whole block was last synthesized and
+timed on the RTL before the unit changes of the last two releases. This
+document
 lists the measured results with the make target that measured them, and every
 open failure, missed or unmeasured target and weakness, one line and one
 reason each.
@@ -334,54 +335,75 @@ stage's ±64-cycle boundary is tested at ±(64 + 16) cycles on a small frame
 that counts the driving unit's clock insertion (about 170 ps at BC) and its
 clock-to-output, less 40 ps of skew between the trees of two units.
 ``make pnr-report`` reads the routed timing of ``syn/final_timing.tcl``,
-the flow's final reports and both routed databases. The table gives the
-figures it printed for the two layouts that finished, both at full size on
-the current RTL of their units.
+the flow's final reports and both routed databases. The first table gives
+the figures it printed for the three whole units that finished, each at full
+size on the current RTL of the unit.
 
 =====================  ===============  ===============  ===============
 Figure                 tdbs_ingest      tdbs_cfar        tdbs_dma
 =====================  ===============  ===============  ===============
-Cells placed           about 24,000     about 20,000     40,716
-Worst setup, WC (ps)   +255.2           +209.8           +174.1
-Worst setup, BC (ps)   +794.7           +679.3           +701.4
+Worst setup, WC (ps)   +212.2           +209.8           +174.1
+Worst setup, BC (ps)   +769.5           +679.3           +701.4
 TNS, WC and BC         0                0                0
-Worst hold, BC (ps)    +24.1            +9.1             +13.3
-Worst hold, WC (ps)    +46.7            +58.1            +74.4
-Area (µm²)             3,209            8,996            7,651
+Worst hold, BC (ps)    +28.4            +9.1             +13.3
+Worst hold, WC (ps)    +46.9            +58.1            +74.4
+Area (µm²)             3,174            8,996            7,651
 Utilization            42 %             41 %             45 %
 Macros                 0                3                12
 Router DRC             0                0                0
-Flow time              52 minutes       97 minutes       158 minutes
-Routing peak memory    8.2 GB           13.7 GB          16.5 GB
+Flow time              75 minutes       97 minutes       158 minutes
+Flow peak memory       8.6 GB           13.7 GB          16.5 GB
 =====================  ===============  ===============  ===============
 
 The worst setup path of each runs from an input port (tdbs_ingest) or to an
 output port (tdbs_cfar, tdbs_dma) under the unit budget. Register-to-register
-setup slack is +604 ps (tdbs_ingest), +1,318 ps (tdbs_cfar) and +1,355 ps
-(tdbs_dma) at WC. The tdbs_dma layout ran on the current RTL of the unit,
-with the flow's eight threads in detailed routing. The tdbs_ingest layout is
-of the RTL before two small changes of this release (the duplicate count
-gated by ENABLE and the reset DC accumulators); its layout on the current RTL
-has reached global routing. tdbs_ctl, tdbs_cube and tdbs_grid have also
-reached global routing on their current RTL and wait for detailed routing,
-which takes one design at a time on this machine. Detailed routing peaked at
-8 to 16.5 GB for these 20,000 to 41,000 cells, so the 48,000-cell tdbs_cube
-and 53,000-cell tdbs_grid, whose dies are two to three times wider because
-of their RAM macros, may not route in 24 GB. The macro halo of tdbs_cube and
-tdbs_grid is 5 µm, because 2 µm left channels between their RAMs that the
-power grid could not strap (tdbs_grid) and cells that detailed placement
-could not legalize (tdbs_cube).
+setup slack is +565 ps (tdbs_ingest), +1,318 ps (tdbs_cfar) and +1,355 ps
+(tdbs_dma) at WC. Flow times are wall-clock on a machine shared with other
+layouts and tests.
+
+The second table gives the sub-unit layouts that finished, each a module of
+its unit's RTL with the parameters of its instance (README, Physical design),
+taken by ``make pnr DESIGN_NAME=<module> DESIGN_NICKNAME=<design>`` and read
+by ``make pnr-report DESIGN_NAME=<design>``. Every net is routed with no
+router DRC violation, and no path fails setup or hold at either corner. Each
+ran with two threads beside four other layouts.
+
+==================  ========  ========  =======  =======  =====  ====  ======  ======  ======
+Design              Setup WC  Setup BC  Hold BC  Hold WC  Area   Util  Macros  Time    Memory
+                    (ps)      (ps)      (ps)     (ps)     (µm²)  (%)           (min)   (GB)
+==================  ========  ========  =======  =======  =====  ====  ======  ======  ======
+tdbs_rfft_stage_0   +280.5    +800.5    +0.9     +59.3    2,134  40    2       80      7.3
+tdbs_rfft_stage_1   +540.7    +888.4    +17.3    +90.0    542    26    1       30      1.8
+tdbs_rfft_stage_3   +580.6    +916.9    +50.8    +89.4    1,353  41    0       64      3.7
+tdbs_rfft_stage_4   +375.4    +838.6    +49.6    +60.0    2,003  40    0       86      5.1
+tdbs_rfft_stage_5   +618.5    +924.8    +50.6    +86.4    515    41    0       18      1.9
+tdbs_rfft_stage_6   +359.9    +827.9    +50.6    +93.4    1,640  40    0       78      4.3
+tdbs_rfft_stage_7   +616.5    +949.2    +50.1    +80.2    306    42    0       26      2.5
+tdbs_rfft_stage_8   +687.2    +976.8    +50.3    +103.2   200    42    0       29      3.5
+tdbs_dfft_out       +208.5    +424.6    +51.4    +92.4    334    43    0       23      1.6
+tdbs_dbf_cal        +81.1     +342.2    +52.0    +45.5    635    41    0       38      3.7
+tdbs_dbf_beam_log   +916.5    +1,050.7  +48.1    +36.6    860    41    0       39      2.7
+==================  ========  ========  =======  =======  =====  ====  ======  ======  ======
+
+tdbs_rfft is laid out except its stage 2 (30,130 cells) and the unit's own
+logic with the window RAMs (README). tdbs_ctl, tdbs_cube and tdbs_grid
+reached global routing on their RTL of the earlier release and wait for
+detailed routing, which takes one large design at a time on this machine.
+tdbs_cube's RTL has changed since (design review, RR-14 to RR-16), so its
+layout starts again from synthesis. Detailed routing peaked at 8 to 16.5 GB
+for the 20,000 to 41,000 cells of the whole units above, so the
+49,000-cell tdbs_cube and 53,000-cell tdbs_grid, whose dies are two to three
+times wider because of their RAM macros, may not route in 24 GB. The macro
+halo of tdbs_cube and tdbs_grid is 5 µm, because 2 µm left channels between
+their RAMs that the power grid could not strap (tdbs_grid) and cells that
+detailed placement could not legalize (tdbs_cube).
 
 The gate-level runs of ``make gls`` start each routed netlist from X in
 Icarus and run the unit's own cocotb test against its RTL run. tdbs_ingest
-passes 12 of its 13 cases on its routed netlist. test_dc_removal fails there
-with X on ``o_beat_data``: the DC accumulators have no reset, because the RTL
-clears them at every frame start before they are used, and Icarus's cell
-models give X for an AO21 cell (``u_expand/_18444_``) that computes
-(¬a ∧ e) ∨ (a ∧ n) with e and n both 1, so the unknown start value survives
-the clear. The same case passes on a copy of the netlist whose accumulator
-flops start at random or all-one values, and fails there when the frame-start
-clear is removed. tdbs_cfar passes its two short cases (test_detection_cap
+passes all 15 cases of its bench on its routed netlist (80 minutes). Its
+earlier layout had failed test_dc_removal there from X pessimism of the cell
+models at the DC accumulators, which had no reset and are now reset.
+tdbs_cfar passes its two short cases (test_detection_cap
 and test_flush, with ``GLS_TESTCASE``); its two long cases (about 300,000
 cycles) were not run, because Icarus simulates the netlist at about 6 cycles
 a second. tdbs_dma passes all five cases of its main bench (test_dma) on its
@@ -402,30 +424,25 @@ built and weaknesses found by tests, probes or reasoning.
    * - Item
      - Reason
    * - Layouts not finished
-     - tdbs_ingest, tdbs_cfar and tdbs_dma are laid out clean (section 2.4).
-       tdbs_ctl, tdbs_cube and tdbs_grid are globally routed on their
-       current RTL and were not routed in detail, because detailed routing
-       takes 8 to 16.5 GB and runs one design at a time, and tdbs_dma's
-       took 100 minutes on a machine shared with the tests of this release.
-       The ingest layout is of the RTL before two small changes and was
-       started again to global routing. Detailed routing of tdbs_cube and
+     - tdbs_ingest, tdbs_cfar and tdbs_dma are laid out clean at full size,
+       and 11 sub-unit designs of tdbs_rfft, tdbs_dfft and tdbs_dbf
+       (section 2.4). tdbs_ctl and tdbs_grid are globally routed on their
+       current RTL and were not routed in detail, because a whole-unit
+       detailed route takes 8 to 16.5 GB and runs alone, and the sub-unit
+       layouts had the machine instead. tdbs_cube changed after its global
+       routing and starts again. Detailed routing of tdbs_cube and
        tdbs_grid may not fit in 24 GB (section 2.4). The minimum input delay
        counts only the BC clock insertion, while the WC insertion is larger,
        so the flow still pads some short input paths at WC.
-   * - Gate-level run of tdbs_ingest
-     - test_dc_removal failed on the routed netlist of the earlier ingest
-       RTL from X pessimism of the cell models at the DC accumulators,
-       which had no reset (section 2.4). The other 12 cases passed. The
-       accumulators are now reset, but the new RTL has not been laid out,
-       so ``make gls`` has not run on it.
    * - Six units too large to lay out whole
      - tdbs_ego (about 79,000 cells), tdbs_itfm (67,000), tdbs_dbsm
-       (111,000), tdbs_rfft (103,000), tdbs_dfft (126,000) and tdbs_dbf
+       (119,000), tdbs_rfft (103,000), tdbs_dfft (126,000) and tdbs_dbf
        (327,000) are beyond what a 24 GB machine lays out. ``make pnr``
        takes them by sub-unit, each sub-unit a module of the unit's RTL of
        at most 41,000 cells, except tdbs_dbf_front (51,000), with the part
-       of each unit that its sub-units leave out listed in the README. No
-       sub-unit has been laid out. The tdbs_dbf beam stages were split
+       of each unit that its sub-units leave out listed in the README. 11
+       sub-unit designs of tdbs_rfft, tdbs_dfft and tdbs_dbf are laid out
+       (section 2.4), and the others are not. The tdbs_dbf beam stages were split
        into modules for this and their cells do not add up to the unit's
        earlier total (README). The sub-unit cell counts of tdbs_dbsm and
        tdbs_dfft were taken before their changes of this release, which
