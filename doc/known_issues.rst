@@ -7,7 +7,7 @@ Talavera-DBS Known Issues
 
 Every unit has RTL and its own testbench, and the units run together in the
 top-level testbench. The block is not yet a release: three of the six
-units that fit the machine whole are laid out, and 11 of the 45 sub-unit
+units that fit the machine whole are laid out, and 11 of the 41 sub-unit
 designs of the six larger units. The whole block was last synthesized and
 timed on the RTL before the unit changes of the last two releases. This
 document
