@@ -152,14 +152,19 @@ and the open issues.
 
 This is not a release. Every unit runs at the top level under the top-level
 testbench, and every feature listed above is exercised by a top-level test.
-Three unit layouts (tdbs_ingest, tdbs_cfar and tdbs_dma) have finished clean,
-the tdbs_ingest one on the RTL before two small changes. tdbs_ctl, tdbs_cube
-and tdbs_grid are globally routed and wait for detailed routing, and the six
-larger units have sub-unit layout designs that have not been laid out. The
-whole block was synthesized and timed on the RTL before this release's unit
-changes, each of which was synthesized alone, and its netlist leaves reset
-from X with every control output known; no frame has run on it. These and
-every other weakness are listed in doc/known_issues.rst.
+Three unit layouts (tdbs_ingest, tdbs_cfar and tdbs_dma) have finished clean
+at full size on their current RTL, and tdbs_ingest and tdbs_dma pass their
+main testbenches on their routed netlists. Eleven sub-unit designs of the
+large units have finished clean: the range FFT stages 0, 1 and 3 to 8, the
+Doppler FFT output stage, and the dbf calibration and log2 stages.
+tdbs_ctl and tdbs_grid are globally routed and wait for detailed routing,
+tdbs_cube changed after its global routing, and the other sub-unit designs
+have not been laid out. The whole block was synthesized and timed on the
+RTL before the last two releases' unit changes, most of which were
+synthesized alone, and its netlist leaves reset from X with every control
+output known; no frame has run on the whole netlist. The figures of each
+layout are in doc/known_issues.rst (section 2.4, `make pnr-report`), which
+also lists every other weakness.
 
 ## Physical design
 
