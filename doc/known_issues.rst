@@ -445,8 +445,9 @@ built and weaknesses found by tests, probes or reasoning.
        (section 2.4), and the others are not. The tdbs_dbf beam stages were split
        into modules for this and their cells do not add up to the unit's
        earlier total (README). The sub-unit cell counts of tdbs_dbsm and
-       tdbs_dfft were taken before their changes of this release, which
-       moved each unit by under 1 %.
+       tdbs_dfft in the README were taken before their later changes. The
+       mover band grew tdbs_dbsm by about 8,000 cells, most of them in
+       tdbs_dbsm_unwrap, and tdbs_dfft moved by under 1 %.
    * - Whole-block gate-level runs
      - ``make gls-top`` starts the joined whole-block netlist from X in
        Icarus and checks every control output known after reset, which
