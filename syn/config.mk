@@ -109,6 +109,15 @@ export GDS_ALLOW_EMPTY = fake.*
 CORE_UTILIZATION.tdbs_rfft_stage_1 = 25
 
 export CORE_UTILIZATION ?= $(or $(CORE_UTILIZATION.$(DESIGN_NICKNAME)),40)
+
+# Hold repair left the data pins of the delay-line RAM of Doppler stage 6
+# 8 ps short at BC, which only the final timing checks, so its repair aims
+# above zero
+HOLD_SLACK_MARGIN.tdbs_dfft_stage_6 = 20
+
+ifneq ($(HOLD_SLACK_MARGIN.$(DESIGN_NICKNAME)),)
+export HOLD_SLACK_MARGIN = $(HOLD_SLACK_MARGIN.$(DESIGN_NICKNAME))
+endif
 export PLACE_DENSITY    ?= 0.60
 export MACRO_PLACE_HALO  = 2 2
 
