@@ -7,7 +7,7 @@ Talavera-DBS Known Issues
 
 Every unit has RTL and its own testbench, and the units run together in the
 top-level testbench. The block is not yet a release: three of the six
-units that fit the machine whole are laid out, and 11 of the 41 sub-unit
+units that fit the machine whole are laid out, and 12 of the 41 sub-unit
 designs of the six larger units. The whole block was last synthesized and
 timed on the RTL before the unit changes of the last two releases. This
 document
@@ -380,13 +380,19 @@ tdbs_rfft_stage_5   +618.5    +924.8    +50.6    +86.4    515    41    0       1
 tdbs_rfft_stage_6   +359.9    +827.9    +50.6    +93.4    1,640  40    0       78      4.3
 tdbs_rfft_stage_7   +616.5    +949.2    +50.1    +80.2    306    42    0       26      2.5
 tdbs_rfft_stage_8   +687.2    +976.8    +50.3    +103.2   200    42    0       29      3.5
+tdbs_dfft_stage_6   +610.7    +939.7    +10.4    +49.6    2,201  41    1       17      4.9
 tdbs_dfft_out       +208.5    +424.6    +51.4    +92.4    334    43    0       23      1.6
 tdbs_dbf_cal        +81.1     +342.2    +52.0    +45.5    635    41    0       38      3.7
 tdbs_dbf_beam_log   +916.5    +1,050.7  +48.1    +36.6    860    41    0       39      2.7
 ==================  ========  ========  =======  =======  =====  ====  ======  ======  ======
 
 tdbs_rfft is laid out except its stage 2 (30,130 cells) and the unit's own
-logic with the window RAMs (README). tdbs_ctl, tdbs_cube and tdbs_grid
+logic with the window RAMs (README). The first run of tdbs_dfft_stage_6
+finished with hold failing at BC by 8.3 ps at 120 data pins of its
+delay-line RAM (setup +605.6 ps WC), because the flow's hold repair stopped
+at zero slack short of what the final timing found at BC. Its second run,
+from clock tree synthesis with a hold margin of 20 ps for this design in
+``syn/config.mk``, is the row above, with eight threads and alone. tdbs_ctl, tdbs_cube and tdbs_grid
 reached global routing on their RTL of the earlier release and wait for
 detailed routing, which takes one large design at a time on this machine.
 tdbs_cube's RTL has changed since (design review, RR-14 to RR-16), so its
@@ -425,7 +431,7 @@ built and weaknesses found by tests, probes or reasoning.
      - Reason
    * - Layouts not finished
      - tdbs_ingest, tdbs_cfar and tdbs_dma are laid out clean at full size,
-       and 11 sub-unit designs of tdbs_rfft, tdbs_dfft and tdbs_dbf
+       and 12 sub-unit designs of tdbs_rfft, tdbs_dfft and tdbs_dbf
        (section 2.4). tdbs_ctl and tdbs_grid are globally routed on their
        current RTL and were not routed in detail, because a whole-unit
        detailed route takes 8 to 16.5 GB and runs alone, and the sub-unit
@@ -440,7 +446,7 @@ built and weaknesses found by tests, probes or reasoning.
        (327,000) are beyond what a 24 GB machine lays out. ``make pnr``
        takes them by sub-unit, each sub-unit a module of the unit's RTL of
        at most 41,000 cells, except tdbs_dbf_front (51,000), with the part
-       of each unit that its sub-units leave out listed in the README. 11
+       of each unit that its sub-units leave out listed in the README. 12
        sub-unit designs of tdbs_rfft, tdbs_dfft and tdbs_dbf are laid out
        (section 2.4), and the others are not. The tdbs_dbf beam stages were split
        into modules for this and their cells do not add up to the unit's

@@ -154,9 +154,10 @@ This is not a release. Every unit runs at the top level under the top-level
 testbench, and every feature listed above is exercised by a top-level test.
 Three unit layouts (tdbs_ingest, tdbs_cfar and tdbs_dma) have finished clean
 at full size on their current RTL, and tdbs_ingest and tdbs_dma pass their
-main testbenches on their routed netlists. Eleven sub-unit designs of the
+main testbenches on their routed netlists. Twelve sub-unit designs of the
 large units have finished clean: the range FFT stages 0, 1 and 3 to 8, the
-Doppler FFT output stage, and the dbf calibration and log2 stages.
+Doppler FFT stage 6 and output stage, and the dbf calibration and log2
+stages.
 tdbs_ctl and tdbs_grid are globally routed and wait for detailed routing,
 tdbs_cube changed after its global routing, and the other sub-unit designs
 have not been laid out. The whole block was synthesized and timed on the
