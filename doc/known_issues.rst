@@ -472,8 +472,9 @@ built and weaknesses found by tests, probes or reasoning.
    * - Doppler delay address fanout
      - The write and read pointers of each Doppler delay line drive the
        address pins of its macros. They meet in the unit synthesis before
-       placement, and the Doppler FFT has not been laid out, so their wire
-       delay is not known.
+       placement. Stage 6 is laid out with its delay line and meets timing
+       (section 2.4), but the longer delay lines of stages 0 to 5 and 7 are
+       not laid out, so their wire delay is not known.
    * - Frame start after ENABLE falls
      - ingest decides a frame start a cycle before its registered pulse,
        so ctl can see a start one cycle after ``acq_enable`` falls. ctl
