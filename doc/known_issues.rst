@@ -151,7 +151,7 @@ The table gives each figure with the make target that measured it.
      - ``make formal``, ``make test-long``
    * - Line and branch coverage, per unit, on its unit testbenches
      - 90 %
-     - every unit at least 97.6 % of lines and 97.7 % of branches after
+     - every unit at least 98.5 % of lines and 97.7 % of branches after
        exclusions (section 2.2)
      - ``make coverage-ci``
    * - Functional coverage bins
@@ -165,13 +165,13 @@ The table gives each figure with the make target that measured it.
      - ``make synth sta``
    * - CI run time on a clean clone
      - 90 minutes
-     - 39 minutes on 8 cores in all, of which the two pytest sessions of
-       ``make coverage-ci`` took 12.7 and 7.9 minutes and ``make formal``
-       6.8 minutes. The CPU time of this run was not recorded. Scaled from
-       the last measured run (109 core-minutes before the mutants and
-       about 52 in the mutants) by the longer test sessions, it is about
-       185 core-minutes, or about 95 minutes on two cores, above the
-       90-minute aim (section 3)
+     - 22 minutes on 8 cores in all, with 95.5 core-minutes of user and
+       system time as the run printed it per step: coverage-ci 10.8
+       minutes (62.7 core-minutes), the mutants 6.4 minutes (23.8),
+       ``make formal`` 4.0 minutes (7.7), lint and elab 0.5 minutes. On two
+       cores that is at least 48 minutes, and about 61 minutes by a
+       simulation of the test scheduling from measured test times (section
+       3)
      - ``bash .ci/run``
 
 2.1 Synthesis and timing
@@ -298,8 +298,8 @@ Unit      Lines (%)    Lines net    Branches (%)    Branches net    Excluded
 ========  ===========  ===========  ==============  ==============  ==========
 ingest    99.8         100.0        98.0            100.0           2
 itfm      99.6         100.0        98.7            100.0           1
-rfft      100.0        100.0        98.6            98.6            0
-cube      97.6         97.6         97.7            97.7            0
+rfft      100.0        100.0        98.8            98.8            0
+cube      98.5         98.5         98.9            98.9            0
 dfft      99.7         99.7         99.5            99.5            0
 cfar      100.0        100.0        99.1            100.0           1
 dbf       99.7         99.8         99.6            99.7            1
@@ -524,14 +524,13 @@ built and weaknesses found by tests, probes or reasoning.
        two induction proofs run by ``make test-long``; neither decided in
        30 to 56 minutes. Simulation covers the rest.
    * - CI on two cores
-     - The two-core CI time is an estimate (about 185 core-minutes, about
-       95 minutes on two cores, above the 90-minute aim and below the
-       120-minute limit), not a measurement on a two-core machine. The
-       probe cases and unit benches added in this release account for
-       most of the growth. The coverage
-       step runs the unit tests and the top-level cases as two pytest
-       sessions one after the other, so each session's slowest test leaves
-       cores idle at its end.
+     - The two-core CI time is derived, not measured on a two-core
+       machine: 95.5 core-minutes in the 8-core run, so at least 48
+       minutes, and about 61 minutes when the test sessions' scheduling is
+       simulated from measured test times. The unit and top-level sessions
+       of the coverage step now run side by side, so each session's slowest
+       test no longer leaves cores idle at its end, and benches that build
+       the same Verilator model share one build.
    * - Proof time limits
      - The proof and proof-simulation limits are wall-clock. On a machine
        loaded with about 22 other jobs the Verilator builds of the ctl

@@ -112,8 +112,8 @@ make lint elab coverage-ci && make formal && make mutants MUTANT_JOBS=3
 
 `make coverage-ci` takes the place of `make test` in CI and runs each of its
 tests once. The unit and model tests run on line and branch coverage builds,
-and the top-level cases run on the plain build with their functional bins.
-The target fails on a failing test, on a unit below 90 % of its lines or
+and the top-level cases run on the plain build with their functional bins,
+the two sessions side by side. The target fails on a failing test, on a unit below 90 % of its lines or
 branches after the exclusions, on a functional bin that no case hits, and on
 a missing coverage file, a unit without data or an exclusion that matches no
 coverage point.
@@ -144,7 +144,7 @@ and the open issues.
 | Noise-floor rise, 20 dB burst over 45 % of every chirp on all RX | 3 dB | −6.8 dB | `make test` |
 | Noise-only full-size frames flagged, 3.6 and 206 LSB RMS | under 1 % | 0 of 150 each | `make test` |
 | Whole-block slow-corner timing before placement | 3.0 ns | +1,178.7 ps, no failing endpoint, 1,056,890 cells, on the RTL before the dfft, dbf, dbsm, ego and ingest changes of this release | `make synth sta` |
-| Line and branch coverage per unit, on its unit testbenches | 90 % | at least 97.6 % of lines and 97.7 % of branches after exclusions | `make coverage-ci` |
+| Line and branch coverage per unit, on its unit testbenches | 90 % | at least 98.5 % of lines and 97.7 % of branches after exclusions | `make coverage-ci` |
 | Functional coverage bins | every bin | 92 of 92 | `make coverage-ci` |
 | Layout of the units below 60,000 cells | no violation | tdbs_ingest, tdbs_cfar and tdbs_dma: all nets routed, 0 DRC, worst setup +255, +210 and +174 ps (WC), worst hold +24, +9 and +13 ps (BC); tdbs_ingest on the RTL before two small changes; tdbs_ctl, tdbs_cube and tdbs_grid globally routed only | `make pnr pnr-report` |
 
