@@ -111,9 +111,9 @@ CORE_UTILIZATION.tdbs_rfft_stage_1 = 25
 export CORE_UTILIZATION ?= $(or $(CORE_UTILIZATION.$(DESIGN_NICKNAME)),40)
 
 # Hold repair left the data pins of the delay-line RAM of Doppler stage 6
-# 8 ps short at BC, which only the final timing checks, so its repair aims
-# above zero
-HOLD_SLACK_MARGIN.tdbs_dfft_stage_6 = 20
+# 8 ps short at BC, which only the final timing checks, so the repair of
+# every Doppler stage with a delay-line RAM aims above zero
+$(foreach s,0 1 2 3 4 5 6,$(eval HOLD_SLACK_MARGIN.tdbs_dfft_stage_$(s) = 20))
 
 ifneq ($(HOLD_SLACK_MARGIN.$(DESIGN_NICKNAME)),)
 export HOLD_SLACK_MARGIN = $(HOLD_SLACK_MARGIN.$(DESIGN_NICKNAME))
