@@ -7,15 +7,33 @@ a product.
 7.1 DC removal
 --------------
 
-Each RX has a DC estimator for I and one for Q, a 32-bit signed accumulator
-``acc`` cleared at every frame start. With K = ``DC_CTRL.SHIFT`` > 0, every
-stored beat (the first N_s beats of an accepted chirp) updates each estimator
-with the raw sample x:
+Each RX has a DC estimator for I and one for Q, built on a 32-bit signed
+accumulator ``acc``. K is the ``DC_CTRL.SHIFT`` of the set that the frame
+takes at its start (section 5.2). With K > 0, every stored beat (the first
+N_s beats of an accepted chirp) updates each estimator with the raw sample x:
 
    est = acc >>> K;  y = sat_16(x − est);  acc ← acc + x − est
 
-With K = 0 the output is y = x. Saturations here are not counted. Clipping
-(section 5.3) is judged on the raw sample x.
+With K = 0 the output is y = x and acc is not updated. Saturations here are
+not counted. Clipping (section 5.3) is judged on the raw sample x.
+
+The estimate is kept from frame to frame, because an offset drifts slowly
+and a restart would leave its settling transient in the first chirps of
+every frame. acc is cleared at a hardware reset, at a soft reset (section
+3.2), and at a frame start whose K differs from the K in use. The K in use
+is the K of the previous frame start, and 0 after a hardware or soft reset.
+At a frame start with the same K, acc carries over from the previous frame
+unchanged. A change of K to or from 0 is a change of K and clears acc.
+
+A frame start here is every frame start of section 5.1, that is every chirp
+start that begins a frame and yields a record. This includes a frame that
+is dropped at its start (BAD_CONFIG, NO_DESCRIPTOR, BUSY) and a frame that is
+dropped later for any reason. A frame dropped at its start stores no beat,
+but it clears acc when its K differs and its K becomes the K in use, so a
+kept frame that follows with the K of the frame before it starts from a
+cleared acc as well. The beats that a frame stored before it was dropped
+have updated acc. A chirp start that begins no frame under section 5.1
+changes neither acc nor the K in use.
 
 7.2 Chirp store
 ---------------
