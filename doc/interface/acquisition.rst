@@ -29,11 +29,12 @@ A frame start here is every frame start of section 5.1, that is every chirp
 start that begins a frame and yields a record. This includes a frame that
 is dropped at its start (BAD_CONFIG, NO_DESCRIPTOR, BUSY) and a frame that is
 dropped later for any reason. A frame dropped at its start stores no beat,
-but it clears acc when its K differs and its K becomes the K in use, so a
-kept frame that follows with the K of the frame before it starts from a
-cleared acc as well. The beats that a frame stored before it was dropped
-have updated acc. A chirp start that begins no frame under section 5.1
-changes neither acc nor the K in use.
+but it clears acc when its K differs from the K in use, and its K becomes
+the K in use. After a kept frame with K = 4 and a frame dropped at its start
+with K = 2, a kept frame with K = 2 therefore starts from a cleared acc. The
+beats that a frame stored before it was dropped have updated acc. A chirp
+start that begins no frame under section 5.1 changes neither acc nor the K
+in use.
 
 7.2 Chirp store
 ---------------
