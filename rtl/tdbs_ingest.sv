@@ -133,6 +133,8 @@ module tdbs_ingest
   logic        [      CNT_W-1:0]            max_missing_nxt;
   logic        [    SHIFT_W-1:0]            dc_shift_r;
   logic        [    SHIFT_W-1:0]            dc_shift_nxt;
+  logic                                     dc_clear_r;
+  logic                                     dc_clear_nxt;
   logic        [      CNT_W-1:0]            thresh_r;
   logic        [      CNT_W-1:0]            thresh_nxt;
 
@@ -216,6 +218,8 @@ module tdbs_ingest
   logic        [      TAG_W-1:0]            tag_cur;
   logic        [      CNT_W-1:0]            duplicate_cur;
   logic        [      CNT_W-1:0]            pending_dup_cur;
+  logic                                     dc_clear_cur;
+  logic                                     dc_change;
 
   // ===========================================================================
   // Start answer
@@ -229,6 +233,7 @@ module tdbs_ingest
     tag_cur         = tag_r;
     duplicate_cur   = duplicate_r;
     pending_dup_cur = pending_dup_r;
+    dc_clear_cur    = dc_clear_r;
     if (start_r) begin
       mode_cur = i_start_ok ? MODE_ACQ : MODE_DISCARD;
     end
@@ -236,6 +241,7 @@ module tdbs_ingest
       tag_cur         = i_start_tag;
       duplicate_cur   = pending_dup_r;
       pending_dup_cur = '0;
+      dc_clear_cur    = 1'b0;
     end
 
     // a refused start keeps only the A part of its record
@@ -258,6 +264,7 @@ module tdbs_ingest
     gap_nxt = gap_r;
     max_missing_nxt = max_missing_r;
     dc_shift_nxt = dc_shift_r;
+    dc_clear_nxt = dc_clear_cur;
     thresh_nxt = thresh_r;
     p_last_nxt = p_last_r;
     last_loop_nxt = last_loop_r;
@@ -373,6 +380,7 @@ module tdbs_ingest
     // -------------------------------------------------------------------------
     // Chirp start
     // -------------------------------------------------------------------------
+    dc_change   = i_next_cfg.dc_shift != dc_shift_r;
     next_cfg_ok = cfg_in_range(i_next_cfg.n_samples, i_next_cfg.n_loops, i_next_cfg.n_tx);
     p_start     = position(s0_loop_r, s0_tx_r, i_next_cfg.n_tx);
     can_start   = i_enable && queue_free >= QUEUE_CNT_W'(2);
@@ -475,7 +483,8 @@ module tdbs_ingest
       // Frame start with the next configuration
       // -----------------------------------------------------------------------
       // The B part is written as if ctl takes the frame. A refusal next
-      // cycle turns the mode to DISCARD and drops the B items.
+      // cycle turns the mode to DISCARD and drops the B items. A DC clear
+      // dropped with them stays owed to the next frame that ctl takes.
       if (started) begin
         armed_nxt         = 1'b0;
         ns_nxt            = i_next_cfg.n_samples;
@@ -484,13 +493,14 @@ module tdbs_ingest
         gap_nxt           = i_next_cfg.chirp_gap;
         max_missing_nxt   = i_next_cfg.max_missing;
         dc_shift_nxt      = i_next_cfg.dc_shift;
+        dc_clear_nxt      = dc_clear_cur || dc_change;
         thresh_nxt        = i_next_cfg.sat_thresh;
         mode_nxt          = MODE_ACQ;
         missing_nxt       = CNT_W'(p_start);
         crc_count_nxt     = '0;
         short_long_nxt    = '0;
         sat_rx_nxt        = '0;
-        rec.new_frame     = 1'b1;
+        rec.dc_clear      = dc_clear_cur || dc_change;
         rec.dc_shift      = i_next_cfg.dc_shift;
         rec.items[IT_MS2] = p_start != '0;
         rec.lead_count    = p_start;
@@ -583,6 +593,7 @@ module tdbs_ingest
       gap_r         <= MIN_GAP;
       max_missing_r <= '0;
       dc_shift_r    <= '0;
+      dc_clear_r    <= 1'b0;
       thresh_r      <= '0;
       p_last_r      <= '0;
       last_loop_r   <= '0;
@@ -612,6 +623,7 @@ module tdbs_ingest
       gap_r         <= gap_nxt;
       max_missing_r <= max_missing_nxt;
       dc_shift_r    <= dc_shift_nxt;
+      dc_clear_r    <= dc_clear_nxt;
       thresh_r      <= thresh_nxt;
       p_last_r      <= p_last_nxt;
       last_loop_r   <= last_loop_nxt;
@@ -711,6 +723,11 @@ module tdbs_ingest
 
   a_one_end :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_soft_reset) overflow |-> ended);
+
+  // a kept frame never stores a beat while a DC clear is owed
+  a_dc_clear_delivered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_soft_reset)
+                   mode_cur == MODE_ACQ |-> !dc_clear_cur);
 
   a_tready_in_soft_reset :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_soft_reset |=> !o_axis_tready);

@@ -75,7 +75,7 @@ module tdbs_ingest_expand
       sent_nxt = head_pop ? '0 : (sent_r | pick);
     end
 
-    // est = acc >>> K, y = sat_16(x - est), acc += x - est
+    // est = acc >>> K, y = sat_16(x - est), acc += x - est while K > 0
     acc_nxt = acc_r;
     for (int r = 0; r < NUM_RX; r++) begin
       for (int part = 0; part < 2; part++) begin
@@ -84,7 +84,7 @@ module tdbs_ingest_expand
         logic signed [SAMPLE_W-1:0] x;
         logic signed [ACC_W:0] diff;
         x    = head.data[r][part*SAMPLE_W+:SAMPLE_W];
-        acc  = head.new_frame ? '0 : acc_r[r][part];
+        acc  = head.dc_clear ? '0 : acc_r[r][part];
         est  = acc >>> head.dc_shift;
         diff = (ACC_W + 1)'(x) - (ACC_W + 1)'(est);
         if (head.dc_shift == '0) begin
@@ -97,7 +97,7 @@ module tdbs_ingest_expand
           dc_out[r][part] = diff[SAMPLE_W-1:0];
         end
         if (emit && pick[IT_DT]) begin
-          acc_nxt[r][part] = acc + ACC_W'(x) - est;
+          acc_nxt[r][part] = (head.dc_shift == '0) ? acc : acc + ACC_W'(x) - est;
         end
       end
     end
@@ -168,11 +168,11 @@ module tdbs_ingest_expand
     end
   end
 
-  // The DC accumulators restart from zero on the first beat of every frame.
-  // They are reset as well, because the cell models of a gate-level run carry
-  // an unknown start value through that clear.
+  // The estimate carries over between frames of one K. A change of K is
+  // applied as a clear on the first DATA item of the next kept frame, which
+  // is the first item that reads the accumulators after the change.
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_soft_reset) begin
       acc_r <= '0;
     end else begin
       acc_r <= acc_nxt;
@@ -201,6 +201,28 @@ module tdbs_ingest_expand
   a_no_empty_record :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_soft_reset)
                    head_valid |-> head.items != '0);
+
+  // the estimate moves only on a DATA item with K > 0 or a clear
+  a_dc_carry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_soft_reset)
+                   !(emit && pick[IT_DT] && (head.dc_shift != '0 || head.dc_clear)) |=> $stable(
+      acc_r
+  ));
+
+  // K of the last DATA item, for the check that a change of K clears
+  logic [ING_SHIFT_W-1:0] dt_shift_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_soft_reset) begin
+      dt_shift_r <= '0;
+    end else if (emit && pick[IT_DT]) begin
+      dt_shift_r <= head.dc_shift;
+    end
+  end
+
+  a_dc_change_clears :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_soft_reset)
+                   emit && pick[IT_DT] && head.dc_shift != dt_shift_r |-> head.dc_clear);
 `endif
 
 endmodule

@@ -37,7 +37,7 @@ package tdbs_ingest_pkg;
     logic                          end_drop_a;
     logic [TAG_W-1:0]              tag_b;
     logic [ING_POS_W-1:0]          lead_count;
-    logic                          new_frame;
+    logic                          dc_clear;
     logic [ING_SHIFT_W-1:0]        dc_shift;
     logic [LOOP_W-1:0]             data_loop;
     logic [TX_W-1:0]               data_tx;
