@@ -250,6 +250,69 @@ def chirps_of(positions, tag):
     return tokens
 
 
+class DcEstimators:
+    """The eight DC estimators of section 7.1, written from the specification."""
+
+    def __init__(self):
+        self.reset()
+
+    def reset(self):
+        self.acc = [[0, 0] for _ in range(4)]
+        self.k = 0
+
+    def frame_start(self, k):
+        if k != self.k:
+            self.acc = [[0, 0] for _ in range(4)]
+        self.k = k
+
+    def beat(self, data):
+        word = 0
+        for rx in range(4):
+            for part in range(2):
+                x = (data >> (32 * rx + 16 * part)) & 0xFFFF
+                x = x - 0x10000 if x & 0x8000 else x
+                if self.k == 0:
+                    y = x
+                else:
+                    est = self.acc[rx][part] >> self.k
+                    y = max(-32768, min(32767, x - est))
+                    self.acc[rx][part] += x - est
+                word |= (y & 0xFFFF) << (32 * rx + 16 * part)
+        return word
+
+
+def offset_chirp(p, offsets, rng, n=NS):
+    """Beats of one chirp: a fixed offset per RX and part plus noise of +-255."""
+    loop, tx = pos(p)
+    beats = []
+    for index in range(n):
+        word = 0
+        for rx in range(4):
+            re = offsets[rx][0] + rng.randrange(-255, 256)
+            im = offsets[rx][1] + rng.randrange(-255, 256)
+            word |= pack_sample(re, im) << (32 * rx)
+        beats.append((int(index == 0), loop, tx, 0, word))
+    return beats
+
+
+def data_words(bench):
+    return [b["data"] for b in bench.raw if b["kind"] == TOK_DATA]
+
+
+def signed_part(word, rx, part):
+    value = (word >> (32 * rx + 16 * part)) & 0xFFFF
+    return value - 0x10000 if value & 0x8000 else value
+
+
+def compare_data(got, expected, what):
+    assert len(got) == len(expected), f"{what}: {len(got)} DATA beats, expected {len(expected)}"
+    for index, (g, e) in enumerate(zip(got, expected)):
+        assert g == e, f"{what}: DATA beat {index}: {g:#034x}, expected {e:#034x}"
+
+
+DC_OFFSETS = [(3000, -2500), (-1200, 800), (400, 2000), (-3100, -600)]
+
+
 # =============================================================================
 # Tests
 # =============================================================================
@@ -598,6 +661,123 @@ async def test_duplicate_count_saturates(dut):
     last = NL * NTX
     bench.expect([MS(0, 0, 5), D(0, 5), CE(0, 5), MS(0, 6, last - 6), FE(0, drop=1)])
     bench.expect_end(0, missing=last - 1, duplicate=1023, drop_missing=1)
+
+
+@cocotb.test()
+async def test_dc_kept_across_frames(dut):
+    """With one K the estimate carries over frame starts by (0, 0), after a gap and
+    over a frame dropped at its start, so the next frame's first chirp is corrected."""
+    bench = IngestBench(dut)
+    shift = 3
+    await bench.start(dc_shift=shift)
+    bench.start_outcomes = [True, True, False, True]
+    rng = random.Random(23)
+    model = DcEstimators()
+    expected = []
+    first_beats = []
+
+    async def run_frame(positions, kept, tail=0):
+        model.frame_start(shift)
+        beats = []
+        for p in positions:
+            beats += offset_chirp(p, DC_OFFSETS, rng) + idle(CHIRP_SPACING)
+        first_beats.append(len(expected))
+        if kept:
+            expected.extend(model.beat(b[4]) for b in beats if b is not None)
+        await bench.send(beats + idle(tail))
+
+    await run_frame(range(4), True)                    # ended by the next (0, 0)
+    await run_frame(range(3), True, tail=GAP + 50)     # ended by the gap
+    await run_frame([0, 1], False, tail=GAP + 50)      # dropped at its start
+    await run_frame([0, 1], True)
+    await bench.drain(GAP + 100)
+
+    got = data_words(bench)
+    compare_data(got, expected, "K = 3 over four frame starts")
+    for frame_number in (1, 3):
+        first = got[first_beats[frame_number]]
+        for rx in range(4):
+            for part in range(2):
+                y = signed_part(first, rx, part)
+                assert abs(y) < 1000, f"frame {frame_number} beat 0 RX {rx} part {part}: " \
+                    f"{y}, offset {DC_OFFSETS[rx][part]} not removed"
+    assert bench.starts == [(0, True), (1, True), (2, False), (2, True)], bench.starts
+
+
+@cocotb.test()
+async def test_dc_restart_on_shift_change(dut):
+    """A change of K at a frame start clears the estimate, to and from 0 as well, and a
+    change by a frame dropped at its start clears it for the next kept frame."""
+    bench = IngestBench(dut)
+    await bench.start()
+    # K of each frame start, and whether ctl keeps the frame
+    plan = [(3, True), (4, True), (4, True), (0, True), (0, True), (4, True),
+            (2, False), (2, True), (2, False), (2, True), (5, False), (2, True)]
+    bench.start_outcomes = [kept for _, kept in plan]
+    rng = random.Random(29)
+    model = DcEstimators()
+    expected = []
+    for shift, kept in plan:
+        bench.configure(dc_shift=shift)
+        model.frame_start(shift)
+        beats = []
+        for p in range(2):
+            beats += offset_chirp(p, DC_OFFSETS, rng) + idle(CHIRP_SPACING)
+        if kept:
+            expected.extend(model.beat(b[4]) for b in beats if b is not None)
+        await bench.send(beats)
+    await bench.drain(GAP + 100)
+
+    compare_data(data_words(bench), expected, "K of 3, 4, 4, 0, 0, 4, (2), 2, (2), 2, (5), 2")
+    assert [ok for _, ok in bench.starts] == [kept for _, kept in plan], bench.starts
+
+
+@cocotb.test()
+async def test_dc_soft_reset(dut):
+    """A soft reset in mid-frame clears the estimate, so the next frame of the same K
+    starts from zero."""
+    bench = IngestBench(dut)
+    shift = 3
+    await bench.start(dc_shift=shift)
+    rng = random.Random(31)
+    model = DcEstimators()
+    first = []
+    for p in range(3):
+        first += offset_chirp(p, DC_OFFSETS, rng) + idle(CHIRP_SPACING)
+    cut = offset_chirp(0, DC_OFFSETS, rng) + idle(CHIRP_SPACING) + offset_chirp(1, DC_OFFSETS, rng)
+    cut = cut[:200]
+    model.frame_start(shift)
+    before = [model.beat(b[4]) for b in first if b is not None]
+    model.frame_start(shift)
+    before += [model.beat(b[4]) for b in cut if b is not None]
+    await bench.send(first + cut)
+
+    got = data_words(bench)
+    assert 3 * NS <= len(got) <= len(before), f"{len(got)} DATA beats before the soft reset"
+    compare_data(got, before[:len(got)], "before the soft reset")
+
+    dut.i_soft_reset.value = 1
+    dut.i_axis_tvalid.value = 0
+    for _ in range(4):
+        await FallingEdge(dut.i_clk)
+    dut.i_soft_reset.value = 0
+    await FallingEdge(dut.i_clk)
+    bench.raw.clear()
+    bench._out_valid = False
+    bench.next_tag = 0
+
+    model.reset()
+    model.frame_start(shift)
+    beats = []
+    for p in range(2):
+        beats += offset_chirp(p, DC_OFFSETS, rng) + idle(CHIRP_SPACING)
+    expected = [model.beat(b[4]) for b in beats if b is not None]
+    await bench.send(beats)
+    await bench.drain(GAP + 100)
+
+    got = data_words(bench)
+    compare_data(got, expected, "after the soft reset")
+    assert got[0] == beats[0][4], "first beat after the soft reset is not the raw sample"
 
 
 # =============================================================================
