@@ -137,6 +137,9 @@ class Ingest:
         self.carry_duplicate = 0
         # itfm running levels, cleared only by a reset
         self.itfm_levels = [None] * 4
+        # DC estimators [rx, part] and the K of the last frame start
+        self.dc_acc = np.zeros((4, 2), dtype=np.int64)
+        self.dc_shift = None
 
     # gap time-outs
     def advance(self, cycle):
@@ -240,6 +243,7 @@ class Ingest:
         if frame is None:
             return
         cfg = frame.cfg
+        self._dc_frame_start(cfg.dc_shift)
         if not frame.acquiring:
             # duplicates belong to the next frame that acquires; a refused
             # descriptor's frame did acquire until its drop
@@ -264,6 +268,12 @@ class Ingest:
         self.chirp = Chirp(frame, loop, tx, is_last)
 
     # sample path
+    def _dc_frame_start(self, k):
+        """The estimators carry over between frame starts of the same K."""
+        if k != self.dc_shift:
+            self.dc_acc = np.zeros((4, 2), dtype=np.int64)
+        self.dc_shift = k
+
     def _store(self, chirp, data):
         frame = chirp.frame
         x = np.asarray(data, dtype=np.int64).reshape(4, 2)
@@ -272,9 +282,10 @@ class Ingest:
         if k == 0:
             y = x
         else:
-            est = frame.dc_acc >> k
+            est = self.dc_acc >> k
             y = sat(x - est, 16)
-            frame.dc_acc = frame.dc_acc + x - est
+            self.dc_acc = self.dc_acc + x - est
+        frame.dc_acc = self.dc_acc
         chirp.out.append(y)
 
     def _close_chirp(self):

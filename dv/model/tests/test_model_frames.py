@@ -149,6 +149,138 @@ def test_dc_removal_recursion():
                 assert np.array_equal(f.samples_im[l, t, :, n], y[:, 1])
 
 
+def dc_reference(frames_samples, shifts):
+    """Expected DC-removed samples of frames acquired back to back, with the
+    estimators cleared wherever K differs from the previous frame's."""
+    acc = np.zeros((4, 2), dtype=np.int64)
+    previous = None
+    out = []
+    for samples, k in zip(frames_samples, shifts):
+        if k != previous:
+            acc = np.zeros((4, 2), dtype=np.int64)
+        previous = k
+        y = np.array(samples)
+        n_l, n_tx, _, n_s, _ = samples.shape
+        for l in range(n_l):
+            for t in range(n_tx):
+                for n in range(n_s):
+                    if k == 0:
+                        continue
+                    x = samples[l, t, :, n, :]
+                    est = acc >> k
+                    y[l, t, :, n, :] = np.clip(x - est, -32768, 32767)
+                    acc = acc + x - est
+        out.append(y)
+    return out
+
+
+def run_with_writes(model, stream, writes, end_idle=5000):
+    """Beats and register writes in cycle order; writes is [(cycle, addr, value)]."""
+    cycles, tusers, data = stream.arrays()
+    pending = sorted(writes, key=lambda w: w[0])
+    for c, u, d in zip(cycles, tusers, data):
+        while pending and pending[0][0] <= c:
+            apply_write(model, *pending.pop(0))
+        model.beat(int(c), int(u), d)
+    for write in pending:
+        apply_write(model, *write)
+    model.finish(int(cycles[-1]) + end_idle)
+    return model.frames
+
+
+def apply_write(model, cycle, addr, value):
+    if addr == REG["CTRL"] and value & CTRL_RING_SETUP:
+        model.set_quiet()
+    assert model.reg_write(cycle, addr, value) == OKAY
+
+
+def dc_frames(shifts, offset=1500, soft_reset_before=None):
+    """Frames with a DC offset, DC_CTRL.SHIFT staged before each frame."""
+    cfg = small_cfg(dc_shift=shifts[0])
+    model = make_model(cfg)
+    stream = Stream()
+    writes = []
+    inputs = []
+    for index, k in enumerate(shifts):
+        if index:
+            stream.idle(3000)
+            if index == soft_reset_before:
+                writes.append((stream.cycle - 2000, REG["CTRL"], 1 << 2))
+                writes.append((stream.cycle - 1500, REG["CTRL"], CTRL_RING_SETUP))
+                writes.append((stream.cycle - 1400, REG["RING_DOORBELL"], 8))
+            writes.append((stream.cycle - 1000, REG["DC_CTRL"], k))
+            writes.append((stream.cycle - 900, REG["CTRL"], CTRL_ENABLE | CTRL_COMMIT))
+        samples = samples_for(cfg, seed=10 + index) + offset
+        inputs.append(samples)
+        stream.frame(samples, cfg.n_tx, chirp_period(cfg.n_s))
+    frames = run_with_writes(model, stream, writes)
+    return frames, inputs
+
+
+def check_dc(frames, inputs, shifts, resets=()):
+    assert len(frames) == len(inputs)
+    assert all(f.kept for f in frames)
+    expected = []
+    for start in sorted({0, *resets, len(inputs)})[:-1]:
+        stop = min([r for r in resets if r > start] + [len(inputs)])
+        expected += dc_reference(inputs[start:stop], shifts[start:stop])
+    for f, y, k in zip(frames, expected, shifts):
+        assert f.cfg.dc_shift == k
+        assert np.array_equal(f.samples_re[:32], y[..., 0]), f"frame {f.seq}"
+        assert np.array_equal(f.samples_im[:32], y[..., 1]), f"frame {f.seq}"
+
+
+def test_dc_estimate_carries_over_same_shift():
+    shifts = [4, 4, 4]
+    frames, inputs = dc_frames(shifts)
+    check_dc(frames, inputs, shifts)
+    # the first beat of a carried frame already has the offset removed
+    first_removed = inputs[2][0, 0, :, 0, 0] - frames[2].samples_re[0, 0, :, 0]
+    assert np.all(first_removed > 500)
+    assert np.array_equal(frames[0].samples_re[0, 0, :, 0], inputs[0][0, 0, :, 0, 0])
+
+
+def test_dc_estimate_cleared_on_shift_change():
+    shifts = [4, 5, 5, 0, 5, 5]
+    frames, inputs = dc_frames(shifts)
+    check_dc(frames, inputs, shifts)
+    assert np.array_equal(frames[3].samples_re[:32], inputs[3][..., 0])
+
+
+def test_dc_estimate_cleared_by_soft_reset():
+    shifts = [4, 4, 4]
+    frames, inputs = dc_frames(shifts, soft_reset_before=2)
+    assert [f.seq for f in frames] == [0, 1, 0]
+    check_dc(frames, inputs, shifts, resets=(2,))
+
+
+def test_dc_shift_of_dropped_frame_start_counts():
+    """A frame dropped at its start takes K too, so a change there clears."""
+    cfg = small_cfg(dc_shift=4)
+    model = make_model(cfg, descriptors=1)
+    stream = Stream()
+    inputs = [samples_for(cfg, seed=20 + i) + 1500 for i in range(3)]
+    writes = []
+    stream.frame(inputs[0], cfg.n_tx, chirp_period(cfg.n_s))
+    stream.idle(3000)
+    # no descriptor: dropped at its start with K = 6
+    writes.append((stream.cycle - 1000, REG["DC_CTRL"], 6))
+    writes.append((stream.cycle - 900, REG["CTRL"], CTRL_ENABLE | CTRL_COMMIT))
+    stream.frame(inputs[1], cfg.n_tx, chirp_period(cfg.n_s))
+    stream.idle(3000)
+    writes.append((stream.cycle - 1000, REG["DC_CTRL"], 4))
+    writes.append((stream.cycle - 900, REG["CTRL"], CTRL_ENABLE | CTRL_COMMIT))
+    writes.append((stream.cycle - 800, REG["RING_DOORBELL"], 2))
+    stream.frame(inputs[2], cfg.n_tx, chirp_period(cfg.n_s))
+    frames = run_with_writes(model, stream, writes)
+    assert [f.drop for f in frames] == [0, ing.DROP_NO_DESCRIPTOR, 0]
+    expected = dc_reference([inputs[0], inputs[2]], [4, 4])
+    cleared = dc_reference([inputs[2]], [4])[0]
+    assert not np.array_equal(expected[1], cleared)
+    assert np.array_equal(frames[2].samples_re[:32], cleared[..., 0])
+    assert np.array_equal(frames[2].samples_im[:32], cleared[..., 1])
+
+
 def test_saturation_weighting():
     # mitigation off, which would also flag the clipped samples as a burst
     cfg = small_cfg(sat_thresh=3, sat_weight=0x4000, itfm_ctrl=0x000B_6020)
