@@ -181,12 +181,13 @@ class EgoResult:
             self.pose_heading = self.heading if moved else 0
             self.pose_yaw = self.yaw if moved else 0
 
-    def quality(self):
+    def quality(self, pose_advanced=True):
+        """Quality bits 10 to 15; the pose bits only when the grid pass moved the pose."""
         from .ingest import Q_CAN_STALE, Q_EGO_NOT_GOOD, Q_POSE_CAN, Q_POSE_KEPT, Q_SPEED_RANGE
         q = 0
-        if self.pose_src == POSE_CAN:
+        if pose_advanced and self.pose_src == POSE_CAN:
             q |= 1 << Q_POSE_CAN
-        if self.pose_src == POSE_KEPT:
+        if pose_advanced and self.pose_src == POSE_KEPT:
             q |= 1 << Q_POSE_KEPT
         if not self.good:
             q |= 1 << Q_EGO_NOT_GOOD
@@ -772,6 +773,7 @@ class Grid:
     def __init__(self):
         self.started = False
         self.restart_pending = False
+        self.advanced = False
 
     def restart(self):
         self.started = False
@@ -784,6 +786,7 @@ class Grid:
             self.restart()
         first = not self.started
         restart_flag = first and self.restart_pending
+        self.advanced = not first
         if first:
             self.px = 1280 * cfg.mount_x
             self.py = 1280 * cfg.mount_y

@@ -184,7 +184,7 @@ class FrameModel(ing.AcqFrame):
             rec.ego_speed = ego.speed
             rec.ego_heading = ego.heading
             rec.ego_health = ego.health
-            rec.quality |= ego.quality()
+            rec.quality |= ego.quality(pose_advanced=out["pose_advanced"])
             cap = self.descriptor.list_cap if self.descriptor is not None else 0
             rec.list_count = min(len(out["map"].entries), cap)
             if len(out["map"].entries) > cap:
@@ -549,6 +549,7 @@ class TopModel:
             cells = (np.repeat(np.arange(n_r), n_d), mapped.theta_out.reshape(-1), p1.power.reshape(-1))
             rows, restart = self.grid.frame(frame.cfg, ego, frame.t_last, cells)
             frame._expect["pass2"] = {"ego": ego, "map": mapped, "grid": rows, "grid_restart": restart,
+                                      "pose_advanced": self.grid.advanced,
                                       "pose": (self.grid.px, self.grid.py, self.grid.phi)}
             self.grid_done = frame.seq
         return self

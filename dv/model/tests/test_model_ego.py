@@ -859,3 +859,31 @@ def test_grid_restarts_without_pose_velocity():
     fresh_grid = pass2.Grid()
     rows, restart = fresh_grid.frame(cfg, pose_result(0, source=pass2.POSE_NONE), 0, point)
     assert restart and rows.max() == 4000
+
+
+def test_pose_bits_only_when_the_pose_advances():
+    cfg = Config(mount_x=0, mount_y=0, mount_yaw=0, grid_decay=0x40)
+    q_can = 1 << 14
+    q_kept = 1 << 15
+    grid = pass2.Grid()
+    plan = [
+        # (source, restart after a drop before the frame, pose advanced)
+        (pass2.POSE_CAN, False, False),
+        (pass2.POSE_CAN, False, True),
+        (pass2.POSE_KEPT, False, True),
+        (pass2.POSE_KEPT, True, False),
+        (pass2.POSE_CAN, False, True),
+        (pass2.POSE_NONE, False, False),
+        (pass2.POSE_KEPT, False, True),
+        (pass2.POSE_RESULT, True, False),
+        (pass2.POSE_CAN, False, True),
+    ]
+    for n, (source, drop, advanced) in enumerate(plan):
+        if drop:
+            grid.restart()
+        result = pose_result(10, source=source)
+        grid.frame(cfg, result, n * 50_000_000, no_cells())
+        assert grid.advanced == advanced, n
+        bits = result.quality(pose_advanced=grid.advanced) & (q_can | q_kept)
+        want = {pass2.POSE_CAN: q_can, pass2.POSE_KEPT: q_kept}.get(source, 0) if advanced else 0
+        assert bits == want, n
