@@ -300,8 +300,8 @@ budget. The table lists the findings.
      - minor
      - The whole-chirp rule now compares each RX with its own running
        level, not with the quietest RX, so a steady DC offset with DC removal
-       off raises that level instead. With DC removal on, its estimator
-       restarts at every frame, which is listed as a known issue.
+       off raises that level instead. With DC removal on, its estimate is
+       kept from frame to frame (RR-17).
      - itfm target test (an RX with a DC offset of 200 and 2,000 LSB is
        kept).
    * - AR-10
@@ -614,3 +614,16 @@ these.
        number, and a frame without bursts is marked so that a later
        frame's error is not charged to it.
      - cube ``test_empty_frame_done``.
+   * - RR-17
+     - With DC removal on, the estimators were cleared at every frame start,
+       so the estimate took about 2^K samples to settle and the first chirps
+       of every frame (loop 0) carried the offset. After the Doppler FFT the
+       transient spread over every Doppler bin of the near range bins, and
+       itfm could zero the first chirps of an RX with a large offset.
+     - minor
+     - The estimate is kept across frames. It is cleared at a reset, at a
+       soft reset and at a frame start whose K differs from the K in use,
+       frames dropped at their start included, and K = 0 leaves it unchanged.
+     - ingest ``test_dc_kept_across_frames``, ``test_dc_restart_on_shift_change``
+       and ``test_dc_soft_reset``; top-level acquisition case
+       ``dc_carry_128x32x2``.

@@ -619,9 +619,10 @@ built and weaknesses found by tests, probes or reasoning.
        partly flagged when its quartile code lands one code high (53 % of
        its samples on one RX in a model self-test). A lasting level rise
        of more than 6.7 times is zeroed for 4 chirps per quarter-octave of
-       excess. With DC removal on its estimator restarts at every frame,
-       so an RX with a large offset can be zeroed for the first chirps of
-       each frame.
+       excess. With DC removal on, the estimate is kept from frame to
+       frame and restarts only after a reset, a soft reset or a change of
+       ``DC_CTRL.SHIFT``, so an RX with a large offset can be zeroed for the
+       first chirps of the first frame after such a restart.
    * - Small arrays in flops
      - The RAM wrapper keeps arrays up to 4,096 bits in flops at about
        five cells a bit. The Doppler window and the pass-2 point FIFO now
@@ -711,7 +712,7 @@ built and weaknesses found by tests, probes or reasoning.
      - Every row now names the line that holds its text. The ctl and cfar
        rows M01, M03 and M05 moved with the file splits of this release.
    * - File length
-     - tdbs_ego (778 lines), tdbs_ctl_seq (763), tdbs_ingest (719),
+     - tdbs_ego (778 lines), tdbs_ctl_seq (763), tdbs_ingest (736),
        tdbs_cfar (697), tdbs_ctl_regs (656) and tdbs_top (908) are above
        the guide of about 600 lines, counting declarations and
        assertions. tdbs_ego grew with the pose velocity and the CAN

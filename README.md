@@ -41,7 +41,8 @@ and reports each frame as a record in a descriptor ring with an interrupt.
 
 - ADC stream ingest with frame delimiting by index and time, sequence
   checking, missing, duplicate, backward, short, long, CRC and clipped chirps,
-  per-RX DC removal and input-overflow drop.
+  per-RX DC removal with its estimate kept across frames, and
+  input-overflow drop.
 - Interference mitigation with burst flags against each chirp's own median
   and first-quartile levels per RX, an 8-sample raised-cosine taper, and a
   whole-chirp rule against a running level per RX kept across frames (on
