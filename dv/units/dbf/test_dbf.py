@@ -368,6 +368,91 @@ async def test_flush_detection_queue(dut):
 
 
 # =============================================================================
+# Detection queue at the frame tail
+# =============================================================================
+TAIL_GAP = 8
+TAIL_STALL = 200
+
+
+async def tail_case(dut, seed, tail_dets):
+    """ego stops taking detections just before the frame's final tail_dets cells,
+    which are all detected and decided back to back. One detection ahead of a gap
+    of TAIL_GAP cells leaves the holding register full and the queue empty there.
+    Returns a list of errors."""
+    bench = Bench(dut, seed, p_dec=1.0, p_aw=1.0, p_w=1.0, p_det=1.0, b_latency=(5, 20))
+    bench.init_signals()
+    await bench.reset()
+    frame = Frame(bench.rng, tag=seed % 4, n_tx=1, n_l=32, cal_bank=0)
+    cells = frame.n_r * frame.n_d
+    det = frame.det.reshape(cells)
+    first_tail = cells - tail_dets
+    det[first_tail:] = True
+    det[first_tail - TAIL_GAP:first_tail] = False
+    det[first_tail - TAIL_GAP - 1] = True
+    frame.det = det.reshape(frame.n_r, frame.n_d)
+    frame._expect()
+    bench.load_frame(frame)
+
+    errors = []
+    taken_at = []
+
+    async def tick():
+        count = len(bench.detections)
+        await bench.tick()
+        taken_at.extend([bench.cycle] * (len(bench.detections) - count))
+
+    # ego ready low from the gap on
+    while bench.dec_pos < first_tail - TAIL_GAP // 2:
+        await tick()
+        if bench.cycle > FRAME_LIMIT:
+            return ["timeout before the frame tail"]
+    bench.p_det = 0.0
+    for _ in range(TAIL_STALL):
+        await tick()
+    if bench.done:
+        errors.append(f"p1_done at cycle {bench.done[0][2]} with ego stalled")
+    bench.p_det = 0.7
+    while not bench.done and bench.cycle < FRAME_LIMIT:
+        await tick()
+    for _ in range(20):
+        await tick()
+
+    want = frame.expected_detections()
+    seen = [x[:4] for x in bench.detections]
+    if seen != want:
+        lost = [x for x in want if x not in seen]
+        errors.append(f"{len(seen)} detections of {len(want)}, lost {lost[:4]}")
+    elif [x[4] for x in bench.detections] != [0] * (len(want) - 1) + [1]:
+        errors.append("last not on the final detection only")
+    if [d[:2] for d in bench.done] != [(frame.tag, 0)]:
+        errors.append(f"p1_done {bench.done}")
+    elif len(seen) < len(want):
+        errors.append(f"p1_done at cycle {bench.done[0][2]} with {len(want) - len(seen)} "
+                      f"detections never sent")
+    elif taken_at and taken_at[-1] >= bench.done[0][2]:
+        errors.append(f"p1_done at cycle {bench.done[0][2]}, final detection taken at "
+                      f"cycle {taken_at[-1]}")
+    try:
+        check(bench, [frame], dut._log)
+    except AssertionError as error:
+        errors.append(str(error))
+    return errors
+
+
+@cocotb.test()
+async def test_det_queue_tail(dut):
+    """ego holds its ready low at the frame tail: the queue fills, every detection
+    comes out in order, and p1_done follows the final one."""
+    cocotb.start_soon(Clock(dut.i_clk, 3, unit="ns").start())
+    failures = []
+    for tail_dets in range(1, 7):
+        errors = await tail_case(dut, 80 + tail_dets, tail_dets)
+        dut._log.info("%d tail detections: %s", tail_dets, "; ".join(errors) or "pass")
+        failures += [f"{tail_dets} tail detections: {error}" for error in errors]
+    assert not failures, f"{len(failures)} errors, first: {failures[0]}"
+
+
+# =============================================================================
 # Runner
 # =============================================================================
 ROOT = Path(__file__).resolve().parents[3]
