@@ -309,6 +309,9 @@ module tdbs_dbf_merge
       .o_count(det_count)
   );
 
+  // A detected decision taken now pushes one detection in the next cycle, so
+  // it counts as queued. The two places left serve the next decision, which
+  // can push the held detection and then, as the frame's final one, itself.
   always_comb begin
     det_count_nxt = det_count;
     if ((push_held || push_final) && fifo_ready) begin
@@ -317,7 +320,7 @@ module tdbs_dbf_merge
     if (o_det_valid && i_det_ready) begin
       det_count_nxt = det_count_nxt - 1'b1;
     end
-    det_room_nxt = det_count_nxt <= DET_CNT_W'(DET_DEPTH - 2);
+    det_room_nxt = det_count_nxt + DET_CNT_W'(accept && i_dec.det) <= DET_CNT_W'(DET_DEPTH - 2);
   end
 
   assign unused_fifo_ready = fifo_ready;
@@ -420,7 +423,8 @@ module tdbs_dbf_merge
 
   a_ready_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_dec_ready |-> state_r != ST_CLOSE && det_count <= DET_CNT_W'(DET_DEPTH - 2));
+                   o_dec_ready |-> state_r != ST_CLOSE &&
+                   det_count + DET_CNT_W'(m1_valid_r && m1_dec_r.det) <= DET_CNT_W'(DET_DEPTH - 2));
 
   a_det_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -430,6 +434,71 @@ module tdbs_dbf_merge
 
   a_det_empty_after_flush :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) cm_flush |=> !o_det_valid);
+
+  // Detection queue
+  localparam int DET_TOTAL_W = 16;
+
+  logic                   det_pop;
+  logic [DET_TOTAL_W-1:0] det_taken_r;
+  logic [DET_TOTAL_W-1:0] det_sent_r;
+  logic                   det_owed_r;
+  logic                   det_sent_any_r;
+  logic [BIN_W+DOP_W-1:0] det_key;
+  logic [BIN_W+DOP_W-1:0] det_key_r;
+
+  assign det_pop = o_det_valid && i_det_ready;
+  assign det_key = {o_det.range_bin, o_det.dop};
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || cm_flush) begin
+      det_taken_r    <= '0;
+      det_sent_r     <= '0;
+      det_owed_r     <= 1'b0;
+      det_sent_any_r <= 1'b0;
+      det_key_r      <= '0;
+    end else begin
+      det_taken_r <= det_taken_r + DET_TOTAL_W'(new_det);
+      det_sent_r  <= det_sent_r + DET_TOTAL_W'(det_pop);
+      if (new_det) begin
+        det_owed_r <= 1'b1;
+      end else if (det_pop && o_det.last) begin
+        det_owed_r <= 1'b0;
+      end
+      if (det_pop) begin
+        det_sent_any_r <= !o_det.last;
+        det_key_r      <= det_key;
+      end
+    end
+  end
+
+  a_det_no_push_full :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || cm_flush)
+                   push_held || push_final |-> det_count < DET_CNT_W'(DET_DEPTH));
+
+  a_det_no_pop_empty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) det_pop |-> det_count != '0);
+
+  a_det_conserved :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || cm_flush)
+                   det_taken_r - det_sent_r ==
+                   DET_TOTAL_W'(det_count) + DET_TOTAL_W'(hold_valid_r));
+
+  a_det_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || cm_flush)
+                   det_pop && det_sent_any_r |-> det_key > det_key_r);
+
+  a_det_last_final :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || cm_flush)
+                   det_pop && o_det.last |-> state_r == ST_CLOSE && det_count == DET_CNT_W'(1) &&
+                   !hold_valid_r);
+
+  a_det_none_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || cm_flush)
+                   o_det_valid |-> state_r != ST_IDLE);
+
+  a_done_queue_empty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   done |-> det_count == '0 && !hold_valid_r && !det_owed_r);
 `endif
 
 endmodule
