@@ -627,3 +627,15 @@ these.
      - ingest ``test_dc_kept_across_frames``, ``test_dc_restart_on_shift_change``
        and ``test_dc_soft_reset``; top-level acquisition case
        ``dc_carry_128x32x2``.
+   * - RR-18
+     - With ego's ready low at the end of a pass-1 frame whose last four
+       cells are detected back to back, the dbf merge raised its decision
+       ready with two detections queued without counting the detected
+       decision just taken. The final detection then met a full queue and
+       was lost while ``p1_done`` was reported. ego keeps its ready high
+       through pass 1, so the block was not affected.
+     - major
+     - The decision ready counts the detected decision in flight and keeps
+       two places for the final decision's two pushes. Assertions check the
+       queue for overflow, underflow, conservation and order.
+     - dbf ``test_det_queue_tail``.

@@ -303,6 +303,10 @@ stalled, while the frame's last detection is queued and 0 to 3 cycles after a
 detection is taken. ``o_det_valid`` must be low from cycle 1 to cycle n, and
 every detection after the flush must be the model's list for the next frame.
 
+``test_dbf.py::test_det_queue_tail`` holds ego's ready low while the frame's
+final 1 to 6 detected cells are decided back to back. Every detection of the
+model must come out in order, and ``p1_done`` must follow the final one.
+
 6. Functional cover points
 ==========================
 
