@@ -111,8 +111,8 @@ cube rd_idle (level)          The reader holds no frame, outstanding read or buf
 cfar stat                     Detection count and overflow count of the frame.
 dbf p1_done                   Every cell-map B has returned and every detection was sent;
                               ``err`` when a cell-map B carried SLVERR or DECERR. No p1_done
-                              for a flushed frame. dbf takes the next frame's decisions only
-                              after p1_done.
+                              for a flushed frame. dbf takes the next frame's first decision
+                              no earlier than the cycle of p1_done.
 ctl ego_start, ego valid      Ego stage start and result; the result holds until the next.
 ctl p2_start                  Start pass 2 of this tag (dbsm and grid). ``frame_time`` (the
                               frame's T_LAST) and ``grid_restart`` are valid with the pulse
