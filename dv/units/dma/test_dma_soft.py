@@ -127,6 +127,95 @@ async def test_claim_held_in_soft_reset(dut):
     assert word0 == 0b010, f"word 0 {word0:#x} after the soft reset"
 
 
+def release_held(slave):
+    """Deliver every held response from the current cycle on."""
+    slave.b_pending = [(slave.cycle if when == 1 << 40 else when, bid, resp)
+                       for when, bid, resp in slave.b_pending]
+    for r in slave.r_pending:
+        if r["time"] == 1 << 40:
+            r["time"] = slave.cycle
+
+
+async def short_soft_reset(bench, cycles=5):
+    """A soft reset that ends before the ring is idle, as one whose drain expires."""
+    seen = []
+    for _ in range(cycles):
+        seen.append(await bench.tick(hold(bench.dut, i_soft_reset=1, i_rec_valid=0,
+                                          i_claim_valid=0)))
+    return seen
+
+
+@cocotb.test()
+async def test_record_late_response(dut):
+    """A soft reset that ends with the body's B missing: the late B writes no own word."""
+    bench = Bench(dut, 59)
+    await bench.start()
+    base = RING + 128 * 6
+    bench.slave.write_bytes(base, descriptor(1, IMG, GRID, LIST, 4))
+    bench.slave.hold_b = {1}
+    hook = offer_record(bench, 6, dict(seq=3))
+    for _ in range(2_000):
+        await bench.tick(hook)
+        if bench.slave.b_pending:
+            break
+    else:
+        raise AssertionError("record body never completed")
+    start = bench.cycle
+    seen = await short_soft_reset(bench)
+    for _ in range(20):
+        seen.append(await bench.tick(hold(dut, i_soft_reset=0, i_rec_valid=0)))
+    release_held(bench.slave)
+    for _ in range(500):
+        seen.append(await bench.tick(hold(dut, i_rec_valid=0)))
+
+    late = [e for e in bench.slave.log if e[0] >= start]
+    assert not any(e[1] == "aw" for e in late), "AW issued for a record abandoned by a soft reset"
+    assert not any("o_rec_done_valid" in outs for outs in seen), "abandoned record reported done"
+    word0 = int.from_bytes(bench.slave.read_bytes(base, 4), "little")
+    assert word0 == 1, f"word 0 {word0:#x} written after the soft reset"
+    assert int(dut.o_idle.value), "ring not idle after the late response"
+
+    # the ring writes the next record normally
+    base = RING + 128 * 7
+    bench.slave.write_bytes(base, descriptor(1, IMG, GRID, LIST, 4))
+    err = await bench.wait_for("o_rec_done_valid", hook=offer_record(bench, 7, dict(seq=4)))
+    assert err == 0
+    word0 = int.from_bytes(bench.slave.read_bytes(base, 4), "little")
+    assert word0 == 0b010, f"word 0 {word0:#x} of the next record"
+
+
+@cocotb.test()
+async def test_claim_late_response(dut):
+    """A soft reset that ends with a descriptor read missing: queued claims read nothing."""
+    bench = Bench(dut, 61)
+    await bench.start()
+    for index in (2, 3):
+        bench.slave.write_bytes(RING + 128 * index, descriptor(1, IMG, GRID, LIST, 4))
+    bench.slave.hold_r = {1}
+    await bench.tick(hold(dut, i_claim_valid=1, i_claim_tag=0, i_claim_index=2))
+    await bench.tick(hold(dut, i_claim_valid=1, i_claim_tag=1, i_claim_index=3))
+    for _ in range(2_000):
+        await bench.tick(hold(dut, i_claim_valid=0))
+        if bench.slave.r_pending:
+            break
+    else:
+        raise AssertionError("first descriptor read never issued")
+    start = bench.cycle
+    await short_soft_reset(bench)
+    for _ in range(20):
+        await bench.tick(hold(dut, i_soft_reset=0))
+    release_held(bench.slave)
+    for _ in range(500):
+        await bench.tick()
+
+    late = [e for e in bench.slave.log if e[0] >= start]
+    assert not any(e[1] == "ar" for e in late), "descriptor read after an expired soft reset"
+    assert int(dut.o_idle.value), "ring not idle after the late response"
+
+    # a new claim is read normally
+    assert await claim(bench, 2, 3) == (2, 0), "claim after the late response refused"
+
+
 def test_dma_soft():
     files = [f for f in common_files()] + [
         ROOT / "rtl" / "tdbs_dma_age.sv",
