@@ -59,6 +59,7 @@ module tdbs_dma_ring
   localparam int BODY_BEATS = 4;
   localparam int BODY_OFFSET = 64;
   localparam int CLAIM_REQ_W = TAG_W + RING_IDX_W;
+  localparam int CLAIM_CNT_W = $clog2(NUM_CTX + 1);
 
   // ===========================================================================
   // Claim queue
@@ -85,6 +86,10 @@ module tdbs_dma_ring
   logic         [ AXI_ADDR_W-1:0] list_addr_r;
   logic         [ LIST_CAP_W-1:0] cap_r;
   logic                           misaligned;
+  logic         [CLAIM_CNT_W-1:0] req_count;
+  logic         [CLAIM_CNT_W-1:0] stale_r;
+  logic         [CLAIM_CNT_W-1:0] stale_nxt;
+  logic                           claim_abandon;
 
   tdbs_fifo #(
       .WIDTH(CLAIM_REQ_W),
@@ -98,23 +103,35 @@ module tdbs_dma_ring
       .o_valid(req_valid),
       .i_ready(req_take),
       .o_data (req_data),
-      .o_count()
+      .o_count(req_count)
   );
 
   assign req_tag = req_data[CLAIM_REQ_W-1-:TAG_W];
   assign req_index = req_data[RING_IDX_W-1:0];
-  // A claim still queued when a soft reset begins is dropped unread
-  assign req_take = (claim_state_r == CLAIM_RESP) || (claim_state_r == CLAIM_IDLE && i_soft_reset);
+
+  // Claims queued or in progress at a soft reset are abandoned. A soft reset
+  // whose drain expires can fall before they have left, so they are counted
+  // and dropped until the last has gone, and a late descriptor read answers
+  // nothing and lets no queued claim read.
+  assign claim_abandon = i_soft_reset || (stale_r != '0);
+  assign req_take = (claim_state_r == CLAIM_RESP) || (claim_state_r == CLAIM_IDLE && claim_abandon);
+
+  always_comb begin
+    stale_nxt = stale_r - CLAIM_CNT_W'(req_take && req_valid && (stale_r != '0));
+    if (i_soft_reset) begin
+      stale_nxt = req_count + CLAIM_CNT_W'(i_claim_valid) - CLAIM_CNT_W'(req_take && req_valid);
+    end
+  end
 
   assign o_ar_valid = (claim_state_r == CLAIM_ADDR);
-  assign o_ar.addr = i_ring_base + AXI_ADDR_W'({req_index, 7'd0});
-  assign o_ar.len = BEAT_LEN_W'(DESC_READ_BEATS - 1);
-  assign o_ar.slot = '0;
+  assign o_ar.addr  = i_ring_base + AXI_ADDR_W'({req_index, 7'd0});
+  assign o_ar.len   = BEAT_LEN_W'(DESC_READ_BEATS - 1);
+  assign o_ar.slot  = '0;
 
   always_comb begin
     claim_state_nxt = claim_state_r;
     case (claim_state_r)
-      CLAIM_IDLE: if (req_valid && !i_soft_reset) claim_state_nxt = CLAIM_ADDR;
+      CLAIM_IDLE: if (req_valid && !claim_abandon) claim_state_nxt = CLAIM_ADDR;
       CLAIM_ADDR: if (i_ar_ready) claim_state_nxt = CLAIM_DATA;
       CLAIM_DATA: if (i_r_valid && i_r.last) claim_state_nxt = CLAIM_RESP;
       default:    claim_state_nxt = CLAIM_IDLE;
@@ -124,10 +141,12 @@ module tdbs_dma_ring
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       claim_state_r <= CLAIM_IDLE;
+      stale_r       <= '0;
       beat_count_r  <= '0;
       read_err_r    <= 1'b0;
     end else begin
       claim_state_r <= claim_state_nxt;
+      stale_r       <= stale_nxt;
       if (claim_state_r == CLAIM_ADDR) begin
         beat_count_r <= '0;
         read_err_r   <= 1'b0;
@@ -162,8 +181,9 @@ module tdbs_dma_ring
       o_claim_done_valid <= 1'b0;
       o_desc_wr_valid    <= 1'b0;
     end else begin
-      o_claim_done_valid <= (claim_state_r == CLAIM_RESP);
-      o_desc_wr_valid    <= (claim_state_r == CLAIM_RESP) && !read_err_r && own_r && !misaligned;
+      o_claim_done_valid <= (claim_state_r == CLAIM_RESP) && !claim_abandon;
+      o_desc_wr_valid    <= (claim_state_r == CLAIM_RESP) && !claim_abandon && !read_err_r && own_r &&
+          !misaligned;
     end
   end
 
@@ -208,6 +228,8 @@ module tdbs_dma_ring
   logic                                        strb_off;
   logic                                        strb_off_r;
   logic                                        own_off_r;
+  logic                                        rec_stale_r;
+  logic                                        rec_abandon;
 
   assign status_word = {
     rec_r.quality, 8'd0, rec_r.start_kept, rec_r.dropped, rec_r.stage, rec_r.reason
@@ -241,7 +263,7 @@ module tdbs_dma_ring
       REC_IDLE:    if (i_rec_valid) rec_state_nxt = REC_BODY_AW;
       REC_BODY_AW: if (i_aw_ready) rec_state_nxt = REC_BODY_W;
       REC_BODY_W:  if (i_w_ready && w_count_r == 2'(BODY_BEATS - 1)) rec_state_nxt = REC_BODY_B;
-      REC_BODY_B:  if (i_b_valid) rec_state_nxt = i_soft_reset ? REC_IDLE : REC_OWN_AW;
+      REC_BODY_B:  if (i_b_valid) rec_state_nxt = rec_abandon ? REC_IDLE : REC_OWN_AW;
       REC_OWN_AW:  if (i_aw_ready) rec_state_nxt = REC_OWN_W;
       REC_OWN_W:   if (i_w_ready) rec_state_nxt = REC_OWN_B;
       REC_OWN_B:   if (i_b_valid) rec_state_nxt = own_off_r ? REC_IDLE : REC_DONE;
@@ -252,12 +274,14 @@ module tdbs_dma_ring
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       rec_state_r      <= REC_IDLE;
+      rec_stale_r      <= 1'b0;
       w_count_r        <= '0;
       rec_err_r        <= 1'b0;
       own_off_r        <= 1'b0;
       o_rec_done_valid <= 1'b0;
     end else begin
       rec_state_r      <= rec_state_nxt;
+      rec_stale_r      <= rec_abandon && (rec_state_nxt != REC_IDLE);
       o_rec_done_valid <= (rec_state_r == REC_DONE);
       if (rec_state_r == REC_IDLE) begin
         w_count_r <= '0;
@@ -291,7 +315,10 @@ module tdbs_dma_ring
 
   // A soft reset abandons the record, so owed beats go out with strobes off.
   // Strobes are fixed when a beat is first offered, as the W path requires.
-  assign strb_off = w_wait_r ? strb_off_r : i_soft_reset;
+  // The record stays abandoned until the writer is idle, because a soft reset
+  // whose drain expires falls before the body's B has returned.
+  assign rec_abandon = i_soft_reset || rec_stale_r;
+  assign strb_off = w_wait_r ? strb_off_r : rec_abandon;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -323,6 +350,22 @@ module tdbs_dma_ring
                    o_w_valid && !i_w_ready |=> o_w_valid && $stable(
       o_w
   ));
+
+  a_stale_claims_queued :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) stale_r <= req_count);
+
+  a_abandoned_claim_silent :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   claim_abandon && claim_state_r == CLAIM_IDLE |=> !o_ar_valid);
+
+  a_abandoned_record_no_own_word :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   rec_abandon && rec_state_r == REC_BODY_B |=> rec_state_r != REC_OWN_AW);
+
+  a_abandoned_record_blank :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_w_valid && !w_wait_r && rec_abandon |-> o_w.strb == '0);
+
   a_no_stray_b :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    i_b_valid |-> (rec_state_r == REC_BODY_B) || (rec_state_r == REC_OWN_B));
