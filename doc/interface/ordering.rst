@@ -63,7 +63,11 @@ table, buffer or resource in the same cycle or the same interval.
        is written either completes (word 0 written with OWN = 0 and DONE = 1,
        and IRQ.FRAME or IRQ.DROP raised) or leaves DONE = 0 in word 0 and
        raises no interrupt; bytes 64 to 127 of that descriptor may have been
-       written. Descriptor reads not yet issued are not issued.
+       written. Descriptor reads not yet issued are not issued. A soft reset
+       that ends with responses missing (section 3.2) changes none of this:
+       a late descriptor read is answered to no frame and lets no queued
+       claim read, and a late B of a record body is followed by no write of
+       word 0.
    * - Pass-1 flush with cube reads in flight
      - An AR already presented completes, every outstanding beat is received
        and discarded, and no reorder-buffer slot is reused before its burst
