@@ -216,6 +216,32 @@ async def test_claim_late_response(dut):
     assert await claim(bench, 2, 3) == (2, 0), "claim after the late response refused"
 
 
+@cocotb.test()
+async def test_access_first_cycle_after_reset(dut):
+    """A claim and a record made in the first cycle after a hardware reset and after
+    a soft reset of the shortest length ctl gives are served normally."""
+    bench = Bench(dut, 67)
+    await bench.start()
+    for index in (1, 2, 3, 4):
+        bench.slave.write_bytes(RING + 128 * index, descriptor(1, IMG, GRID, LIST, 4))
+
+    # the start leaves the bench at the falling edge that ends the reset
+    dut.i_claim_valid.value = 1
+    dut.i_claim_tag.value = 1
+    dut.i_claim_index.value = 1
+    assert await bench.wait_for("o_claim_done_valid", hook=hold(dut, i_claim_valid=0)) == (1, 0), \
+        "claim in the first cycle after the hardware reset"
+
+    await short_soft_reset(bench)
+    assert await claim(bench, 2, 2) == (2, 0), "claim in the first cycle after the soft reset"
+
+    await short_soft_reset(bench)
+    err = await bench.wait_for("o_rec_done_valid", hook=offer_record(bench, 3, dict(seq=5)))
+    assert err == 0
+    word0 = int.from_bytes(bench.slave.read_bytes(RING + 128 * 3, 4), "little")
+    assert word0 == 0b010, f"word 0 {word0:#x} of a record offered in the first cycle after"
+
+
 def test_dma_soft():
     files = [f for f in common_files()] + [
         ROOT / "rtl" / "tdbs_dma_age.sv",
