@@ -232,11 +232,28 @@ async def test_access_first_cycle_after_reset(dut):
     assert await bench.wait_for("o_claim_done_valid", hook=hold(dut, i_claim_valid=0)) == (1, 0), \
         "claim in the first cycle after the hardware reset"
 
-    await short_soft_reset(bench)
-    assert await claim(bench, 2, 2) == (2, 0), "claim in the first cycle after the soft reset"
+    def after_soft_reset(hook):
+        def both():
+            dut.i_soft_reset.value = 0
+            hook()
+
+        return both
 
     await short_soft_reset(bench)
-    err = await bench.wait_for("o_rec_done_valid", hook=offer_record(bench, 3, dict(seq=5)))
+    state = {"cycle": 0}
+
+    def claim_once():
+        dut.i_claim_valid.value = int(state["cycle"] == 0)
+        dut.i_claim_tag.value = 2
+        dut.i_claim_index.value = 2
+        state["cycle"] += 1
+
+    assert await bench.wait_for("o_claim_done_valid", hook=after_soft_reset(claim_once)) == \
+        (2, 0), "claim in the first cycle after the soft reset"
+
+    await short_soft_reset(bench)
+    err = await bench.wait_for("o_rec_done_valid",
+                               hook=after_soft_reset(offer_record(bench, 3, dict(seq=5))))
     assert err == 0
     word0 = int.from_bytes(bench.slave.read_bytes(RING + 128 * 3, 4), "little")
     assert word0 == 0b010, f"word 0 {word0:#x} of a record offered in the first cycle after"
