@@ -91,15 +91,32 @@ module tdbs_dma_ring
   logic         [CLAIM_CNT_W-1:0] stale_nxt;
   logic                           claim_abandon;
 
+  // The queue's ready is low in the first cycle after reset, so a claim is
+  // registered before it is queued. A claim made during a soft reset is ignored.
+  logic                           claim_in_valid_r;
+  logic         [CLAIM_REQ_W-1:0] claim_in_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      claim_in_valid_r <= 1'b0;
+    end else begin
+      claim_in_valid_r <= i_claim_valid && !i_soft_reset;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    claim_in_r <= {i_claim_tag, i_claim_index};
+  end
+
   tdbs_fifo #(
       .WIDTH(CLAIM_REQ_W),
       .DEPTH(NUM_CTX)
   ) u_claim_queue (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(i_claim_valid),
+      .i_valid(claim_in_valid_r),
       .o_ready(),
-      .i_data ({i_claim_tag, i_claim_index}),
+      .i_data (claim_in_r),
       .o_valid(req_valid),
       .i_ready(req_take),
       .o_data (req_data),
@@ -119,7 +136,7 @@ module tdbs_dma_ring
   always_comb begin
     stale_nxt = stale_r - CLAIM_CNT_W'(req_take && req_valid && (stale_r != '0));
     if (i_soft_reset) begin
-      stale_nxt = req_count + CLAIM_CNT_W'(i_claim_valid) - CLAIM_CNT_W'(req_take && req_valid);
+      stale_nxt = req_count + CLAIM_CNT_W'(claim_in_valid_r) - CLAIM_CNT_W'(req_take && req_valid);
     end
   end
 
@@ -330,14 +347,15 @@ module tdbs_dma_ring
     end
   end
 
-  assign o_idle = (claim_state_r == CLAIM_IDLE) && !req_valid && (rec_state_r == REC_IDLE);
+  assign o_idle = !claim_in_valid_r && (claim_state_r == CLAIM_IDLE) && !req_valid &&
+      (rec_state_r == REC_IDLE);
 
   // ===========================================================================
   // Assertions
   // ===========================================================================
 `ifndef SYNTHESIS
   a_claim_queue_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_claim_valid |-> u_claim_queue.o_ready);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) claim_in_valid_r |-> u_claim_queue.o_ready);
   a_desc_beats :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    claim_state_r == CLAIM_DATA && i_r_valid && i_r.last |->
