@@ -217,6 +217,37 @@ async def test_flush(dut):
     await run_frames(bench, [frame], p_valid=0.9, p_dec=0.9)
 
 
+@cocotb.test()
+async def test_short_clear_first_cycle(dut):
+    """The shortest flush (3 cycles) and soft reset (5 cycles) that ctl gives,
+    and a hardware reset, at points across a frame: the next frame's first
+    sample is offered in the first cycle after and every decision is exact."""
+    rng = random.Random(25)
+    bench = CfarBench(dut, rng)
+    await bench.start()
+    index = 0
+    for kind, length in (("i_flush", 3), ("i_soft_reset", 5), ("i_rst_n", 2)):
+        for cut in (40, 1_100, 5_000, 8_300, 9_000):
+            frame = make_frame(rng, index, *SIZES[index % 2])
+            index += 1
+            bench.set_frame_ctx(frame)
+            dops = frame.expected(bench.windows)[0]
+            await bench.run(dops, 1 << 30, 1, p_valid=0.9, p_dec=0.7,
+                            hook=lambda cycles, cut=cut: cycles == cut)
+
+            # the input stays offered through the clear, as a producer holds it
+            getattr(dut, kind).value = 0 if kind == "i_rst_n" else 1
+            for _ in range(length):
+                dut.i_dec_ready.value = int(rng.random() < 0.5)
+                await FallingEdge(dut.i_clk)
+            getattr(dut, kind).value = 1 if kind == "i_rst_n" else 0
+
+            frame = make_frame(rng, index, *SIZES[index % 2])
+            index += 1
+            bench.set_frame_ctx(frame)
+            await run_frames(bench, [frame], p_valid=1.0, p_dec=0.8)
+
+
 # =============================================================================
 # pytest entry
 # =============================================================================
