@@ -52,9 +52,12 @@ async def setup(dut):
     await reset(dut)
 
 
-async def ego_frame(dut, cfg, seq, can, t_last, dets, tag=0):
-    """Send the detections, start the stage and return the result fields."""
-    await FallingEdge(dut.i_clk)
+async def ego_frame(dut, cfg, seq, can, t_last, dets, tag=0, now=False):
+    """Send the detections, start the stage and return the result fields.
+
+    With `now` the first detection is offered in the current cycle."""
+    if not now:
+        await FallingEdge(dut.i_clk)
     dut.i_mount_x.value = cfg.mount_x & 0xFFFF
     dut.i_mount_y.value = cfg.mount_y & 0xFFFF
     dut.i_mount_yaw.value = cfg.mount_yaw
@@ -69,8 +72,8 @@ async def ego_frame(dut, cfg, seq, can, t_last, dets, tag=0):
         dut.i_det_range.value = det[0]
         dut.i_det_dop.value = det[1]
         dut.i_det_word.value = det[2]
-        await FallingEdge(dut.i_clk)
         assert int(dut.o_det_ready.value), "detection refused"
+        await FallingEdge(dut.i_clk)
     dut.i_det_valid.value = 0
     dut.i_start.value = 1
     dut.i_start_tag.value = tag
@@ -113,8 +116,8 @@ class Bench:
         self.model = fitmodel.EgoModel()
         self.worst = 0
 
-    async def frame(self, cfg, seq, can, t_last, dets, label, tag=0):
-        got = await ego_frame(self.dut, cfg, seq, can, t_last, dets, tag)
+    async def frame(self, cfg, seq, can, t_last, dets, label, tag=0, now=False):
+        got = await ego_frame(self.dut, cfg, seq, can, t_last, dets, tag, now)
         want, info = self.model.frame(cfg, seq, can, t_last, dets)
         compare(got, want, label)
         self.worst = max(self.worst, got["cycles"])
@@ -202,6 +205,55 @@ async def test_ego_flush(dut):
             await FallingEdge(dut.i_clk)
         await bench.frame(cfg, delay, scene.can_values(12.0, 0.05, T_LAST), T_LAST, dets,
                           ("flush", delay))
+
+
+@cocotb.test()
+async def test_ego_short_clear_first_cycle(dut):
+    """Flushes and soft resets as short as ctl gives them (3 and 5 cycles, longer
+    only until the unit is idle), in the detection stream and in the fit. The
+    next frame's first detection is offered in the first cycle after, and its
+    result is exact; a soft reset also forgets the last good result."""
+    await setup(dut)
+    bench = Bench(dut)
+    rng = np.random.default_rng(33)
+    cfg = scene.config()
+    dets, _ = scene.frame(rng, cfg, 12.0, 0.05, 60)
+    can = scene.can_values(12.0, 0.05, T_LAST)
+    await bench.frame(cfg, 1, can, T_LAST, dets, "first")
+    for kind, length in (("i_flush", 3), ("i_soft_reset", 5)):
+        for cut in (-20, -1, 0, 30, 300, 2000):
+            # a negative cut stops the detection stream that many entries early
+            await FallingEdge(dut.i_clk)
+            sent = dets[:cut] if cut < 0 else dets
+            for det in sent:
+                dut.i_det_valid.value = 1
+                dut.i_det_range.value, dut.i_det_dop.value, dut.i_det_word.value = det
+                await FallingEdge(dut.i_clk)
+            if cut >= 0:
+                dut.i_det_valid.value = 0
+                dut.i_start.value = 1
+                dut.i_time.value = T_LAST
+                await FallingEdge(dut.i_clk)
+                dut.i_start.value = 0
+                for _ in range(cut):
+                    await FallingEdge(dut.i_clk)
+
+            # ctl ends the clear after its minimum length, in the cycle after
+            # one in which the unit is idle
+            getattr(dut, kind).value = 1
+            cycles = 0
+            while True:
+                idle = int(dut.o_idle.value)
+                await FallingEdge(dut.i_clk)
+                cycles += 1
+                if cycles >= length and idle:
+                    break
+                assert cycles < 100, "not idle under the clear"
+            getattr(dut, kind).value = 0
+            dut.i_det_valid.value = 0
+            if kind == "i_soft_reset":
+                bench.model = fitmodel.EgoModel()
+            await bench.frame(cfg, 2, can, T_LAST, dets, (kind, cut), now=True)
 
 
 # =============================================================================
