@@ -611,6 +611,48 @@ async def test_flush_and_soft_reset(dut):
 
 
 @cocotb.test()
+async def test_short_flush_first_cycle(dut):
+    """Flushes and soft resets as short as ctl gives them (3 and 5 cycles, longer only
+    until the unit and its reads are idle), at points across a frame. The next pass
+    starts in the first cycle after, and every output of it is exact."""
+    bench = Bench(dut, 17)
+    await bench.start()
+    rng = np.random.default_rng(17)
+    cfg = make_cfg(64, 3)
+    ego = ego_result(18.0, 30.0)
+    scene = stationary_scene(rng, cfg, ego, 50)
+    for kind, length in (("flush", 3), ("soft_reset", 5)):
+        for cut in (1, 4, 30, 400, 3000, 7000):
+            bench.configure(cfg, ego, 7, scene.words)
+            await bench.run_until(lambda: bench.idle, 2000, "idle")
+            bench.start_pending = 2
+            for _ in range(cut):
+                await bench.tick()
+
+            # ctl ends the clear after its minimum length, in the cycle after
+            # one in which the unit and the dma are idle
+            setattr(bench, kind, 1)
+            cycles = 0
+            while True:
+                await bench.tick()
+                cycles += 1
+                quiet = bench.outstanding == 0 and bench.r_burst is None and not bench.ar_queue
+                if cycles >= length and bench.idle and quiet:
+                    break
+                assert cycles < 5000, f"no idle under the {kind}"
+            setattr(bench, kind, 0)
+            assert len(bench.done) <= 1, "done pulses of a flushed frame"
+            bench.configure(cfg, ego, 8, scene.words)
+            bench.start_pending = 3
+            await bench.run_until(lambda: bench.done, cfg.n_r * cfg.n_d * 4 + 20_000, "p2 done")
+            for _ in range(4):
+                await bench.tick()
+            assert len(bench.done) == 1, f"{len(bench.done)} done pulses"
+            check_frame(bench, cfg, ego, scene.words, 8, 3)
+            bench.reset_outputs()
+
+
+@cocotb.test()
 async def test_large_span(dut):
     """Velocity spans beyond 128 m/s: the alias candidates keep their full range."""
     bench = Bench(dut, 18)
@@ -814,6 +856,11 @@ def test_dbsm():
         test_module="dv.units.dbsm.test_dbsm",
         testcase=["test_random_frames", "test_unwrap_across_span", "test_velocity_direction",
                   "test_standstill_movers", "test_flush_and_soft_reset", "test_throughput"])
+
+
+def test_dbsm_short_flush():
+    run("tb_dbsm", name="dbsm_short_flush", sources=sources("tb_dbsm.sv"),
+        test_module="dv.units.dbsm.test_dbsm", testcase=["test_short_flush_first_cycle"])
 
 
 def test_dbsm_mover_band():
