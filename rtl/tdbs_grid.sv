@@ -329,6 +329,21 @@ module tdbs_grid
   // Assertions
   // ===========================================================================
 `ifndef SYNTHESIS
+  logic stop_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stop_r <= 1'b0;
+    end else begin
+      stop_r <= stop;
+    end
+  end
+
+  // The ready stays high in the first cycle after a stop, where a cell would
+  // be dropped, so the producer holds its valid low until then
+  a_no_cell_after_stop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) stop_r && !stop |-> !i_pt_valid);
+
   a_start_when_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    i_p2_start_valid && !stop |-> state_r == ST_IDLE);

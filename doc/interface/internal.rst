@@ -206,6 +206,11 @@ grid ``o_grid_valid``                  Follows the beat queue in cycle 0, where 
                                        taken. Low from cycle 1 until the cycle after the grid's
                                        abort ends (the abort lasts until its units are idle),
                                        while the queued beats are dropped.
+grid ``o_pt_ready``                    From a register. Follows the grid's state in cycle 0, is
+                                       high from cycle 1 to cycle n, and a cell taken in any of
+                                       these cycles is discarded. dbsm ``o_pt_valid`` is low
+                                       from cycle 1 to cycle n, so the next frame's first cell
+                                       is offered from cycle n + 1 on.
 dbsm stream valids                     ``o_pt_valid``, ``o_list_valid`` and ``o_img_valid`` behave
                                        as grid ``o_grid_valid``, with the flush in place of the
                                        abort.

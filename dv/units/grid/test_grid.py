@@ -114,6 +114,7 @@ class Bench:
         self.stopped_beats = 0
         self.stopped_ready = 0
         self.stop_cycles = 0
+        self.hold_cells = 0
 
     def set(self, name, value):
         if self.driven.get(name) != value:
@@ -186,7 +187,9 @@ class Bench:
             # restart is only sampled with the start, so it gets junk elsewhere
             self.set("i_grid_restart", rng.randint(0, 1))
 
-        if self.current is None and self.cells and rng.random() < self.p_valid:
+        if self.hold_cells:
+            self.hold_cells -= 1
+        elif self.current is None and self.cells and rng.random() < self.p_valid:
             self.current = self.cells.popleft()
         if self.current is not None:
             tag, r, az, power, last = self.current
@@ -492,6 +495,64 @@ async def test_flush_and_resets(dut):
     await run_frame(bench, model, next_frame(3), dut._log)
     await bench.idle(5)
     assert int(dut.o_idle.value), "o_idle low after the frames"
+
+
+@cocotb.test()
+async def test_short_stop_first_cycle(dut):
+    """Flushes and soft resets as short as ctl gives them (3 and 5 cycles, longer only
+    until the unit is idle) in each pass. The next frame starts in the first cycle
+    after, with its cells from the cycle after that, as dbsm holds its valid low to
+    then, and its grid is exact."""
+    bench = Bench(dut, 33, p_valid=0.9, p_ready=0.6)
+    await bench.start()
+    rng = random.Random(34)
+    model = Grid()
+    t = 900 * MS
+
+    def next_frame(tag, restart=0, count=700):
+        nonlocal t
+        t += 50 * MS
+        return frame_spec(tag, t, make_cells(rng, count), restart=restart, speed=18.0,
+                          heading=rng.uniform(-180, 180), yaw=rng.uniform(-1, 1))
+
+    await run_frame(bench, model, next_frame(0), dut._log)
+    tag = 1
+    points = [
+        lambda: bench.start_cycle is not None and bench.cycle - bench.start_cycle > 2,
+        lambda: bench.start_cycle is not None and bench.cycle - bench.start_cycle > 3000,
+        lambda: bench.accepted > 300,
+        lambda: len(bench.beats) > 1000,
+    ]
+    for name, length in (("i_flush", 3), ("i_soft_reset", 5)):
+        for when in points:
+            bench.begin(next_frame(tag, count=1500))
+            tag = (tag + 1) % 4
+            await bench.run_until(when, FRAME_LIMIT, f"{name} point")
+
+            # ctl ends the stop after its minimum length, in the cycle after one
+            # in which the unit is idle
+            bench.later(name, 1)
+            cycles = 0
+            while True:
+                await bench.tick()
+                cycles += 1
+                if cycles >= length and int(dut.o_idle.value):
+                    break
+                assert cycles < 200, f"not idle under the {name}"
+            bench.later(name, 0)
+            bench.cells.clear()
+            bench.current = None
+            bench.hold_cells = 1
+
+            # a pass-2 flush comes with a grid restart from ctl; after a soft reset
+            # the grid starts again by itself
+            frame = next_frame(tag, restart=int(name == "i_flush"))
+            tag = (tag + 1) % 4
+            if name == "i_soft_reset":
+                model.restart()
+            first = bench.cycle
+            await run_frame(bench, model, frame, dut._log)
+            assert bench.start_cycle == first, "start not in the first cycle after the stop"
 
 
 # =============================================================================
