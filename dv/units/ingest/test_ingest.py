@@ -330,6 +330,27 @@ async def test_normal_frame(dut):
 
 
 @cocotb.test()
+async def test_hard_reset_first_cycle(dut):
+    """A hardware reset in mid-frame, then a whole frame whose first beat is offered in
+    the first cycle after the reset and taken there."""
+    bench = IngestBench(dut)
+    await bench.start()
+    await bench.send(frame(range(NL * NTX))[:300])
+    await reset(dut)
+    assert int(dut.o_axis_tready.value) == 1, "tready low in the first cycle after reset"
+    bench.raw.clear()
+    bench.ends.clear()
+    bench.starts.clear()
+    bench._out_valid = False
+    bench.next_tag = 0
+    await bench.send(frame(range(NL * NTX)))
+    await bench.drain()
+    bench.expect(chirps_of(range(NL * NTX), 0) + [FE(0)])
+    bench.expect_end(0)
+    assert bench.starts == [(0, True)]
+
+
+@cocotb.test()
 async def test_chirp_errors(dut):
     """Missing, duplicate, backward, CRC, short, long, clipped chirps and a gap time-out."""
     bench = IngestBench(dut)
