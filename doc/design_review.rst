@@ -639,3 +639,34 @@ these.
        two places for the final decision's two pushes. Assertions check the
        queue for overflow, underflow, conservation and order.
      - dbf ``test_det_queue_tail``.
+   * - RR-19
+     - A soft reset whose drain expired (``FATAL_TIMEOUT``) ended while a
+       record body's B was still missing. When that B arrived late, the
+       ring wrote word 0 with its strobes on, so the host saw OWN = 0 and
+       DONE = 1 on a descriptor whose body was never written. A late
+       descriptor read also let a queued claim issue an AR after the drain
+       had expired.
+     - major
+     - The ring counts the claims queued or in progress at the soft reset
+       and drops them until the last has left, answering none. A record
+       stays abandoned, with its strobes off and no word 0, until its
+       writer is idle.
+     - dma ``test_record_late_response`` and ``test_claim_late_response``.
+   * - RR-20
+     - A claim made in the first cycle after a hardware reset was lost,
+       because the claim queue's ready is low in that cycle. ctl cannot
+       claim then, so only the unit bench shows it.
+     - minor
+     - Claims are registered before they are queued, and a claim made
+       during a soft reset is ignored.
+     - dma ``test_access_first_cycle_after_reset``.
+   * - RR-21
+     - grid ``o_pt_ready`` stays high in the first cycle after a pass-2
+       flush or soft reset, and a cell taken there is discarded. The table
+       of ports around a flush did not list the port. dbsm holds its cell
+       valid low in that cycle, so no cell is lost in the block.
+     - minor
+     - The port's behaviour is specified, and a grid assertion checks that
+       no cell is offered in that cycle.
+     - grid ``test_short_stop_first_cycle``; the assertion runs in every grid
+       and top-level run.

@@ -487,6 +487,12 @@ built and weaknesses found by tests, probes or reasoning.
        placement. Stage 6 is laid out with its delay line and meets timing
        (section 2.4), but the longer delay lines of stages 0 to 5 and 7 are
        not laid out, so their wire delay is not known.
+   * - Late cell-map reads after an expired drain
+     - A soft reset that ends on ``FATAL_TIMEOUT`` with cell-map reads still
+       missing lets their late R beats enter the dbsm reader's FIFO, because
+       the reader drops them only while its flush is high. No request or
+       output follows from them, and after such a soft reset only a hardware
+       reset brings the block back to a known state.
    * - Frame start after ENABLE falls
      - ingest decides a frame start a cycle before its registered pulse,
        so ctl can see a start one cycle after ``acq_enable`` falls. ctl
