@@ -110,10 +110,13 @@ CORE_UTILIZATION.tdbs_rfft_stage_1 = 25
 
 export CORE_UTILIZATION ?= $(or $(CORE_UTILIZATION.$(DESIGN_NICKNAME)),40)
 
-# Hold repair left the data pins of the delay-line RAM of Doppler stage 6
-# 8 ps short at BC, which only the final timing checks, so the repair of
-# every Doppler stage with a delay-line RAM aims above zero
-$(foreach s,0 1 2 3 4 5 6,$(eval HOLD_SLACK_MARGIN.tdbs_dfft_stage_$(s) = 20))
+# Hold repair after global routing left the data pins of the delay-line RAMs
+# short at BC after detailed routing, by 8 ps in Doppler stage 6 and by 17 ps
+# in stage 2 with a 20 ps margin, which only the final timing checks. The
+# repair of every Doppler stage with a delay-line RAM therefore aims above
+# zero. Stage 6 met hold with its margin of 20 ps.
+$(foreach s,0 1 2 3 4 5,$(eval HOLD_SLACK_MARGIN.tdbs_dfft_stage_$(s) = 60))
+HOLD_SLACK_MARGIN.tdbs_dfft_stage_6 = 20
 
 ifneq ($(HOLD_SLACK_MARGIN.$(DESIGN_NICKNAME)),)
 export HOLD_SLACK_MARGIN = $(HOLD_SLACK_MARGIN.$(DESIGN_NICKNAME))
