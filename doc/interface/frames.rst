@@ -169,10 +169,13 @@ A dropped stage stops issuing requests and drains: granted write bursts send
 their remaining beats with strobes off and every outstanding response is
 received and discarded. A stage takes its next frame only when all its
 outstanding requests have returned. A drop after the grid pass of the frame
-has begun restarts the grid: the next frame's decay pass clears every grid
-cell to 0 and that frame's record sets quality bit GRID_RESTART. A frame
-whose ego result has no pose velocity (``POSE_SRC`` = NONE, section 9.4)
-restarts the grid in the same way on that frame itself.
+has begun restarts the grid: the decay pass of the next frame whose grid pass
+begins clears every grid cell to 0, and that frame's record sets quality bit
+GRID_RESTART. A hardware or soft reset before that frame cancels the restart,
+because the grid starts after a reset anyway. The first frame after the reset
+then has GRID_RESTART = 0 unless its own result has no pose velocity. A
+frame whose ego result has no pose velocity (``POSE_SRC`` = NONE, section
+9.4) restarts the grid in the same way on that frame itself.
 
 An AXI error on a descriptor read or a record write is not a drop. It sets
 ``RING_ERROR``, records the index in ``RING_ERROR_INFO`` and raises
@@ -240,16 +243,33 @@ Bit  Name              Condition
 12   CAN_STALE         CAN speed or yaw rate not fresh (section 9.4)
 13   GRID_RESTART      The grid was cleared after a drop, or because no velocity could
                        move its pose (``POSE_SRC`` = NONE, section 9.4)
-14   POSE_CAN          Ego not good, and the grid pose moved by the CAN velocity
-15   POSE_KEPT         Ego not good, and the grid pose moved by the last good result
+14   POSE_CAN          Ego not good, and the grid pose advanced by the CAN velocity
+15   POSE_KEPT         Ego not good, and the grid pose advanced by the last good
+                       result
 ===  ================  ============================================================
 
 Bits 10 to 15 are set from the frame's ego result when the ego stage
-delivers it, together with the record's ego fields. A record dropped before
-that has them at 0, and a record dropped later keeps them. GRID_RESTART is
-set when a restart after a drop is pending at that point or the result has
-``POSE_SRC`` = NONE, which includes the first frame after a reset whose
-result has no usable velocity.
+delivers it, together with the record's ego fields. The frame's grid pass
+begins with that result. A record dropped before that has them at 0, and a
+record dropped later keeps them as they were set, because its grid pass has
+begun. GRID_RESTART is set when a restart after a drop is pending at that
+point or the result has ``POSE_SRC`` = NONE, which includes the first frame
+after a reset whose result has no usable velocity.
+
+POSE_CAN and POSE_KEPT are set only on a frame whose grid pass advances the
+pose. On the first frame of a grid start (section 9.13) both are 0 whatever
+``POSE_SRC`` is, because Δt is 0 and the pose is set from the mount. That
+frame is one of the following:
+
+* the first frame whose grid pass begins after a hardware or soft reset;
+* the first frame whose grid pass begins after a frame that was dropped
+  once its own grid pass had begun (GRID_RESTART = 1);
+* a frame whose result has ``POSE_SRC`` = NONE (GRID_RESTART = 1).
+
+A frame dropped before its ego result begins no grid pass, so it is passed
+over in this count as it is for T_prev (section 9.13). When such a frame is
+the first after a reset or a drop, the grid start falls to the next frame
+that reaches its ego result. A frame whose result is good sets neither bit.
 
 5.8 Stage watchdogs
 -------------------

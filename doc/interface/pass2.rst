@@ -723,6 +723,11 @@ Its first frame has
 
    P_x = 1280·m_x,  P_y = 1280·m_y,  φ = 256·γ,  Δt = 0
 
+After a reset or a drop, the first frame is the first one whose grid pass
+begins, and frames dropped before their ego result are passed over. The pose
+does not advance on the first frame, so its record has POSE_CAN and
+POSE_KEPT at 0 (section 5.7).
+
 Each later frame advances the pose once, before its decay pass, with
 Δt = min(T − T_prev, 2^30 − 1) ns, where T is the frame's ``T_LAST`` and
 T_prev that of the previous frame whose grid pass began (T_prev > T gives
