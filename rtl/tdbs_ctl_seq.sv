@@ -236,6 +236,11 @@ module tdbs_ctl_seq
   logic                          grid_restart;
   logic                          pose_none;
   logic                          pose_restart_r;
+  logic                          grid_first_r;
+  logic                          grid_first_nxt;
+  logic                          grid_start;
+  logic                          pose_can;
+  logic                          pose_kept;
   logic         [    TIME_W-1:0] ego_time;
 
   tdbs_ctl_stage #(
@@ -292,17 +297,32 @@ module tdbs_ctl_seq
   );
 
   // ===========================================================================
-  // Grid start without a pose velocity
+  // Grid start
   // ===========================================================================
   // The ego result is taken in the cycle before the pass-2 start, so the
   // restart is registered to meet that start.
   assign pose_none = i_ego.pose_src == POSE_NONE;
 
+  // The grid starts on its first pass after a reset, as the grid unit does
+  // itself. Frames dropped before their ego result never begin a pass.
+  always_comb begin
+    grid_first_nxt = grid_first_r;
+    if (o_p2_start_valid) grid_first_nxt = 1'b0;
+    if (i_soft_active) grid_first_nxt = 1'b1;
+  end
+
+  // The pose advances only on a pass that does not start the grid
+  assign grid_start = grid_first_r || grid_restart || pose_none;
+  assign pose_can   = (i_ego.pose_src == POSE_CAN) && !grid_start;
+  assign pose_kept  = (i_ego.pose_src == POSE_KEPT) && !grid_start;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pose_restart_r <= 1'b0;
+      grid_first_r   <= 1'b1;
     end else begin
       pose_restart_r <= fsm_ego_take && pose_none;
+      grid_first_r   <= grid_first_nxt;
     end
   end
 
@@ -426,8 +446,8 @@ module tdbs_ctl_seq
           rec_nxt[i].quality[Q_CAN_STALE] = !i_ego.health[HEALTH_SPEED_FRESH] ||
               !i_ego.health[HEALTH_YAW_FRESH];
           rec_nxt[i].quality[Q_GRID_RESTART] = grid_restart || pose_none;
-          rec_nxt[i].quality[Q_POSE_CAN] = i_ego.pose_src == POSE_CAN;
-          rec_nxt[i].quality[Q_POSE_KEPT] = i_ego.pose_src == POSE_KEPT;
+          rec_nxt[i].quality[Q_POSE_CAN] = pose_can;
+          rec_nxt[i].quality[Q_POSE_KEPT] = pose_kept;
         end
         if (out_hit) begin
           rec_nxt[i].list_count             = i_list_count;
@@ -755,6 +775,16 @@ module tdbs_ctl_seq
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(holds_buf1));
   a_pose_restart_at_start :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pose_restart_r |-> o_p2_start_valid);
+  // The record of a pass that starts the grid names no pose source
+  a_pose_bits_grid_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_p2_start_valid && (grid_first_r || o_grid_restart) |->
+                   !rec_r[proc_tag].quality[Q_POSE_CAN] && !rec_r[proc_tag].quality[Q_POSE_KEPT]);
+  a_pose_bits_advance :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_p2_start_valid && !grid_first_r && !o_grid_restart |->
+                   rec_r[proc_tag].quality[Q_POSE_CAN] == (i_ego.pose_src == POSE_CAN) &&
+                   rec_r[proc_tag].quality[Q_POSE_KEPT] == (i_ego.pose_src == POSE_KEPT));
   a_start_enabled_ok :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    o_start_ok |-> dec_reason_r == DROP_NONE && !dec_run_r);

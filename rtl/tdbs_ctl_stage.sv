@@ -238,10 +238,14 @@ module tdbs_ctl_stage
       default: proc_state_nxt = PROC_IDLE;
     endcase
 
-    // A drop once pass 2 has begun leaves the grid half updated
+    // A drop once pass 2 has begun leaves the grid half updated. A soft reset
+    // starts the grid anyway, so it cancels a pending restart.
     grid_restart_nxt = (grid_restart_r && !p2_start_r) || (fsm_drop && (proc_state_r == PROC_P2));
 
-    if (i_soft_active) proc_state_nxt = PROC_IDLE;
+    if (i_soft_active) begin
+      proc_state_nxt   = PROC_IDLE;
+      grid_restart_nxt = 1'b0;
+    end
   end
 
   // ===========================================================================

@@ -750,6 +750,141 @@ async def test_pose_quality(dut):
     check_records(bench)
 
 
+class GridStartRule:
+    """Pose and restart bits of section 5.7, kept apart from the model and the design.
+
+    The pose bits name a source only on a frame whose grid pass advances the
+    pose. A grid start is the first frame whose grid pass begins after a
+    reset, the first after a drop in a grid pass, or a frame without a pose
+    velocity. Frames dropped before their ego result begin no grid pass.
+    """
+
+    def __init__(self):
+        self.reset()
+
+    def reset(self):
+        self.first = True
+        self.restart = False
+
+    def frame(self, source, began=True, dropped_in_pass=False):
+        """Expected bits 13 to 15, and the grid restart given with the pass-2 start."""
+        if not began:
+            return 0, None
+        start = self.first or self.restart or source == pass2.POSE_NONE
+        restart = self.restart or source == pass2.POSE_NONE
+        bits = int(restart) << Q_GRID_RESTART
+        if not start and source == pass2.POSE_CAN:
+            bits |= 1 << ingest.Q_POSE_CAN
+        if not start and source == pass2.POSE_KEPT:
+            bits |= 1 << ingest.Q_POSE_KEPT
+        self.first = False
+        self.restart = dropped_in_pass
+        return bits, int(restart)
+
+
+def pose_ego(source):
+    fresh = pass2.H_SPEED_FRESH | pass2.H_YAW_FRESH | pass2.H_IN_RANGE
+    health = {pass2.POSE_RESULT: fresh | pass2.H_GOOD, pass2.POSE_CAN: fresh | pass2.H_DISAGREE,
+              pass2.POSE_KEPT: pass2.H_IN_RANGE | pass2.H_PRED_PREV,
+              pass2.POSE_NONE: pass2.H_IN_RANGE}[source]
+    moved = source != pass2.POSE_NONE
+    return dict(speed=0x0E_0000, heading=0x1000, health=health, yaw=0x3000,
+                good=int(source == pass2.POSE_RESULT), in_range=1, pose_src=source,
+                pose_speed=0x0E_4000 * moved, pose_heading=0x1200 * moved,
+                pose_yaw=0x2000 * moved)
+
+
+@cocotb.test()
+async def test_pose_bits_grid_start(dut):
+    """POSE_CAN and POSE_KEPT stay 0 on the first frame of a grid start: after a hardware
+    or soft reset, after a drop in a grid pass and without a pose velocity. Frames dropped
+    before their ego result do not count, and a record dropped in its grid pass keeps the
+    bits of its ego result."""
+    can, kept, none = pass2.POSE_CAN, pass2.POSE_KEPT, pass2.POSE_NONE
+    bench = await make_bench(dut, seed=29)
+    rule = GridStartRule()
+    mask = 0x7 << Q_GRID_RESTART
+
+    async def frame(source, drop=None, label=""):
+        """One frame; `drop` is None, "p1" (before the ego result) or "out" (in the grid pass)."""
+        bench.pipe.err = {drop: 1} if drop else {}
+        start = bench.frame_start(acq_cycles=20, stat={"ego": pose_ego(source)})
+        start["expect_reason"] = DROP_AXI_ERROR if drop else 0
+        await drain(bench)
+        bench.pipe.err = {}
+        want, restart = rule.frame(source, began=drop != "p1", dropped_in_pass=drop == "out")
+        got = bench.dma.records[-1]["quality"]
+        assert got & mask == want, f"{label}: quality {got:#06x}, expected {want:#06x}"
+        frame = bench.pipe.frames[start["tag"]]
+        if restart is not None:
+            assert frame["grid_restart"] == restart, f"{label}: grid restart {restart} expected"
+        else:
+            assert "p2_cycle" not in frame, f"{label}: pass 2 ran for a frame dropped in pass 1"
+
+    async def soft_reset():
+        assert await bench.write(reg("CTRL"), 0x4) == OKAY
+        await bench.wait_for(lambda: not bench.out["o_soft_reset"], 400, "soft reset end")
+        bench.starts = []
+        bench.dma.records = []
+        rule.reset()
+        await bench.setup_ring(32, doorbell=32)
+        await bench.enable()
+
+    # First frame after a hardware reset, then later frames
+    await bench.setup_ring(32, doorbell=32)
+    await bench.enable()
+    await frame(can, label="first after reset, CAN")
+    await frame(can, label="second, CAN")
+    await frame(kept, label="third, KEPT")
+
+    # A drop in the grid pass keeps the bits; the next grid pass restarts
+    await frame(can, drop="out", label="dropped in the grid pass, CAN")
+    await frame(can, label="restart after a drop, CAN")
+    await frame(kept, label="after the restart, KEPT")
+    await frame(kept, drop="out", label="dropped in the grid pass, KEPT")
+    await frame(kept, label="restart after a drop, KEPT")
+
+    # A drop before the ego result begins no grid pass
+    await frame(can, drop="p1", label="dropped in pass 1, CAN")
+    await frame(can, label="after a pass-1 drop, CAN")
+    await frame(can, drop="out", label="dropped in the grid pass again")
+    await frame(kept, drop="p1", label="dropped in pass 1 with a restart pending")
+    await frame(can, label="restart after a drop, past a pass-1 drop")
+
+    # No pose velocity starts the grid on that frame itself
+    await frame(none, label="no pose velocity")
+    await frame(kept, label="after no pose velocity, KEPT")
+    check_records(bench)
+
+    # Hardware reset: frames dropped before their grid pass do not take the start
+    await bench.reset()
+    rule.reset()
+    await bench.setup_ring(32, doorbell=32)
+    await bench.enable()
+    await frame(can, drop="p1", label="first after reset, dropped in pass 1")
+    await frame(kept, drop="p1", label="second after reset, dropped in pass 1")
+    await frame(kept, label="first grid pass after reset, KEPT")
+    await frame(can, label="next, CAN")
+    check_records(bench)
+
+    # The first grid pass after a reset is itself dropped
+    await bench.reset()
+    rule.reset()
+    await bench.setup_ring(32, doorbell=32)
+    await bench.enable()
+    await frame(can, drop="out", label="first after reset, dropped in the grid pass")
+    await frame(can, label="restart after the first pass, CAN")
+    await frame(can, label="next, CAN")
+    check_records(bench)
+
+    # A soft reset starts the grid again and cancels a pending restart
+    await frame(kept, drop="out", label="dropped in the grid pass before a soft reset")
+    await soft_reset()
+    await frame(can, label="first after soft reset, CAN")
+    await frame(kept, label="after soft reset, KEPT")
+    check_records(bench)
+
+
 # =============================================================================
 # Descriptor and ring errors, FATAL
 # =============================================================================
