@@ -903,6 +903,13 @@ module tdbs_top
 
   a_p1_start_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) p1_start_valid |-> rd_idle);
+
+  // ctl keeps its own copy of the grid start for the pose bits
+  a_grid_start_agrees :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   p2_start_valid && !soft_reset |->
+                   (u_grid.start_pending_r || grid_restart) ==
+                   (u_ctl.u_seq.grid_first_r || grid_restart));
 `endif
 
 endmodule
