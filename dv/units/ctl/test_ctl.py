@@ -751,7 +751,7 @@ async def test_pose_quality(dut):
 
 
 class GridStartRule:
-    """Pose and restart bits of section 5.7, kept apart from the model and the design.
+    """Pose and restart bits of section 5.7, written from the specification alone.
 
     The pose bits name a source only on a frame whose grid pass advances the
     pose. A grid start is the first frame whose grid pass begins after a
