@@ -300,8 +300,8 @@ budget. The table lists the findings.
      - minor
      - The whole-chirp rule now compares each RX with its own running
        level, not with the quietest RX, so a steady DC offset with DC removal
-       off raises that level instead. With DC removal on, its estimator
-       restarts at every frame, which is listed as a known issue.
+       off raises that level instead. With DC removal on, its estimate is
+       kept from frame to frame (RR-17).
      - itfm target test (an RX with a DC offset of 200 and 2,000 LSB is
        kept).
    * - AR-10
@@ -614,3 +614,59 @@ these.
        number, and a frame without bursts is marked so that a later
        frame's error is not charged to it.
      - cube ``test_empty_frame_done``.
+   * - RR-17
+     - With DC removal on, the estimators were cleared at every frame start,
+       so the estimate took about 2^K samples to settle and the first chirps
+       of every frame (loop 0) carried the offset. After the Doppler FFT the
+       transient spread over every Doppler bin of the near range bins, and
+       itfm could zero the first chirps of an RX with a large offset.
+     - minor
+     - The estimate is kept across frames. It is cleared at a reset, at a
+       soft reset and at a frame start whose K differs from the K in use,
+       frames dropped at their start included, and K = 0 leaves it unchanged.
+     - ingest ``test_dc_kept_across_frames``, ``test_dc_restart_on_shift_change``
+       and ``test_dc_soft_reset``; top-level acquisition case
+       ``dc_carry_128x32x2``.
+   * - RR-18
+     - With ego's ready low at the end of a pass-1 frame whose last four
+       cells are detected back to back, the dbf merge raised its decision
+       ready with two detections queued without counting the detected
+       decision just taken. The final detection then met a full queue and
+       was lost while ``p1_done`` was reported. ego keeps its ready high
+       through pass 1, so the block was not affected.
+     - major
+     - The decision ready counts the detected decision in flight and keeps
+       two places for the final decision's two pushes. Assertions check the
+       queue for overflow, underflow, conservation and order.
+     - dbf ``test_det_queue_tail``.
+   * - RR-19
+     - A soft reset whose drain expired (``FATAL_TIMEOUT``) ended while a
+       record body's B was still missing. When that B arrived late, the
+       ring wrote word 0 with its strobes on, so the host saw OWN = 0 and
+       DONE = 1 on a descriptor whose body was never written. A late
+       descriptor read also let a queued claim issue an AR after the drain
+       had expired.
+     - major
+     - The ring counts the claims queued or in progress at the soft reset
+       and drops them until the last has left, answering none. A record
+       stays abandoned, with its strobes off and no word 0, until its
+       writer is idle.
+     - dma ``test_record_late_response`` and ``test_claim_late_response``.
+   * - RR-20
+     - A claim made in the first cycle after a hardware reset was lost,
+       because the claim queue's ready is low in that cycle. ctl cannot
+       claim then, so only the unit bench shows it.
+     - minor
+     - Claims are registered before they are queued, and a claim made
+       during a soft reset is ignored.
+     - dma ``test_access_first_cycle_after_reset``.
+   * - RR-21
+     - grid ``o_pt_ready`` stays high in the first cycle after a pass-2
+       flush or soft reset, and a cell taken there is discarded. The table
+       of ports around a flush did not list the port. dbsm holds its cell
+       valid low in that cycle, so no cell is lost in the block.
+     - minor
+     - The port's behaviour is specified, and a grid assertion checks that
+       no cell is offered in that cycle.
+     - grid ``test_short_stop_first_cycle``; the assertion runs in every grid
+       and top-level run.
