@@ -33,3 +33,9 @@ def clip_chirp(samples, loop, tx, rx, gain=40.0):
     """Drive one RX of one chirp into the ADC rails."""
     samples[loop, tx, rx] *= gain
     return samples
+
+
+def dc_offset(samples, rx, offset):
+    """A constant offset of `offset` LSB on I and Q of one RX, in place."""
+    samples[:, :, rx] += offset * (1 + 1j)
+    return samples
