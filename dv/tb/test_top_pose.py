@@ -21,6 +21,7 @@ from dv.tb.test_top_ego import MOUNT, FrameClock, finish, record_of
 from dv.tb.units import FULL, needs
 
 STALE_NS = 2_000_000_000
+CAN_OFF = 4 << 16                  # CAN speed error that fails the ego gate, Q16.16 m/s
 ALIGN_CELLS = 2.0                  # grid alignment bound, section 9.13
 POSE_CELLS = 1.0                   # pose bound against the true sensor position, section 9.13
 TARGET_RANGE = 15.0                # largest target range of the alignment bound, m
@@ -36,9 +37,15 @@ CASES = {
     "fast": dict(MOUNT, name="pose_fast_yaw_stale", n_s=128, n_l=128, n_tx=1, seed=81,
                  speed=25.0, frames=4, stale_yaw=0.2),
     "restart": dict(MOUNT, name="pose_none_restart", n_s=128, n_l=32, n_tx=1, seed=91,
-                    speed=10.0, frame_ms=(0, 50, 100, 1200, 1250), stale=(0, 2, 3), blind=(2, 3),
-                    sparse=2, sources=("NONE", "RESULT", "KEPT", "NONE", "RESULT")),
+                    speed=10.0, frame_ms=(0, 50, 100, 1200, 1250, 1300), stale=(0, 2, 3), blind=(2, 3),
+                    sparse=2, can_off=(5,), sources=("NONE", "RESULT", "KEPT", "NONE", "RESULT", "CAN"),
+                    grid_starts=(0, 3)),
+    "can_start": dict(MOUNT, name="pose_can_grid_start", n_s=128, n_l=32, n_tx=1, seed=93,
+                      speed=10.0, frame_ms=(0, 50, 100), can_off=(0, 1),
+                      sources=("CAN", "CAN", "RESULT"), grid_starts=(0,)),
 }
+POSE_QUALITY = (1 << ing.Q_POSE_CAN) | (1 << ing.Q_POSE_KEPT)
+SOURCE_BIT = {"NONE": 0, "RESULT": 0, "CAN": 1 << ing.Q_POSE_CAN, "KEPT": 1 << ing.Q_POSE_KEPT}
 
 
 # =============================================================================
@@ -117,6 +124,8 @@ def can_plan(case, world):
             plan.append((can["speed"], yaw, 0, STALE_NS))
         elif k in case.get("stale", ()):
             plan.append((can["speed"], can["yaw"], STALE_NS, STALE_NS))
+        elif k in case.get("can_off", ()):
+            plan.append((can["speed"] + CAN_OFF, can["yaw"], 0, 0))
         else:
             plan.append((can["speed"], can["yaw"], 0, 0))
     return plan
@@ -148,6 +157,32 @@ async def run_pose(env, case):
         await env.wait_records(k + 1, 900_000)
     model = env.build_model()
     return model, world, cfg
+
+
+def check_pose_sources(env, report, case, kept):
+    """POSE_CAN and POSE_KEPT of every record against the model, 0 on a grid start
+    and naming the pose source on every frame whose grid pass moves the pose."""
+    for n, (frame, source) in enumerate(zip(kept, case["sources"])):
+        out = frame._expect["pass2"]
+        ego = out["ego"]
+        if ego.pose_src != getattr(p2, f"POSE_{source}"):
+            report.fail(f"frame {frame.seq}: model POSE_SRC {ego.pose_src} (health {ego.health:#06x}), "
+                        f"the case is meant to give {source}")
+        start = n in case["grid_starts"]
+        if out["pose_advanced"] == start:
+            report.fail(f"frame {frame.seq}: the model {'moves' if out['pose_advanced'] else 'starts'} "
+                        f"the grid pose, the case is meant to {'start' if start else 'move'} it")
+        quality = record_of(env, frame.seq)["quality"]
+        model_bits = frame.expect_record().quality & POSE_QUALITY
+        want = 0 if start else SOURCE_BIT[source]
+        env.note(f"frame {frame.seq}: pose {source}, {'grid start' if start else 'pose moved'}, "
+                 f"quality {quality:#06x}")
+        if quality & POSE_QUALITY != model_bits:
+            report.fail(f"frame {frame.seq}: POSE_CAN and POSE_KEPT {quality & POSE_QUALITY:#06x}, "
+                        f"the model's {model_bits:#06x}")
+        if quality & POSE_QUALITY != want:
+            report.fail(f"frame {frame.seq}: POSE_CAN and POSE_KEPT {quality & POSE_QUALITY:#06x}, expected "
+                        f"{want:#06x} for pose {source} on a {'grid start' if start else 'frame that moves the pose'}")
 
 
 def check_kept(model, report, count):
@@ -328,12 +363,10 @@ async def none_restart(dut):
     bits = {"NONE": 1 << ing.Q_GRID_RESTART, "KEPT": 1 << ing.Q_POSE_KEPT, "CAN": 1 << ing.Q_POSE_CAN,
             "RESULT": 0}
     pose_bits = sum(bits.values())
+    check_pose_sources(env, report, case, kept)
     for n, (frame, source) in enumerate(zip(kept, case["sources"])):
         out = frame._expect["pass2"]
         ego = out["ego"]
-        if ego.pose_src != getattr(p2, f"POSE_{source}"):
-            report.fail(f"frame {frame.seq}: model POSE_SRC {ego.pose_src} (health {ego.health:#06x}), "
-                        f"the case is meant to give {source}")
         quality = record_of(env, frame.seq)["quality"]
         env.note(f"frame {frame.seq}: health {ego.health:#06x}, quality {quality:#06x}, pose {source}")
         if quality & pose_bits != bits[source]:
@@ -357,6 +390,24 @@ async def none_restart(dut):
     finish(env, report)
 
 
+@cocotb.test()
+async def can_grid_start(dut):
+    """A first frame after reset that CAN disagrees with starts the grid with no pose bit."""
+    case = CASES["can_start"]
+    env = TopEnv(dut, seed=case["seed"])
+    model, world, cfg = await run_pose(env, case)
+    report = Report(env)
+    check_all(env, model, report, BASES)
+    kept = check_kept(model, report, len(frame_ms(case)))
+    check_pose_sources(env, report, case, kept)
+    for frame in kept[:1]:
+        quality = record_of(env, frame.seq)["quality"]
+        if quality & (1 << ing.Q_GRID_RESTART):
+            report.fail(f"frame {frame.seq}: quality {quality:#06x}, GRID_RESTART set on the first frame "
+                        f"after reset with a pose velocity")
+    finish(env, report)
+
+
 # =============================================================================
 # pytest entries
 # =============================================================================
@@ -373,3 +424,8 @@ def test_pose_fast_yaw_stale():
 @needs(FULL)
 def test_pose_none_restart():
     harness.run("dv.tb.test_top_pose", "none_restart", name="pose_none_restart")
+
+
+@needs(FULL)
+def test_pose_can_grid_start():
+    harness.run("dv.tb.test_top_pose", "can_grid_start", name="pose_can_grid_start")
