@@ -137,9 +137,9 @@ class Ingest:
         self.carry_duplicate = 0
         # itfm running levels, cleared only by a reset
         self.itfm_levels = [None] * 4
-        # DC estimators [rx, part] and the K of the last frame start
+        # DC estimators [rx, part] and the K in use, from the last frame start
         self.dc_acc = np.zeros((4, 2), dtype=np.int64)
-        self.dc_shift = None
+        self.dc_shift = 0
 
     # gap time-outs
     def advance(self, cycle):

@@ -254,8 +254,9 @@ def test_dc_estimate_cleared_by_soft_reset():
     check_dc(frames, inputs, shifts, resets=(2,))
 
 
-def test_dc_shift_of_dropped_frame_start_counts():
-    """A frame dropped at its start takes K too, so a change there clears."""
+@pytest.mark.parametrize("dropped_k", [6, 4])
+def test_dc_shift_of_dropped_frame_start_counts(dropped_k):
+    """A frame dropped at its start takes K too: a change there clears, the same K carries."""
     cfg = small_cfg(dc_shift=4)
     model = make_model(cfg, descriptors=1)
     stream = Stream()
@@ -263,8 +264,8 @@ def test_dc_shift_of_dropped_frame_start_counts():
     writes = []
     stream.frame(inputs[0], cfg.n_tx, chirp_period(cfg.n_s))
     stream.idle(3000)
-    # no descriptor: dropped at its start with K = 6
-    writes.append((stream.cycle - 1000, REG["DC_CTRL"], 6))
+    # no descriptor: dropped at its start
+    writes.append((stream.cycle - 1000, REG["DC_CTRL"], dropped_k))
     writes.append((stream.cycle - 900, REG["CTRL"], CTRL_ENABLE | CTRL_COMMIT))
     stream.frame(inputs[1], cfg.n_tx, chirp_period(cfg.n_s))
     stream.idle(3000)
@@ -274,11 +275,13 @@ def test_dc_shift_of_dropped_frame_start_counts():
     stream.frame(inputs[2], cfg.n_tx, chirp_period(cfg.n_s))
     frames = run_with_writes(model, stream, writes)
     assert [f.drop for f in frames] == [0, ing.DROP_NO_DESCRIPTOR, 0]
-    expected = dc_reference([inputs[0], inputs[2]], [4, 4])
+    assert frames[1].cfg.dc_shift == dropped_k
+    carried = dc_reference([inputs[0], inputs[2]], [4, 4])[1]
     cleared = dc_reference([inputs[2]], [4])[0]
-    assert not np.array_equal(expected[1], cleared)
-    assert np.array_equal(frames[2].samples_re[:32], cleared[..., 0])
-    assert np.array_equal(frames[2].samples_im[:32], cleared[..., 1])
+    assert not np.array_equal(carried, cleared)
+    want = carried if dropped_k == 4 else cleared
+    assert np.array_equal(frames[2].samples_re[:32], want[..., 0])
+    assert np.array_equal(frames[2].samples_im[:32], want[..., 1])
 
 
 def test_saturation_weighting():
