@@ -19,9 +19,9 @@ from dv.tb.checks import WID_CMAP, Report, burst_bytes, check_all, frame_writes
 from dv.tb.env import CheckFailure, TopEnv
 from dv.tb.regs import IRQ_ALL, REG
 from dv.tb.scenario import BASES, make_config
+from dv.tb.test_top_itfm import ITFM_RESET
 from dv.tb.units import FULL, needs
 
-ITFM_RESET = 0x000B_7021
 POWER_DB = 0.5                     # mean power of the near range bins against the scene without offset
 NEAR_BINS = 8
 
