@@ -391,11 +391,40 @@ runs.
        value (0.2 rad/s). Every record must show PRED_CAN, and every frame
        after the first must be good with a speed within 0.1 m/s of the scene.
    * - ``test_pose_none_restart``
-     - 128 × 32 × 1 at 10 m/s, frames at 0, 50, 100, 1,200 and 1,250 ms.
-       Frame 0 has CAN stale from reset, so it has no pose velocity. Frames 2
-       and 3 have CAN stale and a scene of two points, so no fit is valid.
-       Frame 2 moves by the kept result of frame 1 (POSE_KEPT), and on frame 3
-       that result is too old to predict, so it has no pose velocity either.
-       Frames 0 and 3 must set GRID_RESTART, and frame 3's grid must equal a
-       grid started on that frame alone. Frames 1 and 4 (CAN fresh) set none
-       of GRID_RESTART, POSE_CAN and POSE_KEPT.
+     - 128 × 32 × 1 at 10 m/s, frames at 0, 50, 100, 1,200, 1,250 and
+       1,300 ms. Frame 0 has CAN stale from reset, so it has no pose
+       velocity. Frames 2 and 3 have CAN stale and a scene of two points, so
+       no fit is valid. Frame 2 moves by the kept result of frame 1
+       (POSE_KEPT), and on frame 3 that result is too old to predict, so it
+       has no pose velocity either. On frame 5 CAN is fresh but 4 m/s above
+       the scene, so the frame is not good and moves by CAN. Frames 0 and 3
+       must set GRID_RESTART, and frame 3's grid must equal a grid started on
+       that frame alone. Frames 1 and 4 (CAN fresh) set none of
+       GRID_RESTART, POSE_CAN and POSE_KEPT. POSE_CAN and POSE_KEPT of every
+       record must equal the model's, be 0 on the grid starts (frames 0 and
+       3) and name the pose source on the other frames (POSE_KEPT on frame 2,
+       POSE_CAN on frame 5).
+   * - ``test_pose_can_grid_start``
+     - 128 × 32 × 1 at 10 m/s, three frames 50 ms apart, CAN fresh on every
+       frame and 4 m/s above the scene on frames 0 and 1, so that those two
+       are not good and take their pose from CAN. Frame 0, the first after
+       reset, starts the grid, so its POSE_CAN and POSE_KEPT must be 0 and
+       GRID_RESTART must be clear. Frame 1 moves the pose and must set
+       POSE_CAN, and frame 2 is good and sets neither.
+
+8. DC offset across frames
+==========================
+
+``test_top_dc.py::test_dc_offset_carried`` checks that the DC estimate is
+kept from frame to frame (interface specification, section 7.1). Three
+128 × 32 × 1 frames of a single point at 30 m carry 5 LSB RMS noise, and RX 1
+carries an offset of 2,000 LSB on I and Q. ``DC_CTRL.SHIFT`` is 8,
+interference mitigation runs with the reset value of ``ITFM_CTRL``, and the
+range FFT is not scaled, so that the near range bins hold the noise and any
+offset left. Every frame must match the model bit for bit. The records of
+frames 1 and 2 must count no interference burst and leave INTERFERENCE
+clear. On frame 2 the mean linear power of range bins 0 to 7 of the block's
+cell map must lie within 0.5 dB of the model's for the same beats without the
+offset. The model with the estimate cleared at every frame start must fail
+one of these targets, which shows that the case tells the two apart (it is
+17 dB off and counts one burst in each of frames 1 and 2).
