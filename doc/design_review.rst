@@ -670,3 +670,23 @@ these.
        no cell is offered in that cycle.
      - grid ``test_short_stop_first_cycle``; the assertion runs in every grid
        and top-level run.
+   * - RR-22
+     - A frame that was not good and started the grid (the first grid pass
+       after a hardware or soft reset, or the first after a drop in a grid
+       pass) set POSE_CAN or POSE_KEPT from its ``POSE_SRC``. On that frame
+       Δt is 0 and the pose is set from the mount, so nothing moved it.
+     - minor
+     - The pose bits are set only on a frame whose grid pass advances the
+       pose. ctl keeps its own copy of the grid's start after a reset and
+       clears both bits on every grid start.
+     - ctl ``test_pose_bits_grid_start``; ctl assertions on the pose bits and
+       a top-level assertion that ctl's grid start agrees with the grid's;
+       top-level pose cases and ``test_health_gate``.
+   * - RR-23
+     - A drop in a grid pass followed by a soft reset left the restart
+       pending, so the first frame after the soft reset set GRID_RESTART,
+       unlike the model.
+     - minor
+     - A soft reset cancels a pending restart, because the grid starts
+       after it anyway.
+     - ctl ``test_pose_bits_grid_start`` (soft-reset step).

@@ -586,9 +586,6 @@ built and weaknesses found by tests, probes or reasoning.
        another seed the model reports a good frame at −0.81°, and at 32
        loops frames that follow the specification reach 2.6°. The ego
        target is an RMS over 200 frames, not a per-frame bound.
-   * - Grid pose on the first frame of a grid start
-     - A frame that is not good and starts the grid with ``POSE_SRC`` =
-       CAN sets POSE_CAN, although Δt is 0 and the pose does not move.
    * - Ego reference gate after a long stale gap
      - The kept result's gate grows by about 12 m/s² times its age. Once
        it exceeds a jam's offset and the vehicle's speed has also moved, a
