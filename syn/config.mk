@@ -114,8 +114,10 @@ export CORE_UTILIZATION ?= $(or $(CORE_UTILIZATION.$(DESIGN_NICKNAME)),40)
 # short at BC after detailed routing, by 8 ps in Doppler stage 6 and by 17 ps
 # in stage 2 with a 20 ps margin, which only the final timing checks. The
 # repair of every Doppler stage with a delay-line RAM therefore aims above
-# zero. Stage 6 met hold with its margin of 20 ps.
-$(foreach s,0 1 2 3 4 5,$(eval HOLD_SLACK_MARGIN.tdbs_dfft_stage_$(s) = 60))
+# zero. Stage 6 met hold with its margin of 20 ps. In stage 2 a margin of
+# 60 ps ran out of hold buffers at clock tree synthesis, so it takes 40 ps.
+$(foreach s,0 1 3 4 5,$(eval HOLD_SLACK_MARGIN.tdbs_dfft_stage_$(s) = 60))
+HOLD_SLACK_MARGIN.tdbs_dfft_stage_2 = 40
 HOLD_SLACK_MARGIN.tdbs_dfft_stage_6 = 20
 
 ifneq ($(HOLD_SLACK_MARGIN.$(DESIGN_NICKNAME)),)
