@@ -604,6 +604,12 @@ built and weaknesses found by tests, probes or reasoning.
    * - CAN speed error inside the gate
      - A CAN speed wrong by less than EGO_GATE is followed by the
        consensus.
+   * - DC estimate after a descriptor error in the model
+     - The model stores no beat of a frame refused for its descriptor
+       (DESC_ERROR), while the block updates the DC estimate with the beats
+       it took before the drop. The next frame with the same
+       ``DC_CTRL.SHIFT`` > 0 is therefore not predicted bit for bit. No
+       current case has that combination.
    * - CAN sampling in the model
      - The top-level model reads CAN as it stood at the frame end, while
        the block samples it at the ego start. A top-level case that writes
