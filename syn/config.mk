@@ -120,6 +120,11 @@ $(foreach s,0 1 3 4 5,$(eval HOLD_SLACK_MARGIN.tdbs_dfft_stage_$(s) = 60))
 HOLD_SLACK_MARGIN.tdbs_dfft_stage_2 = 40
 HOLD_SLACK_MARGIN.tdbs_dfft_stage_6 = 20
 
+# The register-file address pins of the dbsm reader were left 6 ps short at
+# BC in the same way, so the other sub-units with RAM macros aim above zero
+# too
+$(foreach d,dbsm_reader dbsm_rowbuf itfm_read dbf_merge,$(eval HOLD_SLACK_MARGIN.tdbs_$(d) = 30))
+
 ifneq ($(HOLD_SLACK_MARGIN.$(DESIGN_NICKNAME)),)
 export HOLD_SLACK_MARGIN = $(HOLD_SLACK_MARGIN.$(DESIGN_NICKNAME))
 endif
