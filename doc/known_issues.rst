@@ -231,15 +231,18 @@ fails in the after column.
 Unit           Cells        Cells        Area (µm²)  Worst slack   Flop-to-flop
                before       after                    (ps)          slack (ps)
 =============  ===========  ===========  ==========  ============  ===========
-tdbs_ingest         23,374       23,762       3,082         +279        +1,248
+tdbs_ingest         23,762       24,035       3,108         +172        +1,245
 tdbs_itfm           78,330       66,753      14,237         +640        +1,448
 tdbs_rfft          135,866      102,544      14,973         +496        +1,399
 tdbs_cube           48,010       49,248      29,661         +457        +1,871
 tdbs_dfft          124,732      125,653      76,376         +439        +1,276
-tdbs_grid           52,954       53,313      50,441         +241        +1,426
+tdbs_grid           53,313       53,326      50,445         +241        +1,442
 tdbs_dbsm          111,157      119,189      21,437         +201        +1,329
 tdbs_ego            79,430       79,458      15,837         +546        +1,562
 tdbs_dbf           331,899      326,683      46,235         +509        +1,193
+tdbs_ctl            45,166       45,422       6,607          +70        +1,658
+tdbs_dma            40,132       39,976       6,577         +453        +1,920
+tdbs_cfar           35,886       35,889       8,728         +342        +1,410
 =============  ===========  ===========  ==========  ============  ===========
 
 The range FFT lost a general twiddle multiplier in every other stage when the
@@ -268,12 +271,17 @@ RR-16); its worst path runs from ``i_ctx`` to the writer's address register. The
 is the RTL before the shared √3/2 products of the beam stage and after them;
 the beam module has since been split into stage modules without a change of
 logic and the detection queue is emptied by the held flush, and tdbs_dbf was
-not synthesized whole again. The tdbs_ingest row is before its duplicate
-count was gated by ENABLE and its DC accumulators were reset. tdbs_grid,
-tdbs_dma, tdbs_ctl and tdbs_cfar changed after their last synthesis and were
-not synthesized again, except tdbs_ctl, which gave 45,166 cells without timing
-before its pose-source change; a coarse Yosys count of the dbf
-beam stage alone fell from 6,693 to 6,600 cells.
+not synthesized whole again, and a coarse Yosys count of the dbf beam stage
+alone fell from 6,693 to 6,600 cells. The tdbs_ingest, tdbs_grid, tdbs_ctl,
+tdbs_dma and tdbs_cfar rows were synthesized again on the current RTL. Their
+before column is the earlier synthesis (tdbs_ctl without timing, tdbs_dma and
+tdbs_cfar from the README's layout table). tdbs_ingest now keeps its DC
+estimate across frames, and its worst path runs from ``i_discard_all`` to the
+frame-end statistics. tdbs_ctl has the pose-source change and the grid-start
+copy, and its worst path runs from ``i_frame_start`` to the start reason
+(+70 ps before placement, thin for a layout). tdbs_dma has the descriptor
+ring changes of design review RR-19 and RR-20, and tdbs_grid an assertion
+only.
 
 2.2 Code coverage
 -----------------
