@@ -44,6 +44,9 @@ SEQ_BASE = 0
 QUEUE_KEPT = 16
 # cycles after the host sees DONE by which word 0's B response has surely returned
 RETURN_SLACK = 5000
+# cycles around an ego start taken from the master port within which a CAN write
+# may fall on either side of the sample
+EGO_START_SLACK = 64
 
 # quality bits that depend on section 9 (ego, mapper, grid)
 PASS2_QUALITY = ((1 << ing.Q_LIST_CAPPED) | (1 << ing.Q_EGO_NOT_GOOD) | (1 << ing.Q_SPEED_RANGE)
@@ -209,14 +212,19 @@ class TopModel:
     finish(). `oracle(seq)` may return the observed drop reason of a frame
     for the outcomes that depend on processing time (BUSY, INPUT_OVERFLOW);
     `record_cycle(seq)` returns the cycle a frame's record was handed back,
-    `stage_of(seq)` the stage field of its record.
+    `stage_of(seq)` the stage field of its record. `ego_start(seq)` may give
+    the cycle of a kept frame's ego start, at which the block samples CAN;
+    without it CAN is taken as it stood at the frame end.
     """
 
-    def __init__(self, time_of, oracle=None, record_cycle=None, stage_of=None):
+    def __init__(self, time_of, oracle=None, record_cycle=None, stage_of=None, ego_start=None):
         self.time_of = time_of
         self.oracle = oracle or (lambda seq: None)
         self.record_cycle = record_cycle or (lambda seq: None)
         self.stage_of = stage_of or (lambda seq: None)
+        self.ego_start = ego_start or (lambda seq: None)
+        # frames whose CAN sample is ambiguous: a value write within EGO_START_SLACK of the ego start
+        self.can_ambiguous = []
         self.reset()
 
     # reset state
@@ -528,6 +536,15 @@ class TopModel:
             can[key + "_ts"] = ts
         return can
 
+    def can_sample_cycle(self, frame):
+        """The ego start when it is known, the frame end otherwise."""
+        start = self.ego_start(frame.seq)
+        if start is None:
+            return frame.end_cycle
+        if any(abs(when - start) <= EGO_START_SLACK for when, *_ in self.can_log):
+            self.can_ambiguous.append(frame.seq)
+        return start
+
     def expect_pass2(self, upto_seq=None):
         """Ego, mapper and grid expectations for every kept frame up to `upto_seq`."""
         for frame in self.frames:
@@ -541,7 +558,7 @@ class TopModel:
                     self.grid.restart()
                 continue
             p1 = frame.expect_pass1()
-            ego = p2.ego(frame.cfg, self.can_at(frame.end_cycle), frame.t_last, p1.detections(),
+            ego = p2.ego(frame.cfg, self.can_at(self.can_sample_cycle(frame)), frame.t_last, p1.detections(),
                          frame.seq, self.ego_previous)
             self.ego_previous = p2.next_previous(ego, frame.t_last, self.ego_previous)
             mapped = p2.map_cells(frame.cfg, p1.words, ego, frame.seq)

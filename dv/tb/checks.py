@@ -9,7 +9,7 @@ from dv.model import pass2 as p2
 from dv.model.cube import cube_read
 from dv.model.pass1 import pass1
 from dv.model.records import compare_record
-from dv.model.top import TopModel
+from dv.model.top import EGO_START_SLACK, STAGE_PASS1, TopModel
 
 WID_CUBE = 0
 WID_CMAP = 1
@@ -103,6 +103,14 @@ def check_record_order(env, report):
 PARTIAL_CUBE = (ing.DROP_INPUT_OVERFLOW, ing.DROP_DESC_ERROR, ing.DROP_WATCHDOG, ing.DROP_AXI_ERROR)
 
 
+def partial_cube(frame):
+    """A frame whose cube may be cut short: a watchdog drop in pass 1 or later
+    comes after the frame's last cube write response (section 5.8)."""
+    if frame.drop == ing.DROP_WATCHDOG and frame.drop_stage is not None and frame.drop_stage >= STAGE_PASS1:
+        return False
+    return frame.drop in PARTIAL_CUBE
+
+
 def split_cube_writes(env, model, kept):
     """Assign the cube writer's bursts to frames in order. Every frame that acquired
     writes the pairs known before its end or drop (section 7.4); a frame dropped
@@ -112,7 +120,7 @@ def split_cube_writes(env, model, kept):
     acquired = [f for f in model.started() if f.acquiring or f.drop == ing.DROP_DESC_ERROR]
     by_seq = {f.seq: f for f in acquired + list(kept)} if kept else {}
     order = [by_seq[seq] for seq in sorted(by_seq)]
-    partial = {f.seq for f in order if f.drop in PARTIAL_CUBE}
+    partial = {f.seq for f in order if partial_cube(f)}
     known = sum(len(f.expect_cube(0)) for f in order if f.seq not in partial)
     spare = len(bursts) - known
     if len(partial) > 1:
@@ -218,18 +226,94 @@ def check_cube(env, model, report, bases, frames=None):
 # =============================================================================
 # Pass 1 and pass 2 outputs
 # =============================================================================
+def output_spans(frame):
+    """Image, grid and list buffers of a frame's descriptor, by write ID."""
+    d = frame.descriptor
+    if d is None:
+        return {}
+    spans = {WID_IMAGE: (d.image_addr, 1280 * frame.cfg.n_r), WID_GRID: (d.grid_addr, 512 * 256)}
+    if d.list_cap:
+        spans[WID_LIST] = (d.list_addr, 16 * d.list_cap)
+    return spans
+
+
+def frame_outputs(env, frame, captures=None):
+    """A collected frame's image, grid and list bursts, found by its descriptor's
+    buffers between the host's previous collection from that descriptor and its
+    own. None when the frame has no record or no descriptor."""
+    if captures is None:
+        captures = {c.record["seq"]: c for c in env.host.captures}
+    cap = captures.get(frame.seq)
+    spans = output_spans(frame)
+    if cap is None or not spans:
+        return None
+    since = max((c.cycle for c in env.host.captures if c.index == cap.index and c.cycle < cap.cycle), default=-1)
+    return [b for b in env.dram.write_log
+            if b.awid in spans and since < b.aw_cycle <= cap.cycle
+            and spans[b.awid][0] <= b.addr < spans[b.awid][0] + spans[b.awid][1]
+            and any(s for _, s in b.beats)]
+
+
+def split_cellmap_writes(env, model, kept):
+    """Assign the cell-map writer's bursts to kept frames by the frame's buffer
+    and its pass-2 writes, not by order.
+
+    Pass 2 of a frame starts after its last cell-map B, and the next frame's
+    pass 1 starts after its processing has ended (interface specification,
+    section 5.8), so a kept frame's cell map is the last bursts before its own
+    first image, grid or list write. Bursts left over belong to frames dropped
+    in processing. Returns ({seq: bursts}, {seq: burst indices}, bursts)."""
+    start = env.reset_log[-1] if env.reset_log else -1
+    bursts = [b for b in frame_writes(env, WID_CMAP) if b.aw_cycle > start]
+    captures = {c.record["seq"]: c for c in env.host.captures}
+    used = set()
+    out, where = {}, {}
+    for frame in sorted(kept, key=lambda f: f.seq):
+        need = frame.cfg.n_r * frame.cfg.n_d * 4
+        outputs = frame_outputs(env, frame, captures)
+        if outputs:
+            bound = min(b.aw_cycle for b in outputs)
+            candidates = [i for i, b in enumerate(bursts) if i not in used and b.aw_cycle < bound]
+            picked, filled = [], 0
+            for i in reversed(candidates):
+                if filled >= need:
+                    break
+                picked.insert(0, i)
+                filled += 16 * len(bursts[i].beats)
+        else:
+            # no pass-2 writes to bound it: the bursts that follow the previous kept frame's
+            later = max((i for seq in where for i in where[seq] if seq < frame.seq), default=-1)
+            picked, filled = [], 0
+            for i in range(later + 1, len(bursts)):
+                if filled >= need:
+                    break
+                if i not in used:
+                    picked.append(i)
+                    filled += 16 * len(bursts[i].beats)
+        used.update(picked)
+        where[frame.seq] = picked
+        out[frame.seq] = [bursts[i] for i in picked]
+    return out, where, bursts
+
+
+def ego_start_cycles(env, model, kept=None):
+    """Each kept frame's ego start as seen on the port: its last cell-map B
+    response, which ends pass 1 (section 5.8)."""
+    kept = model.kept() if kept is None else kept
+    out, _, _ = split_cellmap_writes(env, model, kept)
+    return {seq: max(b.b_cycle for b in got) + 1 for seq, got in out.items() if got and all(b.b_cycle for b in got)}
+
+
 def check_cellmap(env, model, report, frames=None):
     kept = frames if frames is not None else model.kept()
-    bursts = frame_writes(env, WID_CMAP)
-    pos = 0
+    assigned, where, bursts = split_cellmap_writes(env, model, kept)
     for frame in kept:
         p1 = frame.expect_pass1()
         expected = p1.cellmap_bytes()
         need = len(expected)
         got = bytearray(need)
         filled = 0
-        while filled < need and pos < len(bursts):
-            burst = bursts[pos]
+        for burst in assigned[frame.seq]:
             offset = burst.addr - frame.cfg.cmap_base
             data = burst_bytes(burst)
             if offset < 0 or offset + len(data) > need:
@@ -237,7 +321,6 @@ def check_cellmap(env, model, report, frames=None):
                 break
             got[offset:offset + len(data)] = data
             filled += len(data)
-            pos += 1
         if filled != need:
             report.fail(f"frame {frame.seq}: cell map {filled} of {need} bytes written")
             continue
@@ -248,6 +331,48 @@ def check_cellmap(env, model, report, frames=None):
             n_d = frame.cfg.n_d
             report.fail(f"frame {frame.seq}: {int((exp != seen).sum())} cell words differ, first "
                         f"(r {idx // n_d}, d {idx % n_d}) expected {int(exp[idx]):#010x} seen {int(seen[idx]):#010x}")
+
+    # bursts of no kept frame need a frame that acquired and is not checked here
+    checked = {f.seq for f in kept}
+    others = [f for f in model.started() if f.acquiring and f.seq not in checked]
+    owner = sorted((i, seq) for seq, idx in where.items() for i in idx)
+    taken = {i for i, _ in owner}
+    for i, burst in enumerate(bursts):
+        if i in taken:
+            continue
+        before = max((seq for j, seq in owner if j < i), default=-1)
+        after = min((seq for j, seq in owner if j > i), default=1 << 40)
+        hosts = [f for f in others if before < f.seq < after]
+        if not hosts:
+            report.fail(f"cell-map burst {burst.addr:#x} at cycle {burst.aw_cycle} belongs to no frame "
+                        f"between frames {before} and {after}")
+            break
+        if not any(f.cfg.cmap_base <= burst.addr < f.cfg.cmap_base + 4 * f.cfg.n_r * f.cfg.n_d for f in hosts):
+            report.fail(f"cell-map burst {burst.addr:#x} at cycle {burst.aw_cycle} outside the cell map of "
+                        f"frames {[f.seq for f in hosts]}")
+            break
+
+
+def check_output_order(env, model, report, frames=None):
+    """Every image, grid and list write of a kept frame has its B response before
+    the frame's record body is issued (section 5.5)."""
+    kept = frames if frames is not None else model.kept()
+    captures = {c.record["seq"]: c for c in env.host.captures}
+    base = env.host.ring_base
+    for frame in kept:
+        cap = captures.get(frame.seq)
+        outputs = frame_outputs(env, frame, captures)
+        if cap is None or outputs is None:
+            continue
+        body = [b for b in env.dram.write_log if b.awid == WID_RECORD and b.aw_cycle <= cap.cycle
+                and b.addr & ~0x7F == base + 128 * cap.index and b.addr & 0x7F]
+        if not body:
+            continue
+        issued = max(b.aw_cycle for b in body)
+        late = [b for b in outputs if not b.b_cycle or b.b_cycle >= issued]
+        if late:
+            report.fail(f"frame {frame.seq}: {len(late)} output bursts answered after the record body was "
+                        f"issued, first {late[0].addr:#x}")
 
 
 def check_outputs(env, model, report, frames=None):
@@ -295,6 +420,10 @@ def check_all(env, model, report, bases, cube=True, cellmap=True, outputs=True, 
     check_record_order(env, report)
     if outputs:
         check_outputs(env, model, report, frames)
+        check_output_order(env, model, report, frames)
+    for seq in sorted(set(getattr(model, "can_ambiguous", []))):
+        report.fail(f"frame {seq}: a CAN write within {EGO_START_SLACK} cycles of the ego start, "
+                    f"so the expected sample is not known")
     for cycle, addr, data, want, got in getattr(model, "reg_mismatch", []):
         report.fail(f"register write {addr:#06x} <- {data:#x} at cycle {cycle}: resp {got}, expected {want}")
 

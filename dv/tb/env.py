@@ -63,6 +63,8 @@ class TopEnv:
         cocotb.start_soon(self._beat_monitor())
         cocotb.start_soon(self._irq_monitor())
         self.model = None
+        # the model samples CAN at each kept frame's ego start, taken from the port
+        self.ego_timing = False
         if fcov.ENABLED:
             cocotb.start_soon(self._coverage_at_end())
 
@@ -267,5 +269,17 @@ class TopEnv:
             else:
                 model.beat(cycle, event[1], unpack_tdata(event[2]))
         model.finish(self.cycle())
+        if self.ego_timing:
+            model.ego_start = self._ego_start_of(model)
         self.model = model
         return model
+
+    def _ego_start_of(self, model):
+        from .checks import ego_start_cycles
+        found = {}
+
+        def ego_start(seq):
+            if "cycles" not in found:
+                found["cycles"] = ego_start_cycles(self, model)
+            return found["cycles"].get(seq)
+        return ego_start

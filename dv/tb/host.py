@@ -47,6 +47,7 @@ class Host:
     descriptors: dict = field(default_factory=dict)
     tail: int = 0
     given: int = 0
+    collected: int = 0
     irq_count: int = 0
     irq_causes: int = 0
     ring_base: int = RING_BASE
@@ -71,6 +72,7 @@ class Host:
         await env.write(REG["CTRL"], CTRL_RING_SETUP | (CTRL_ENABLE if enable else 0))
         self.tail = 0
         self.given = 0
+        self.collected = 0
         self.captures = []
         for i in range(self.ring_size):
             descriptor = descriptor_fn(i) if descriptor_fn else self.slot_descriptor(i)
@@ -98,9 +100,9 @@ class Host:
         """Collect every record handed back since the last poll."""
         env = self.env
         found = []
-        # at most one pass over the ring, because a record the host has not handed
-        # back yet still reads DONE when the ring wraps onto it
-        for _ in range(self.ring_size):
+        # only descriptors given to the block and not yet collected, because one
+        # collected and not handed back still reads DONE when the ring wraps onto it
+        for _ in range(min(self.ring_size, self.given - self.collected)):
             index = self.tail % self.ring_size
             desc = env.dram.read(self.ring_base + 128 * index, 128)
             word0 = int.from_bytes(desc[0:4], "little")
@@ -121,6 +123,7 @@ class Host:
             self.history.append(cap)
             found.append(cap)
             self.tail += 1
+            self.collected += 1
             if self.auto_return:
                 self.put_descriptor(index, self.slot_descriptor(index))
         return found
