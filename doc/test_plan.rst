@@ -399,3 +399,99 @@ runs.
        Frames 0 and 3 must set GRID_RESTART, and frame 3's grid must equal a
        grid started on that frame alone. Frames 1 and 4 (CAN fresh) set none
        of GRID_RESTART, POSE_CAN and POSE_KEPT.
+
+8. Port cases
+=============
+
+``test_top_ports.py`` drives the block through its ports only and checks
+every record, cube, cell map, image, grid and list against the model. The
+table names each case and what it must show.
+
+.. list-table:: Port cases
+   :header-rows: 1
+   :widths: 30 60 10
+
+   * - Test
+     - Case
+     - CI
+   * - ``test_ports_can_at_ego_start``
+     - Two 128 × 32 × 1 field-scene frames. Frame 0 ends with a CAN speed
+       3 m/s above the scene. The right speed is written once its pass 1
+       has begun, and a speed 3 m/s low once its pass 2 has begun. The
+       model samples CAN at the ego start taken from the port (section 8.1).
+       Frame 0 must be good and frame 1 must show DISAGREE.
+     - yes
+   * - ``test_ports_processing_drops``
+     - Frames dropped by ``WDOG_PASS1`` at 3,000 cycles (part of its cell
+       map written) and by ``WDOG_EGO`` at 32 cycles, each followed by a kept
+       frame, every set committed while the frame before is live. No log is
+       trimmed. Every record must carry the planned drop and stage, and the
+       kept frames must match the model. ``test_ports_processing_drops_all``
+       adds a ``WDOG_PASS2`` drop at 6,000 cycles.
+     - yes (all: no)
+   * - ``test_ports_odd_ring_wrap[3]``, ``[5]``
+     - A ring of 3 or 5 descriptors wrapped at least three times by
+       two-chirp frames (MISSING drops) and two kept frames. The interrupt
+       handler collects records without returning them, and another task
+       returns them in batches 3,000 cycles later, so drop records wait for
+       descriptors. Every frame start must yield exactly one record in the
+       model's descriptor, and RING_STATUS, FRAME_COUNT and DROP_COUNT must
+       match the model at the end.
+     - yes
+   * - ``test_ports_ring_256_wrap``
+     - A ring of 256 descriptors wrapped by 270 frames, a kept frame at each
+       end and two-chirp frames between.
+     - no
+   * - ``test_ports_enable_toggle``
+     - ENABLE cleared between frames (the next radar frame leaves no
+       record), set inside a radar frame (the frame begins at the next chirp
+       with the earlier positions missing), and cleared inside an acquiring
+       frame, which keeps acquiring until the next (0, 0) ends it.
+     - yes
+   * - ``test_ports_soft_reset_waiting``
+     - A soft reset while one frame is processed and four drop records wait
+       for descriptors. No record may be written after it until the next
+       frame starts in the new ring, the counters must read 0, and that
+       frame must be kept as sequence 0.
+     - yes
+   * - ``test_ports_chirp_edges``
+     - CRC on the first and last beat of a frame, a repeated first chirp,
+       lost first and last positions, a short and a long last chirp, and a
+       repeat of the last index after the frame, counted as a duplicate of
+       the next.
+     - yes
+   * - ``test_ports_detection_cap``
+     - CFAR offsets of 0, OS rank 1 and no guard cells on a 256 × 64 × 1
+       field scene.
+       The record must show DET_CAPPED and DET_COUNT 1,024.
+     - yes
+   * - ``test_ports_slow_memory``
+     - Two frames back to back with 1,500-cycle memory latency and 70 %
+       stalls on every channel, chirps 2,000 cycles apart so that the cube
+       writes keep up.
+     - yes
+   * - ``test_ports_can_freshness_limit``
+     - ``CAN_MAX_AGE`` of 1 ms, CAN written after each frame end with
+       timestamps exactly ``CAN_MAX_AGE`` from T_LAST (fresh) and one
+       nanosecond beyond it (stale), before and after T_LAST.
+     - yes
+
+8.1 Frame windows on the port
+-----------------------------
+
+The checks find each frame's traffic from the addresses the specification
+gives, not from the order of the bursts alone. A kept frame's image, grid and
+list bursts are those in its descriptor's buffers, issued after the host last
+collected a record from that descriptor and before it collected this one.
+Pass 2 starts after the frame's last cell-map B response, and the next
+frame's pass 1 starts after the frame's processing has ended, so the frame's
+cell map is the run of cell-map bursts just before its first pass-2 burst.
+The bursts left over must lie in the cell map of a frame that acquired and
+was dropped in processing, between the kept frames around them. The ego
+start, at which the block samples CAN, is taken as the cycle after the
+frame's last cell-map B response. When a test asks for it the model samples
+CAN there, and a CAN write within 64 cycles of it fails the check, because
+the sample is then not known. Every output burst of a kept frame must have
+its B response before the frame's record body is issued. The host collects
+only descriptors that it has given to the block and not yet collected, so a
+descriptor whose record it holds is never read again when the ring wraps.

@@ -278,8 +278,7 @@ class TopModel:
                     return SLVERR
                 if not self.quiet:
                     return None
-                self.tables_staging[name][(addr - base) // 4] = table_value(name, data)
-                self.tables_written.add(name)
+                self.table_store(addr, data)
                 return OKAY
         name = NAME_OF.get(addr)
         if name is None:
@@ -347,6 +346,16 @@ class TopModel:
             self.can_log.append((cycle, name, data, (self.can_shadow[hi] << 32) | self.can_shadow[lo]))
             return OKAY
         return OKAY
+
+    def table_store(self, addr, data):
+        """Apply a table write that the block accepted; False outside the tables."""
+        addr &= 0xFFFC
+        for name, (base, entries) in TABLE_RANGES.items():
+            if base <= addr < base + 4 * entries:
+                self.tables_staging[name][(addr - base) // 4] = table_value(name, data)
+                self.tables_written.add(name)
+                return True
+        return False
 
     def reg_read(self, addr):
         """Expected read value, or None where it depends on processing time."""

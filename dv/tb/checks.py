@@ -120,7 +120,10 @@ def split_cube_writes(env, model, kept):
     acquired = [f for f in model.started() if f.acquiring or f.drop == ing.DROP_DESC_ERROR]
     by_seq = {f.seq: f for f in acquired + list(kept)} if kept else {}
     order = [by_seq[seq] for seq in sorted(by_seq)]
-    partial = {f.seq for f in order if partial_cube(f)}
+    partial = {f.seq for f in order if f.drop in PARTIAL_CUBE}
+    if len(partial) > 1:
+        # several drops: only those in acquisition can have cut their cube short
+        partial = {f.seq for f in order if partial_cube(f)}
     known = sum(len(f.expect_cube(0)) for f in order if f.seq not in partial)
     spare = len(bursts) - known
     if len(partial) > 1:

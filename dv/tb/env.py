@@ -259,6 +259,9 @@ class TopEnv:
                 want = model.reg_write(cycle, addr, data)
                 if want is None and addr == REG["RING_DOORBELL"] and resp == 0:
                     model.doorbell(cycle, data & 0x1FF)
+                # a table write while frames are live is taken when the block accepts it
+                if want is None and resp == 0:
+                    model.table_store(addr, data)
                 if want is not None and want != resp:
                     model.reg_mismatch.append((cycle, addr, data, want, resp))
                     # keep the model's ring count with the block's after a reported refusal

@@ -10,7 +10,7 @@ import pytest
 from dv.model import ingest as ing
 from dv.model import pass2 as p2
 from dv.model.top import EGO_START_SLACK, staged_writes
-from dv.scene.stream import Stream, chirp_period
+from dv.scene.stream import Defects, Stream, chirp_period
 from dv.tb import harness
 from dv.tb.checks import (WID_CMAP, Report, check_all, drop_name, ego_start_cycles, frame_writes,
                           split_cellmap_writes)
@@ -344,3 +344,406 @@ async def ring_256_wrap(dut):
 @long_case("270 frames through a ring of 256")
 def test_ports_ring_256_wrap():
     harness.run("dv.tb.test_top_ports", "ring_256_wrap", name="ports_ring_256")
+
+
+# =============================================================================
+# ENABLE toggled between and inside radar frames
+# =============================================================================
+async def drive_marks(env, offset, marks):
+    """Write CTRL at each (stream cycle, value) of `marks`, in order."""
+    for when, value in sorted(marks):
+        wait = offset + when - env.cycle()
+        if wait > 0:
+            await cycles(env.dut.clk, wait)
+        await env.write(REG["CTRL"], value)
+
+
+@cocotb.test()
+async def enable_toggle(dut):
+    """ENABLE gates frame starts only (interface specification, section 5.1).
+    Radar frame 0 is kept. ENABLE falls after it, so radar frame 1 is discarded
+    without a record. ENABLE rises 200 cycles after the chirp start of loop 10
+    of radar frame 2, which then begins a frame at loop 11 with 11 positions
+    missing. ENABLE falls at loop 20 of radar frame 3, which keeps acquiring
+    until the (0, 0) of radar frame 4 ends it with 7 positions missing; that
+    (0, 0) and the rest of frame 4 are discarded. ENABLE rises before radar
+    frame 5, which is kept. Four records must match the model."""
+    env = TopEnv(dut, seed=313)
+    cfg = make_config(POINT)
+    samples, scene = make_samples(POINT, cfg)
+    period = chirp_period(cfg.n_s)
+    env.watchdog(900_000, "ENABLE toggle")
+    report = Report(env)
+    await start(env, cfg, scene)
+
+    stream = Stream(start_cycle=0, seed=313)
+    marks = []
+    stream.frame(samples, 1, period)
+    stream.idle(4 * period)
+    marks.append((stream.cycle - 2 * period, 0))
+    stream.frame(samples, 1, period)
+    stream.idle(4 * period)
+    marks.append((stream.cycle + 10 * period + 200, CTRL_ENABLE))
+    stream.frame(samples, 1, period)
+    stream.idle(40_000)
+    marks.append((stream.cycle + 20 * period + 200, 0))
+    stream.frame(samples, 1, period, Defects(lose_last=7))
+    stream.frame(samples, 1, period)
+    stream.idle(40_000)
+    marks.append((stream.cycle - 2 * period, CTRL_ENABLE))
+    stream.frame(samples, 1, period)
+    stream.idle(8 * period)
+
+    offset = env.cycle() + 50
+    sender = cocotb.start_soon(env.send(stream, offset=offset))
+    await drive_marks(env, offset, marks)
+    await sender
+    model = env.build_model()
+    await env.wait_records(len(model.started()), 400_000)
+    model = env.build_model()
+    env.note(f"outcomes {outcomes(model)}, missing {[f.missing for f in model.started()]}")
+    want = [(True, 0), (True, 11), (True, 7), (True, 0)]
+    if [(f.kept, f.missing) for f in model.started()] != want:
+        report.fail(f"model frames (kept, missing) {[(f.kept, f.missing) for f in model.started()]}, "
+                    f"expected {want}, so the case missed its point")
+    count, _ = await env.read(REG["FRAME_COUNT"])
+    if count != len(model.started()):
+        report.fail(f"FRAME_COUNT {count}, model {len(model.started())}")
+    check_all(env, model, report, BASES)
+    finish(env, report)
+
+
+@needs(FULL)
+def test_ports_enable_toggle():
+    harness.run("dv.tb.test_top_ports", "enable_toggle", name="ports_enable_toggle")
+
+
+# =============================================================================
+# Soft reset while drop records wait for descriptors
+# =============================================================================
+@cocotb.test()
+async def soft_reset_waiting(dut):
+    """Frame 0 takes the only descriptor and four two-chirp frames find none, so
+    their drop records wait. A soft reset in frame 0's processing abandons all
+    five without a record (interface specification, section 10). After the
+    ring is set up again, no record of the old frames may be written into the
+    new ring, and the next frame must be kept as sequence 0 and match the
+    model."""
+    from dv.tb.test_top_probe import soft_reset_live
+    env = TopEnv(dut, seed=315)
+    cfg = make_config(POINT)
+    samples, scene = make_samples(POINT, cfg)
+    env.watchdog(900_000, "soft reset with records waiting")
+    report = Report(env)
+    await start(env, cfg, scene, count=1)
+    await env.send(make_stream(POINT, cfg, samples, 1, gap=chirp_period(cfg.n_s)))
+    await env.send(two_chirp_frames(cfg, samples, 4, 6))
+    ring, _ = await env.read(REG["RING_STATUS"])
+    drops, _ = await env.read(REG["DROP_COUNT"])
+    status, _ = await env.read(REG["STATUS"])
+    env.note(f"before the soft reset: RING_STATUS {ring:#x} DROP_COUNT {drops} STATUS {status:#x}")
+    if ring >> 16 or drops != 4 or env.host.captures or not status & (1 << 6):
+        report.fail(f"RING_STATUS {ring:#x}, DROP_COUNT {drops}, STATUS {status:#x}, "
+                    f"{len(env.host.captures)} records: frame 0 is not processing with four records waiting")
+
+    soft_at = env.cycle()
+    await soft_reset_live(env, report, "records waiting")
+    for name, want in (("FRAME_COUNT", 0), ("DROP_COUNT", 0), ("RING_STATUS", 0)):
+        got, _ = await env.read(REG[name])
+        if got != want:
+            report.fail(f"{name} = {got:#x} after the soft reset, expected {want:#x}")
+    status, _ = await env.read(REG["STATUS"])
+    if status & ((7 << 8) | (1 << 11) | (1 << 6) | (1 << 5)):
+        report.fail(f"STATUS {status:#x} after the soft reset: frames live or ring ready")
+    # the model restarts at the end of the soft reset, so the set is staged again
+    await env.configure(cfg)
+    await env.can(scene.can(0)["speed"], scene.can(0)["yaw"])
+    await cycles(dut.clk, 20_000)
+    await env.host.setup()
+    await env.send(make_stream(POINT, cfg, samples, 1))
+    model = env.build_model()
+    await env.wait_records(len(model.started()), 400_000)
+    await env.idle(5_000)
+    model = env.build_model()
+    env.note(f"after the soft reset: {outcomes(model)}")
+    records = [b for b in env.dram.write_history if b.awid == 5 and b.aw_cycle > soft_at]
+    first_new = min((f.start_cycle for f in model.started()), default=None)
+    stale = [b for b in records if first_new is None or b.aw_cycle < first_new]
+    if stale:
+        report.fail(f"{len(stale)} record writes after the soft reset before the next frame started, "
+                    f"first at {stale[0].addr:#x} cycle {stale[0].aw_cycle}")
+    if [(f.seq, f.kept) for f in model.started()] != [(0, True)]:
+        report.fail(f"model frames after the soft reset {outcomes(model)}, expected frame 0 kept")
+    if len(env.host.captures) != 1:
+        report.fail(f"{len(env.host.captures)} records after the soft reset, expected 1: "
+                    f"{[c.record['seq'] for c in env.host.captures]}")
+    check_all(env, model, report, BASES)
+    finish(env, report)
+
+
+@needs(FULL)
+def test_ports_soft_reset_waiting():
+    harness.run("dv.tb.test_top_ports", "soft_reset_waiting", name="ports_soft_reset_waiting")
+
+
+# =============================================================================
+# Chirp faults at the frame edges
+# =============================================================================
+def edge_defects():
+    return [
+        # CRC on the first beat of the first chirp and the last beat of the last,
+        # and the first chirp sent twice
+        Defects(crc={(0, 0): 0, (31, 0): 127}, duplicate={(0, 0)}),
+        # first and last position lost, so the gap ends the frame
+        Defects(lose_first=1, lose_last=1),
+        # last chirp short, ended by the gap
+        Defects(short={(31, 0): 60}),
+        # last chirp long, then its index again after the frame
+        Defects(long={(31, 0): 200}, repeat_last=True),
+        # counts that repeat as a duplicate
+        Defects(),
+    ]
+
+
+@cocotb.test()
+async def chirp_edges(dut):
+    """Chirp faults on the first and last positions of a frame (interface
+    specification, sections 5.1 and 5.3): CRC on the first and last beat, a
+    repeated first chirp, lost first and last positions, a short and a long
+    last chirp and a repeat of the last index after the frame, which counts as
+    a duplicate of the next frame. Every frame must be kept and match the
+    model, and the model's counts must show each fault."""
+    env = TopEnv(dut, seed=317)
+    case = dict(POINT, max_missing=4)
+    cfg = make_config(case)
+    samples, scene = make_samples(case, cfg)
+    period = chirp_period(cfg.n_s)
+    env.watchdog(1_000_000, "chirp faults at the frame edges")
+    report = Report(env)
+    await start(env, cfg, scene)
+    stream = Stream(start_cycle=0, seed=317)
+    for defects in edge_defects():
+        stream.frame(samples, 1, period, defects)
+        stream.idle(40_000)
+    await env.send(stream)
+    model = env.build_model()
+    await env.wait_records(len(model.started()), 400_000)
+    model = env.build_model()
+    counts = [(f.kept, f.crc, f.duplicate, f.missing, f.short_long) for f in model.started()]
+    env.note(f"outcomes {outcomes(model)}, (kept, crc, duplicate, missing, short_long) {counts}")
+    want = [(True, 2, 1, 0, 0), (True, 0, 0, 2, 0), (True, 0, 0, 0, 1), (True, 0, 0, 0, 0), (True, 0, 1, 0, 0)]
+    if counts != want:
+        report.fail(f"model counts {counts}, expected {want}")
+    check_all(env, model, report, BASES)
+    finish(env, report)
+
+
+@needs(FULL)
+def test_ports_chirp_edges():
+    harness.run("dv.tb.test_top_ports", "chirp_edges", name="ports_chirp_edges")
+
+
+# =============================================================================
+# Detection cap
+# =============================================================================
+@cocotb.test()
+async def detection_cap(dut):
+    """CFAR offsets of zero with the lowest OS rank and no guard cells give a
+    256 x 64 x 1 field scene more than 1,024 detections.
+    The record must show DET_CAPPED with DET_COUNT 1,024 and match the model,
+    whose ego stage runs on the 1,024 kept detections."""
+    env = TopEnv(dut, seed=319)
+    case = dict(FIELD, n_s=256, n_l=64, cfar_os_alpha=0, cfar_ca_alpha=0)
+    cfg = make_config(case).copy(cfar_rank=1, cfar_guard=0)
+    samples, scene = make_samples(case, cfg)
+    env.watchdog(1_200_000, "detection cap")
+    report = Report(env)
+    await start(env, cfg, scene)
+    await env.send(make_stream(case, cfg, samples, 1))
+    await env.wait_records(1, 900_000)
+    model = env.build_model()
+    check_all(env, model, report, BASES)
+    rec = record_of(env, 0)
+    if rec is not None:
+        env.note(f"record: det_count {rec['det_count']} quality {rec['quality']:#06x}")
+        if rec["dropped"] or rec["det_count"] != 1024 or not rec["quality"] >> ing.Q_DET_CAPPED & 1:
+            report.fail(f"record dropped {rec['dropped']} DET_COUNT {rec['det_count']} quality "
+                        f"{rec['quality']:#06x}, expected kept, 1,024 and DET_CAPPED")
+    finish(env, report)
+
+
+@needs(FULL)
+def test_ports_detection_cap():
+    harness.run("dv.tb.test_top_ports", "detection_cap", name="ports_detection_cap")
+
+
+# =============================================================================
+# Long memory latency and heavy stalls
+# =============================================================================
+@cocotb.test()
+async def slow_memory(dut):
+    """1,500-cycle memory latency with 70 % stalls on every channel, two frames
+    back to back with chirps 2,000 cycles apart, which the cube writes can
+    follow with 16 bursts outstanding: both records, cubes, cell maps and
+    outputs must match the model."""
+    env = TopEnv(dut, seed=321, latency=1_500, stall=0.7)
+    case = dict(FIELD, period=2_000, chirp_gap=8_000)
+    cfg = make_config(case)
+    samples, scene = make_samples(FIELD, cfg)
+    env.watchdog(2_000_000, "slow memory")
+    report = Report(env)
+    await start(env, cfg, scene)
+    await env.send(make_stream(case, cfg, samples, 2, gap=2_000))
+    model = env.build_model()
+    await env.wait_records(len(model.started()), 1_200_000)
+    model = env.build_model()
+    env.note(f"outcomes {outcomes(model)}, outstanding at most {env.dram.stats.max_reads} reads "
+             f"and {env.dram.stats.max_writes} writes")
+    if len(model.kept()) != 2:
+        report.fail(f"model outcomes {outcomes(model)}, expected two kept frames")
+    check_all(env, model, report, BASES)
+    finish(env, report)
+
+
+@needs(FULL)
+def test_ports_slow_memory():
+    harness.run("dv.tb.test_top_ports", "slow_memory", name="ports_slow_memory")
+
+
+# =============================================================================
+# CAN timestamps at the freshness limit
+# =============================================================================
+CAN_AGE = 1_000_000
+
+
+@cocotb.test()
+async def can_freshness_limit(dut):
+    """CAN_MAX_AGE of 1 ms. After each frame's end the CAN values are written
+    with timestamps set from the frame's T_LAST: on frame 0 the speed exactly
+    CAN_MAX_AGE before T_LAST (fresh) and the yaw rate CAN_MAX_AGE + 1 after it
+    (stale), on frame 1 the speed CAN_MAX_AGE + 1 before (stale) and the yaw
+    rate exactly CAN_MAX_AGE after (fresh), as section 9.4 of the interface
+    specification counts both sides alike. Records must match the model and
+    show those freshness bits."""
+    env = TopEnv(dut, seed=323)
+    env.ego_timing = True
+    cfg = make_config(FIELD)
+    cfg.can_max_age = CAN_AGE
+    samples, scene = make_samples(FIELD, cfg)
+    can = scene.can(0)
+    env.watchdog(600_000, "CAN at the freshness limit")
+    report = Report(env)
+    await start(env, cfg, scene)
+    plan = [(-CAN_AGE, CAN_AGE + 1, True, False), (-CAN_AGE - 1, CAN_AGE, False, True)]
+    for k, (speed_at, yaw_at, _, _) in enumerate(plan):
+        await env.send(make_stream(FIELD, cfg, samples, 1, gap=200))
+        frame_end = env.beat_log[-1][0]
+        t_last = env.time_of(frame_end)
+        if not await wait_until(env, lambda: any(r.arid < RID_CMAP and r.ar_cycle > frame_end
+                                                 for r in env.dram.read_log)):
+            report.fail(f"frame {k}: no cube read after the frame end")
+        await env.can(can["speed"], can["yaw"], t_last + speed_at, t_last + yaw_at)
+        env.note(f"frame {k}: T_LAST {t_last}, CAN speed at {speed_at:+} ns, yaw rate at {yaw_at:+} ns")
+        await env.wait_records(k + 1, 400_000)
+    model = env.build_model()
+    check_all(env, model, report, BASES)
+    for frame, (speed_at, yaw_at, speed_fresh, yaw_fresh) in zip(model.started(), plan):
+        rec = record_of(env, frame.seq)
+        if frame.end_cycle is None or env.time_of(frame.end_cycle) != frame.t_last:
+            report.fail(f"frame {frame.seq}: T_LAST {frame.t_last} is not the time of its end")
+        if rec is None:
+            continue
+        health = rec["ego_health"]
+        seen = (bool(health & p2.H_SPEED_FRESH), bool(health & p2.H_YAW_FRESH))
+        env.note(f"frame {frame.seq}: health {health:#06x}")
+        if rec["t_last"] != frame.t_last:
+            report.fail(f"frame {frame.seq}: record T_LAST {rec['t_last']}, the timestamps were set from "
+                        f"{frame.t_last}, so the case missed its limit")
+        if seen != (speed_fresh, yaw_fresh):
+            report.fail(f"frame {frame.seq}: health {health:#06x}, expected SPEED_FRESH {int(speed_fresh)} "
+                        f"and YAW_FRESH {int(yaw_fresh)}")
+    finish(env, report)
+
+
+@needs(FULL)
+def test_ports_can_freshness_limit():
+    harness.run("dv.tb.test_top_ports", "can_freshness_limit", name="ports_can_freshness_limit")
+
+
+# =============================================================================
+# Part of a table set changed between frames, COMMIT in the middle
+# =============================================================================
+async def table_write(env, addr, value, tries=200):
+    """A table word, written again while its staging bank is referenced or refreshed."""
+    for _ in range(tries):
+        if await env.write(addr, value, expect=None) == 0:
+            return True
+        await cycles(env.dut.clk, 500)
+    return False
+
+
+@cocotb.test()
+async def table_swap(dut):
+    """Tables changed in part between frames (interface specification, section
+    4.5). After frame 0, Doppler window entries 0 to 15 and calibration word 3
+    are written and COMMIT is set. A table write and a staged-register write
+    while COMMIT is pending must be refused with SLVERR and raise
+    IRQ.TABLE_BUSY. Frame 1 must run with the new words and the old rest.
+    While frame 1 is processed, range window entries 64 to 127 are written as
+    soon as the block takes them, and COMMIT is set after frame 1's record;
+    frame 2 must run with those and keep the Doppler and calibration words of
+    frame 1. All three frames must match the model."""
+    from dv.model.config import CALIBRATION, DOPPLER_WINDOW, RANGE_WINDOW
+    env = TopEnv(dut, seed=325)
+    cfg = make_config(FIELD)
+    samples, scene = make_samples(FIELD, cfg)
+    env.watchdog(900_000, "table swap")
+    report = Report(env)
+    await start(env, cfg, scene)
+    await env.send(make_stream(FIELD, cfg, samples, 1))
+    await env.wait_records(1, 400_000)
+
+    for i in range(16):
+        if not await table_write(env, DOPPLER_WINDOW + 4 * i, 20_000):
+            report.fail(f"Doppler window word {i} refused 200 times")
+    if not await table_write(env, CALIBRATION + 12, (15_000 & 0xFFFF) | ((-3_000 & 0xFFFF) << 16)):
+        report.fail("calibration word 3 refused 200 times")
+    await env.write(REG["CTRL"], CTRL_ENABLE | CTRL_COMMIT)
+    await env.write(DOPPLER_WINDOW + 4 * 20, 1_000, expect=2)
+    await env.write(REG["ALIAS_MARGIN"], 0x40, expect=2)
+    await cycles(dut.clk, 200)
+    if not env.host.irq_causes >> 5 & 1:
+        status, _ = await env.read(REG["IRQ_STATUS"])
+        if not status >> 5 & 1:
+            report.fail(f"IRQ_STATUS {status:#x}: no TABLE_BUSY after refused writes")
+
+    sender = cocotb.start_soon(env.send(make_stream(FIELD, cfg, samples, 1)))
+    await sender
+    for i in range(64, 128):
+        if not await table_write(env, RANGE_WINDOW + 4 * i, 16_000 + 100 * (i - 64)):
+            report.fail(f"range window word {i} refused 200 times")
+    await env.wait_records(2, 400_000)
+    await env.write(REG["CTRL"], CTRL_ENABLE | CTRL_COMMIT)
+    await env.send(make_stream(FIELD, cfg, samples, 1))
+    await env.wait_records(3, 400_000)
+
+    model = env.build_model()
+    env.note(f"outcomes {outcomes(model)}")
+    frames = model.started()
+    if len(frames) == 3:
+        doppler = [f.cfg.doppler_window[:17] for f in frames]
+        ranges = [f.cfg.range_window[63:129] for f in frames]
+        cal = [f.cfg.calibration[3] for f in frames]
+        if not (doppler[1][:16] == [20_000] * 16 and doppler[1][16] == doppler[0][16] == doppler[2][16]
+                and doppler[2] == doppler[1] and cal[1] == cal[2] == (15_000, -3_000) != cal[0]
+                and ranges[0] == ranges[1] != ranges[2] and ranges[2][0] == ranges[0][0]):
+            report.fail("the model's tables do not show the partial swaps, so the case missed its point")
+    if [f.kept for f in frames] != [True] * 3:
+        report.fail(f"model outcomes {outcomes(model)}, expected three kept frames")
+    check_all(env, model, report, BASES)
+    finish(env, report)
+
+
+@needs(FULL)
+def test_ports_table_swap():
+    harness.run("dv.tb.test_top_ports", "table_swap", name="ports_table_swap")
