@@ -440,8 +440,11 @@ table names each case and what it must show.
      - yes
    * - ``test_ports_ring_256_wrap``
      - A ring of 256 descriptors wrapped by 270 frames, a kept frame at each
-       end and two-chirp frames between.
-     - no
+       end and two-chirp frames between, which follow once the first
+       frame's record is collected. ``test_ports_ring_256_queued`` sends
+       them at once, so the drop records of frames that find no free context
+       wait behind the first frame's record.
+     - yes (queued: no)
    * - ``test_ports_enable_toggle``
      - ENABLE cleared between frames (the next radar frame leaves no
        record), set inside a radar frame (the frame begins at the next chirp
@@ -461,14 +464,22 @@ table names each case and what it must show.
        the next.
      - yes
    * - ``test_ports_detection_cap``
-     - CFAR offsets of 0, OS rank 1 and no guard cells on a 256 × 64 × 1
-       field scene.
+     - CFAR offsets of 0, OS rank 1 and no guard cells on a field scene
+       with uniform noise of ±2,000 LSB on every ADC sample.
        The record must show DET_CAPPED and DET_COUNT 1,024.
      - yes
    * - ``test_ports_slow_memory``
      - Two frames back to back with 1,500-cycle memory latency and 70 %
        stalls on every channel, chirps 2,000 cycles apart so that the cube
        writes keep up.
+     - yes
+   * - ``test_ports_table_swap``
+     - After frame 0, Doppler window words 0 to 15 and calibration word 3
+       are written and COMMIT is set. A table write and a staged-register
+       write while COMMIT is pending must be refused. Range window words 64
+       to 127 are written while frame 1 is processed, as soon as the block
+       takes them, and committed after its record. Frames 1 and 2 must run
+       with the new words and the old rest of each table.
      - yes
    * - ``test_ports_can_freshness_limit``
      - ``CAN_MAX_AGE`` of 1 ms, CAN written after each frame end with
@@ -492,6 +503,8 @@ start, at which the block samples CAN, is taken as the cycle after the
 frame's last cell-map B response. When a test asks for it the model samples
 CAN there, and a CAN write within 64 cycles of it fails the check, because
 the sample is then not known. Every output burst of a kept frame must have
-its B response before the frame's record body is issued. The host collects
+its B response before the frame's record body is issued. A table write that
+the model cannot decide, because frames are live, is applied to the staging
+bank when the block accepts it. The host collects
 only descriptors that it has given to the block and not yet collected, so a
 descriptor whose record it holds is never read again when the ring wraps.

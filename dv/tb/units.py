@@ -15,7 +15,12 @@ LANDED = set(UNITS)
 
 # Known mismatches, each written up with inputs, expected and seen values. A test
 # listed here runs and is reported as an expected failure until the issue is fixed.
-KNOWN = {}
+KNOWN = {
+    "record_queue": "the block counts toward the 16 queued records every record of a frame dropped at its "
+                    "start that is not yet written, including those that took a descriptor at once; the "
+                    "model counts only records waiting for a descriptor (interface specification, sections "
+                    "5.2 and 5.6)",
+}
 
 REGISTERS = ("ctl",)
 ACQUISITION = ("ingest", "itfm", "rfft", "cube", "dma", "ctl")
