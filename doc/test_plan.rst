@@ -435,8 +435,9 @@ table names each case and what it must show.
        handler collects records without returning them, and another task
        returns them in batches 3,000 cycles later, so drop records wait for
        descriptors. Every frame start must yield exactly one record in the
-       model's descriptor, and RING_STATUS, FRAME_COUNT and DROP_COUNT must
-       match the model at the end.
+       model's descriptor, RING_STATUS, FRAME_COUNT and DROP_COUNT must
+       match the model at the end, and a doorbell of one more descriptor
+       must then be refused.
      - yes
    * - ``test_ports_ring_256_wrap``
      - A ring of 256 descriptors wrapped by 270 frames, a kept frame at each

@@ -13,11 +13,10 @@ from dv.model import pass2 as p2
 from dv.model.top import EGO_START_SLACK, staged_writes
 from dv.scene.stream import Defects, Stream, chirp_period
 from dv.tb import harness
-from dv.tb.checks import (WID_CMAP, Report, check_all, drop_name, ego_start_cycles, frame_writes,
-                          split_cellmap_writes)
+from dv.tb.checks import Report, check_all, drop_name, ego_start_cycles, split_cellmap_writes
 from dv.tb.clock import cycles
 from dv.tb.env import CheckFailure, TopEnv
-from dv.tb.regs import CTRL_COMMIT, CTRL_ENABLE, IRQ_ALL, REG, STAGE_EGO, STAGE_PASS1, STAGE_PASS2
+from dv.tb.regs import CTRL_COMMIT, CTRL_ENABLE, IRQ_ALL, REG, SLVERR, STAGE_EGO, STAGE_PASS1, STAGE_PASS2
 from dv.tb.scenario import BASES, make_config, make_samples, make_stream
 from dv.tb.units import FULL, known, long_case, needs
 
@@ -260,7 +259,8 @@ async def odd_ring_wrap(dut):
     descriptors and the handler meets collected descriptors when the ring
     wraps. Every frame start must yield exactly one record in the descriptor
     the model gives it, and RING_STATUS, FRAME_COUNT and DROP_COUNT must match
-    the model at the end."""
+    the model at the end, when a doorbell of one more descriptor must be
+    refused."""
     size = int(os.environ.get("TDBS_RING", "3"))
     env = TopEnv(dut, seed=305 + size, ring_size=size)
     cfg = make_config(POINT)
@@ -289,6 +289,8 @@ async def odd_ring_wrap(dut):
         report.fail("no kept frame among the wraps")
     if len(env.host.history) != frames:
         report.fail(f"{len(env.host.history)} records collected for {frames} frame starts")
+    # every descriptor is back with the block, so one more is refused
+    await env.write(REG["RING_DOORBELL"], 1, expect=SLVERR)
     for name in ("RING_STATUS", "FRAME_COUNT", "DROP_COUNT"):
         got, _ = await env.read(REG[name])
         model.set_quiet()
@@ -728,8 +730,8 @@ async def table_swap(dut):
     if not await table_write(env, CALIBRATION + 12, (15_000 & 0xFFFF) | ((-3_000 & 0xFFFF) << 16)):
         report.fail("calibration word 3 refused 200 times")
     await env.write(REG["CTRL"], CTRL_ENABLE | CTRL_COMMIT)
-    await env.write(DOPPLER_WINDOW + 4 * 20, 1_000, expect=2)
-    await env.write(REG["ALIAS_MARGIN"], 0x40, expect=2)
+    await env.write(DOPPLER_WINDOW + 4 * 20, 1_000, expect=SLVERR)
+    await env.write(REG["ALIAS_MARGIN"], 0x40, expect=SLVERR)
     await cycles(dut.clk, 200)
     if not env.host.irq_causes >> 5 & 1:
         status, _ = await env.read(REG["IRQ_STATUS"])
