@@ -488,6 +488,23 @@ table names each case and what it must show.
        nanosecond beyond it (stale), before and after T_LAST.
      - yes
 
+The table continues with the random case.
+
+.. list-table:: Random port case
+   :header-rows: 1
+   :widths: 30 60 10
+
+   * - Test
+     - Case
+     - CI
+   * - ``test_ports_random_mixture``
+     - Seed 331: five full 128 × 32 × 1 radar frames, each with a CRC chirp
+       and sometimes a missing or duplicated chirp at random positions,
+       mixed with runs of two-chirp frames, radar frames sent while ENABLE
+       is 0 and idle gaps, on a ring of four descriptors returned 2,000
+       cycles late. ``test_ports_random_mixture_seed2`` runs seed 332.
+     - yes (seed 332: no)
+
 8.1 Frame windows on the port
 -----------------------------
 

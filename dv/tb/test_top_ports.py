@@ -768,3 +768,95 @@ async def table_swap(dut):
 @needs(FULL)
 def test_ports_table_swap():
     harness.run("dv.tb.test_top_ports", "table_swap", name="ports_table_swap")
+
+
+# =============================================================================
+# Random mixture of frame events on a small ring
+# =============================================================================
+def random_events(rng, cfg, samples, period):
+    """A stream of full radar frames with random chirp faults, runs of two-chirp
+    frames, radar frames sent while ENABLE is 0 and idle gaps, with the CTRL
+    writes that go with it."""
+    stream = Stream(start_cycle=0, seed=rng.randrange(1 << 16))
+    marks = []
+    full = 0
+    while full < 5:
+        kind = rng.choice(["full", "full", "short", "disabled", "idle"])
+        if kind == "full":
+            chirps = [(l, 0) for l in range(cfg.n_l)]
+            defects = Defects(crc={rng.choice(chirps): rng.randrange(cfg.n_s)},
+                              missing={rng.choice(chirps)} if rng.random() < 0.5 else set(),
+                              duplicate={rng.choice(chirps)} if rng.random() < 0.3 else set())
+            stream.frame(samples, 1, period, defects)
+            stream.idle(rng.choice([2 * period, 5 * period, 20_000]))
+            full += 1
+        elif kind == "short":
+            for _ in range(rng.randrange(1, 5)):
+                for loop in range(2):
+                    stream.chirp(loop, 0, samples[loop, 0], period=period)
+            stream.idle(2 * period)
+        elif kind == "disabled":
+            marks.append((stream.cycle - period // 2, 0))
+            stream.frame(samples, 1, period)
+            stream.idle(2 * period)
+            marks.append((stream.cycle - period, CTRL_ENABLE))
+        else:
+            stream.idle(rng.randrange(1_000, 30_000))
+    stream.idle(8 * period)
+    return stream, marks
+
+
+@cocotb.test()
+async def random_mixture(dut):
+    """Five full radar frames with a random CRC chirp and sometimes a missing
+    or duplicated chirp, mixed with runs of two-chirp frames, radar frames
+    sent while ENABLE is 0 and idle gaps, on a ring of four descriptors that
+    the host returns 2,000 cycles late. Every frame start must yield exactly
+    one record, and every record and kept frame must match the model."""
+    import random
+    seed = int(os.environ.get("TDBS_CASE", "331"))
+    rng = random.Random(seed)
+    env = TopEnv(dut, seed=seed, ring_size=4)
+    cfg = make_config(dict(FIELD, max_missing=2))
+    samples, scene = make_samples(FIELD, cfg)
+    period = chirp_period(cfg.n_s)
+    stream, marks = random_events(rng, cfg, samples, period)
+    env.watchdog(int(stream.cycle) + 800_000, "random mixture")
+    report = Report(env)
+    env.host.auto_return = False
+    await start(env, cfg, scene)
+    state = {"delay": 2_000}
+    cocotb.start_soon(late_returns(env, state))
+
+    offset = env.cycle() + 50
+    sender = cocotb.start_soon(env.send(stream, offset=offset))
+    await drive_marks(env, offset, marks)
+    await sender
+    model = env.build_model()
+    await env.wait_records(len(model.started()), 600_000)
+    await env.idle(2 * state["delay"] + 5_000)
+    model = env.build_model()
+    env.note(f"outcomes {outcomes(model)}")
+    if len(env.host.history) != len(model.started()):
+        report.fail(f"{len(env.host.history)} records collected for {len(model.started())} frame starts")
+    if not model.kept():
+        report.fail("no frame kept, so the case missed its point")
+    for name in ("FRAME_COUNT", "DROP_COUNT"):
+        got, _ = await env.read(REG[name])
+        model.set_quiet()
+        want = model.reg_read(REG[name])
+        if want is not None and got != want:
+            report.fail(f"{name} = {got}, model {want}")
+    check_all(env, model, report, BASES)
+    finish(env, report)
+
+
+@needs(FULL)
+def test_ports_random_mixture():
+    harness.run("dv.tb.test_top_ports", "random_mixture", name="ports_random_331", extra_env={"TDBS_CASE": "331"})
+
+
+@needs(FULL)
+@long_case("a second seed of the random mixture")
+def test_ports_random_mixture_seed2():
+    harness.run("dv.tb.test_top_ports", "random_mixture", name="ports_random_332", extra_env={"TDBS_CASE": "332"})
