@@ -487,16 +487,6 @@ table names each case and what it must show.
        timestamps exactly ``CAN_MAX_AGE`` from T_LAST (fresh) and one
        nanosecond beyond it (stale), before and after T_LAST.
      - yes
-
-The table continues with the random case.
-
-.. list-table:: Random port case
-   :header-rows: 1
-   :widths: 30 60 10
-
-   * - Test
-     - Case
-     - CI
    * - ``test_ports_random_mixture``
      - Seed 331: five full 128 × 32 × 1 radar frames, each with a CRC chirp
        and sometimes a missing or duplicated chirp at random positions,
@@ -521,8 +511,10 @@ start, at which the block samples CAN, is taken as the cycle after the
 frame's last cell-map B response. When a test asks for it the model samples
 CAN there, and a CAN write within 64 cycles of it fails the check, because
 the sample is then not known. Every output burst of a kept frame must have
-its B response before the frame's record body is issued. A table write that
-the model cannot decide, because frames are live, is applied to the staging
-bank when the block accepts it. The host collects
-only descriptors that it has given to the block and not yet collected, so a
-descriptor whose record it holds is never read again when the ring wraps.
+its B response before the frame's record body is issued. Where several
+frames are dropped, a WATCHDOG drop in pass 1 or later counts as a whole cube,
+because it comes after the frame's last cube write response. A table write
+that the model cannot decide, because frames are live, is applied to the
+staging bank when the block accepts it. The host collects only descriptors
+that it has given to the block and not yet collected, so a descriptor whose
+record it holds is never read again when the ring wraps.
