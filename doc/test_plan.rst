@@ -487,6 +487,12 @@ table names each case and what it must show.
        timestamps exactly ``CAN_MAX_AGE`` from T_LAST (fresh) and one
        nanosecond beyond it (stale), before and after T_LAST.
      - yes
+   * - ``test_ports_enable_edge``
+     - ENABLE written at eleven cycles around the (0, 0) chirp start of a
+       two-chirp radar frame. The frame must begin at (0, 0) exactly when the
+       chirp start falls in the cycle before BVALID rises for the write, or
+       later. The testbench logs every register write in that cycle.
+     - yes
    * - ``test_ports_random_mixture``
      - Seed 331: five full 128 × 32 × 1 radar frames, each with a CRC chirp
        and sometimes a missing or duplicated chirp at random positions,

@@ -117,7 +117,9 @@ class TopEnv:
         issued = self.cycle()
         resp = await self.axil.write(addr, int(data).to_bytes(4, "little"))
         code = int(resp.resp)
-        self.reg_log.append((self.cycle(), addr, int(data) & 0xFFFF_FFFF, code))
+        # The master resumes in the cycle in which BVALID is high, and the write
+        # took effect in the cycle before (interface specification, section 5.1).
+        self.reg_log.append((self.cycle() - 1, addr, int(data) & 0xFFFF_FFFF, code))
         # the stage is taken from the traffic at the write, before a test trims its logs
         if fcov.ENABLED and addr == REG["CTRL"] and data & CTRL_SOFT_RESET and code == 0:
             self.soft_resets.append(fcov.soft_reset_stage(self, issued))

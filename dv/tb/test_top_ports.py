@@ -5,6 +5,7 @@
 import os
 
 import cocotb
+from cocotb.triggers import RisingEdge
 import numpy as np
 import pytest
 
@@ -860,3 +861,75 @@ def test_ports_random_mixture():
 @long_case("a second seed of the random mixture")
 def test_ports_random_mixture_seed2():
     harness.run("dv.tb.test_top_ports", "random_mixture", name="ports_random_332", extra_env={"TDBS_CASE": "332"})
+
+
+# =============================================================================
+# ENABLE write at the cycle of a chirp start
+# =============================================================================
+@cocotb.test()
+async def enable_edge(dut):
+    """A CTRL write takes effect in the cycle before o_s_axil_bvalid rises for
+    it (interface specification, section 5.1). With ENABLE at 0, ENABLE is
+    written at one cycle after another around the (0, 0) chirp start of a
+    two-chirp radar frame. When the chirp start falls in the cycle before
+    BVALID rises or later, the frame must begin at (0, 0) (T_START of that
+    beat, 31 positions missing), otherwise at (1, 0) (30 missing). Every
+    record must also match the model."""
+    env = TopEnv(dut, seed=333)
+    cfg = make_config(POINT)
+    samples, scene = make_samples(POINT, cfg)
+    period = chirp_period(cfg.n_s)
+    env.watchdog(400_000, "ENABLE at a chirp start")
+    report = Report(env)
+    await start(env, cfg, scene)
+    await env.write(REG["CTRL"], 0)
+    rises = []
+
+    async def bvalid_watch():
+        while True:
+            await RisingEdge(dut.clk)
+            if int(dut.s_axil_bvalid.value) and (not rises or rises[-1][1] != env.cycle() - 1):
+                rises.append((env.cycle(), env.cycle()))
+            elif int(dut.s_axil_bvalid.value):
+                rises[-1] = (rises[-1][0], env.cycle())
+    cocotb.start_soon(bvalid_watch())
+
+    trials = []
+    for lead in range(-8, 3):
+        stream = Stream(start_cycle=0, seed=333)
+        for loop in range(2):
+            stream.chirp(loop, 0, samples[loop, 0], period=period)
+        stream.idle(2 * period)
+        planned = env.cycle() + 100
+        sender = cocotb.start_soon(env.send(stream, offset=planned))
+        await cycles(dut.clk, planned + lead - env.cycle())
+        issued = env.cycle()
+        await env.write(REG["CTRL"], CTRL_ENABLE)
+        logged = env.cycle()
+        await sender
+        rise = next(first for first, _ in rises if first >= issued)
+        beat = next(c for c, u, _ in env.beat_log if c >= planned - 10 and u & 1)
+        trials.append((beat, rise, logged))
+        await env.write(REG["CTRL"], 0)
+        await cycles(dut.clk, cfg.chirp_gap + 2 * period)
+    model = env.build_model()
+    await env.wait_records(len(trials), 200_000)
+    model = env.build_model()
+    env.note(f"(chirp start, BVALID rise, logged write) {trials}")
+    by_start = {c.record["t_start"]: c.record for c in env.host.captures}
+    for beat, rise, logged in trials:
+        want = beat >= rise - 1
+        begun = env.time_of(beat) in by_start
+        if begun != want:
+            report.fail(f"chirp start at cycle {beat}, BVALID rise at {rise}: frame begun at (0, 0) "
+                        f"{begun}, expected {want}")
+    offsets = sorted({rise - beat for beat, rise, _ in trials})
+    if not {0, 1, 2} <= set(offsets):
+        report.fail(f"BVALID rises {offsets} cycles after the chirp starts miss the boundary")
+    check_all(env, model, report, BASES, cube=False, cellmap=False, outputs=False)
+    finish(env, report)
+
+
+@needs(FULL)
+def test_ports_enable_edge():
+    harness.run("dv.tb.test_top_ports", "enable_edge", name="ports_enable_edge")
