@@ -514,9 +514,9 @@ cell map is the run of cell-map bursts just before its first pass-2 burst.
 The bursts left over must lie in the cell map of a frame that acquired and
 was dropped in processing, between the kept frames around them. The ego
 start, at which the block samples CAN, is taken as the cycle after the
-frame's last cell-map B response. When a test asks for it the model samples
-CAN there, and a CAN write within 64 cycles of it fails the check, because
-the sample is then not known. Every output burst of a kept frame must have
+frame's last cell-map B response. The model samples CAN there, or at the
+frame end when no such response is seen, and a CAN write within 64 cycles of
+the ego start fails the check, because the sample is then not known. Every output burst of a kept frame must have
 its B response before the frame's record body is issued. Where several
 frames are dropped, a WATCHDOG drop in pass 1 or later counts as a whole cube,
 because it comes after the frame's last cube write response. A table write

@@ -64,7 +64,7 @@ class TopEnv:
         cocotb.start_soon(self._irq_monitor())
         self.model = None
         # the model samples CAN at each kept frame's ego start, taken from the port
-        self.ego_timing = False
+        self.ego_timing = True
         if fcov.ENABLED:
             cocotb.start_soon(self._coverage_at_end())
 
