@@ -487,6 +487,12 @@ built and weaknesses found by tests, probes or reasoning.
        placement. Stage 6 is laid out with its delay line and meets timing
        (section 2.4), but the longer delay lines of stages 0 to 5 and 7 are
        not laid out, so their wire delay is not known.
+   * - Late cell-map reads after an expired drain
+     - A soft reset that ends on ``FATAL_TIMEOUT`` with cell-map reads still
+       missing lets their late R beats enter the dbsm reader's FIFO, because
+       the reader drops them only while its flush is high. No request or
+       output follows from them, and after such a soft reset only a hardware
+       reset brings the block back to a known state.
    * - Frame start after ENABLE falls
      - ingest decides a frame start a cycle before its registered pulse,
        so ctl can see a start one cycle after ``acq_enable`` falls. ctl
@@ -580,9 +586,6 @@ built and weaknesses found by tests, probes or reasoning.
        another seed the model reports a good frame at −0.81°, and at 32
        loops frames that follow the specification reach 2.6°. The ego
        target is an RMS over 200 frames, not a per-frame bound.
-   * - Grid pose on the first frame of a grid start
-     - A frame that is not good and starts the grid with ``POSE_SRC`` =
-       CAN sets POSE_CAN, although Δt is 0 and the pose does not move.
    * - Ego reference gate after a long stale gap
      - The kept result's gate grows by about 12 m/s² times its age. Once
        it exceeds a jam's offset and the vehicle's speed has also moved, a
@@ -601,6 +604,12 @@ built and weaknesses found by tests, probes or reasoning.
    * - CAN speed error inside the gate
      - A CAN speed wrong by less than EGO_GATE is followed by the
        consensus.
+   * - DC estimate after a descriptor error in the model
+     - The model stores no beat of a frame refused for its descriptor
+       (DESC_ERROR), while the block updates the DC estimate with the beats
+       it took before the drop. The next frame with the same
+       ``DC_CTRL.SHIFT`` > 0 is therefore not predicted bit for bit. No
+       current case has that combination.
    * - CAN sampling in the model
      - The top-level model reads CAN as it stood at the frame end, while
        the block samples it at the ego start. A top-level case that writes
@@ -619,9 +628,10 @@ built and weaknesses found by tests, probes or reasoning.
        partly flagged when its quartile code lands one code high (53 % of
        its samples on one RX in a model self-test). A lasting level rise
        of more than 6.7 times is zeroed for 4 chirps per quarter-octave of
-       excess. With DC removal on its estimator restarts at every frame,
-       so an RX with a large offset can be zeroed for the first chirps of
-       each frame.
+       excess. With DC removal on, the estimate is kept from frame to
+       frame and restarts only after a reset, a soft reset or a change of
+       ``DC_CTRL.SHIFT``, so an RX with a large offset can be zeroed for the
+       first chirps of the first frame after such a restart.
    * - Small arrays in flops
      - The RAM wrapper keeps arrays up to 4,096 bits in flops at about
        five cells a bit. The Doppler window and the pass-2 point FIFO now
@@ -711,7 +721,7 @@ built and weaknesses found by tests, probes or reasoning.
      - Every row now names the line that holds its text. The ctl and cfar
        rows M01, M03 and M05 moved with the file splits of this release.
    * - File length
-     - tdbs_ego (778 lines), tdbs_ctl_seq (763), tdbs_ingest (719),
+     - tdbs_ego (778 lines), tdbs_ctl_seq (763), tdbs_ingest (736),
        tdbs_cfar (697), tdbs_ctl_regs (656) and tdbs_top (908) are above
        the guide of about 600 lines, counting declarations and
        assertions. tdbs_ego grew with the pose velocity and the CAN

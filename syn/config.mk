@@ -28,7 +28,7 @@ export SDC_FILE        = $(SYN_DIR)/constraint.sdc
 TOP_PARAMS.tdbs_dbf_front       = SIDE_W 19
 TOP_PARAMS.tdbs_dbf_beam_acc_0  = IMAG 0
 TOP_PARAMS.tdbs_dbf_beam_acc_1  = IMAG 1
-TOP_PARAMS.tdbs_dbsm_asin_stage = ITER 5 SIDE_W 92
+TOP_PARAMS.tdbs_dbsm_asin_stage = ITER 5 SIDE_W 94
 TOP_PARAMS.tdbs_rfft_stage_0    = STAGE 0
 TOP_PARAMS.tdbs_rfft_stage_1    = STAGE 1
 TOP_PARAMS.tdbs_rfft_stage_2    = STAGE 2
@@ -110,10 +110,20 @@ CORE_UTILIZATION.tdbs_rfft_stage_1 = 25
 
 export CORE_UTILIZATION ?= $(or $(CORE_UTILIZATION.$(DESIGN_NICKNAME)),40)
 
-# Hold repair left the data pins of the delay-line RAM of Doppler stage 6
-# 8 ps short at BC, which only the final timing checks, so the repair of
-# every Doppler stage with a delay-line RAM aims above zero
-$(foreach s,0 1 2 3 4 5 6,$(eval HOLD_SLACK_MARGIN.tdbs_dfft_stage_$(s) = 20))
+# Hold repair after global routing left the data pins of the delay-line RAMs
+# short at BC after detailed routing, by 8 ps in Doppler stage 6 and by 17 ps
+# in stage 2 with a 20 ps margin, which only the final timing checks. The
+# repair of every Doppler stage with a delay-line RAM therefore aims above
+# zero. Stage 6 met hold with its margin of 20 ps. In stage 2 a margin of
+# 60 ps ran out of hold buffers at clock tree synthesis, so it takes 40 ps.
+$(foreach s,0 1 3 4 5,$(eval HOLD_SLACK_MARGIN.tdbs_dfft_stage_$(s) = 60))
+HOLD_SLACK_MARGIN.tdbs_dfft_stage_2 = 40
+HOLD_SLACK_MARGIN.tdbs_dfft_stage_6 = 20
+
+# The register-file address pins of the dbsm reader were left 6 ps short at
+# BC in the same way, so the other sub-units with RAM macros aim above zero
+# too
+$(foreach d,dbsm_reader dbsm_rowbuf itfm_read dbf_merge,$(eval HOLD_SLACK_MARGIN.tdbs_$(d) = 30))
 
 ifneq ($(HOLD_SLACK_MARGIN.$(DESIGN_NICKNAME)),)
 export HOLD_SLACK_MARGIN = $(HOLD_SLACK_MARGIN.$(DESIGN_NICKNAME))
