@@ -63,6 +63,8 @@ class TopEnv:
         cocotb.start_soon(self._beat_monitor())
         cocotb.start_soon(self._irq_monitor())
         self.model = None
+        # the model samples CAN at each kept frame's ego start, taken from the port
+        self.ego_timing = True
         if fcov.ENABLED:
             cocotb.start_soon(self._coverage_at_end())
 
@@ -115,7 +117,9 @@ class TopEnv:
         issued = self.cycle()
         resp = await self.axil.write(addr, int(data).to_bytes(4, "little"))
         code = int(resp.resp)
-        self.reg_log.append((self.cycle(), addr, int(data) & 0xFFFF_FFFF, code))
+        # The master resumes in the cycle in which BVALID is high, and the write
+        # took effect in the cycle before (interface specification, section 5.1).
+        self.reg_log.append((self.cycle() - 1, addr, int(data) & 0xFFFF_FFFF, code))
         # the stage is taken from the traffic at the write, before a test trims its logs
         if fcov.ENABLED and addr == REG["CTRL"] and data & CTRL_SOFT_RESET and code == 0:
             self.soft_resets.append(fcov.soft_reset_stage(self, issued))
@@ -257,6 +261,9 @@ class TopEnv:
                 want = model.reg_write(cycle, addr, data)
                 if want is None and addr == REG["RING_DOORBELL"] and resp == 0:
                     model.doorbell(cycle, data & 0x1FF)
+                # a table write while frames are live is taken when the block accepts it
+                if want is None and resp == 0:
+                    model.table_store(addr, data)
                 if want is not None and want != resp:
                     model.reg_mismatch.append((cycle, addr, data, want, resp))
                     # keep the model's ring count with the block's after a reported refusal
@@ -267,5 +274,17 @@ class TopEnv:
             else:
                 model.beat(cycle, event[1], unpack_tdata(event[2]))
         model.finish(self.cycle())
+        if self.ego_timing:
+            model.ego_start = self._ego_start_of(model)
         self.model = model
         return model
+
+    def _ego_start_of(self, model):
+        from .checks import ego_start_cycles
+        found = {}
+
+        def ego_start(seq):
+            if "cycles" not in found:
+                found["cycles"] = ego_start_cycles(self, model)
+            return found["cycles"].get(seq)
+        return ego_start
