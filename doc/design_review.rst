@@ -690,3 +690,28 @@ these.
      - A soft reset cancels a pending restart, because the grid starts
        after it anyway.
      - ctl ``test_pose_bits_grid_start`` (soft-reset step).
+   * - RR-24
+     - The top-level model read CAN as it stood at the frame end, while the
+       block samples it at the ego start, so a CAN write between the two
+       was mispredicted (testbench).
+     - minor
+     - The model samples CAN at the ego start seen on the ports, and a write
+       within 64 cycles of it fails the check as ambiguous.
+     - ``test_ports_can_at_ego_start``, ``test_ports_can_freshness_limit``.
+   * - RR-25
+     - After a frame dropped in pass 1 the checker assigned cell-map bursts
+       to frames by order, and at a ring wrap the host poll could read a
+       collected descriptor again and hand a record back twice (testbench).
+     - minor
+     - Cell maps are assigned by the descriptor buffers and pass-2 writes,
+       and the host polls only the descriptors it gave and has not
+       collected.
+     - ``test_ports_processing_drops``, ``test_ports_odd_ring_wrap``.
+   * - RR-26
+     - The testbench logged each register write one cycle late, so the
+       model mispredicted a chirp start in the cycle before BVALID
+       (testbench).
+     - minor
+     - Writes are logged in the cycle before BVALID rises, where they take
+       effect.
+     - ``test_ports_enable_edge``.

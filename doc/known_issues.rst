@@ -618,11 +618,10 @@ built and weaknesses found by tests, probes or reasoning.
        it took before the drop. The next frame with the same
        ``DC_CTRL.SHIFT`` > 0 is therefore not predicted bit for bit. No
        current case has that combination.
-   * - CAN sampling in the model
-     - The top-level model reads CAN as it stood at the frame end, while
-       the block samples it at the ego start. A top-level case that writes
-       CAN between the two would be mispredicted, so the CAN-after-frame-
-       end case writes it before the frame end with a later timestamp.
+   * - Model limits found by the port cases
+     - The model predicts a BUSY drop from running out of contexts only when
+       the record shows it. When a test trims its logs and only one frame
+       was dropped, cube bursts are still assigned to frames by order.
    * - Interference detector limits
      - Noise under about 3 LSB RMS is flagged in most full-size frames at
        the reset factor, because the quartile falls into the wide codes 0
