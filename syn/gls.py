@@ -6,8 +6,10 @@
 
 Usage: gls.py DESIGN NETLIST (GLS_TESTCASE=a,b for some cases only)
 The gate run starts from X with the ASAP7 cell models and the project's
-macro models. It fails unless every test case of the RTL run also ran on the
-netlist and both passed.
+macro models. A sub-unit design runs in its unit's bench, the rest of which
+Yosys writes out as Verilog with the design's instances bound to the netlist.
+It fails unless every test case of the RTL run also ran on the netlist and
+both passed.
 """
 
 import os
@@ -85,11 +87,142 @@ BENCHES = {
                          seed=runner_seed("tdbs_ctl"),
                          rtl_test="dv/units/ctl/test_ctl.py::test_ctl",
                          rtl_results="build/sim/tdbs_ctl/results.xml"),
+    "tdbs_rfft":   Bench(toplevel="tb_rfft",
+                         test_module="dv.units.rfft.test_rfft",
+                         sources=("dv/units/rfft/tb_rfft.sv",),
+                         seed=7301,
+                         rtl_test="dv/units/rfft/test_rfft.py::test_rfft",
+                         rtl_results="build/acq/rfft/results.xml"),
+    "tdbs_dfft":   Bench(toplevel="tb_p1",
+                         test_module="dv.units.p1.test_p1",
+                         sources=("dv/units/p1/tb_p1.sv",),
+                         seed=7411,
+                         rtl_test="dv/units/p1/test_p1.py::test_p1",
+                         rtl_results="build/p1/sim/results.xml"),
+    "tdbs_dbf":    Bench(toplevel="tb_dbf",
+                         test_module="dv.units.dbf.test_dbf",
+                         sources=("dv/units/dbf/tb_dbf.sv",),
+                         seed=20262,
+                         rtl_test="dv/units/dbf/test_dbf.py::test_dbf",
+                         rtl_results="build/dbf/results.xml"),
+    "tdbs_itfm":   Bench(toplevel="tb_itfm",
+                         test_module="dv.units.itfm.test_itfm",
+                         sources=("dv/units/itfm/tb_itfm.sv",),
+                         seed=7521,
+                         rtl_test="dv/units/itfm/test_itfm.py::test_itfm",
+                         rtl_results="build/acq/itfm/results.xml"),
+    "tdbs_ego":    Bench(toplevel="tb_ego",
+                         test_module="dv.units.ego.test_ego",
+                         sources=("dv/units/ego/tb_ego.sv",),
+                         seed=runner_seed("ego_unit"),
+                         rtl_test="dv/units/ego/test_ego.py::test_ego",
+                         rtl_results="build/sim/ego_unit/results.xml"),
+    "tdbs_dbsm":   Bench(toplevel="tb_dbsm",
+                         test_module="dv.units.dbsm.test_dbsm",
+                         sources=("dv/units/dbsm/tb_dbsm.sv",),
+                         seed=runner_seed("dbsm_unit"),
+                         rtl_test="dv/units/dbsm/test_dbsm.py::test_dbsm",
+                         rtl_results="build/sim/dbsm_unit/results.xml"),
+}
+
+
+# Flops of a sub-unit netlist that start at a random value instead of X. The
+# two delay words of range FFT stage 7 feed the sum and the difference, and the
+# first-half write of the saturation bits mixes them in cells whose inputs
+# reconverge ((a | b) and ~(a | b) into one AND), so an X word turns the first
+# written word X although its value is the input's.
+HELD_FLOPS = {
+    "tdbs_rfft_stage_7": r"^\\g_flops\.delay_r\[",
 }
 
 
 def fail(message):
     sys.exit(f"gls: {message}")
+
+
+# =============================================================================
+# Sub-unit designs
+# =============================================================================
+def subunit(design):
+    """Unit, module and layout parameters of a sub-unit design, or None."""
+    module = design if (ROOT / "rtl" / f"{design}.sv").is_file() else re.sub(r"_\d+$", "", design)
+    unit = "_".join(module.split("_")[:2])
+    if module == unit or unit not in BENCHES or not (ROOT / "rtl" / f"{module}.sv").is_file():
+        return None
+    config = (ROOT / "syn" / "config.mk").read_text()
+    found = re.search(rf"^TOP_PARAMS\.{re.escape(design)}\s*=(.*)$", config, re.M)
+    staged = re.search(r"^STAGED_MODULES\s*=(.*)$", config, re.M).group(1).split()
+    if module in staged and not found:
+        fail(f"{module} is laid out by stage, name one as {module}_<index>")
+    words = found.group(1).split() if found else []
+    return unit, module, dict(zip(words[::2], words[1::2]))
+
+
+def yosys(script, log):
+    script_file = log.with_suffix(".ys")
+    script_file.write_text(script)
+    if subprocess.run(["yosys", "-q", "-l", str(log), "-s", str(script_file)], cwd=ROOT,
+                      stdout=subprocess.DEVNULL).returncode:
+        fail(f"yosys failed, see {log}")
+
+
+def write_unit(bench, module, design, params, build_dir):
+    """The unit's bench in Verilog, with the design's instances of module as black boxes."""
+    read = (f"read_slang -f rtl/tdbs.f {' '.join(bench.sources)} --top {bench.toplevel} "
+            "--keep-hierarchy --ignore-assertions")
+    chosen = f"t:{module}" + "".join(f" r:{name}={value} %i" for name, value in params.items())
+    cells_file = build_dir / "cells.txt"
+    yosys(f"{read} --blackboxed-module {module}\ntee -q -o {cells_file} select -list {chosen}\n",
+          build_dir / "cells.log")
+    cells = cells_file.read_text().split()
+    if not cells:
+        fail(f"no instance of {module} with {params} under {bench.toplevel}")
+    print(f"gls: {design} bound to {', '.join(cells)}")
+
+    # selection patterns read brackets as character classes
+    patterns = [re.sub(r"[][]", "?", cell) for cell in cells]
+    retype = "".join(f"select -assert-count 1 {pattern}\nchtype -set {design} {pattern}\n"
+                     for pattern in patterns)
+    unit_file = build_dir / "unit.v"
+    yosys(f"{read}\n{retype}hierarchy -top {bench.toplevel}\nbwmuxmap\n"
+          f"write_verilog -noattr {unit_file}\n",
+          build_dir / "unit.log")
+    return unit_file
+
+
+def bind_netlist(netlist, module, design, build_dir):
+    """The netlist with its top renamed to the design and its other modules prefixed."""
+    text = netlist.read_text()
+    names = re.findall(r"^module\s+(\S+?)\s*\(", text, re.M)
+    if module not in names:
+        fail(f"no module {module} in {netlist}")
+    for name in names:
+        escape = "\\" if name.startswith("\\") else ""
+        new = design if name == module else f"{escape}{design}__{name.lstrip(chr(92))}"
+        text = re.sub(rf"^(\s*(?:module\s+)?){re.escape(name)}(?=[\s(])", lambda m: m.group(1) + new,
+                      text, flags=re.M)
+    if design in HELD_FLOPS:
+        text = hold_flops(text, HELD_FLOPS[design])
+    bound = build_dir / f"{design}.v"
+    bound.write_text(text)
+    return bound
+
+
+def hold_flops(text, pattern):
+    """Named flops to the held stand-ins of gls_held_dff.v, on the design's reset."""
+    def swap(match):
+        cell, name, body = match.groups()
+        if not re.search(pattern, name):
+            return match.group(0)
+        held = "gls_held_dffn" if re.search(r"\.QN\(", body) else "gls_held_dff"
+        return f"{held} {name} (\n    .RST_N(i_rst_n),{body}"
+
+    text = re.sub(r"\b(DFFH\w*_ASAP7_75t_R)\s+(\S+)\s*\(((?:[^;])*?\);)", swap, text)
+    held = len(re.findall(r"^\s*gls_held_dffn?\s", text, re.M))
+    if not held:
+        fail(f"no flop matches {pattern}")
+    print(f"gls: {held} flops start at a random value and hold it in reset")
+    return text
 
 
 def read_results(path):
@@ -109,21 +242,33 @@ def read_results(path):
 # =============================================================================
 # Runs
 # =============================================================================
-def run_rtl(bench):
+def run_rtl(bench, selected):
     results = ROOT / bench.rtl_results
     results.unlink(missing_ok=True)
+    # a bench that names its own cases ignores the filter and runs them all
+    env = dict(os.environ)
+    if selected:
+        env["COCOTB_TEST_FILTER"] = "|".join(rf"\.{re.escape(name)}$" for name in selected.split(","))
     subprocess.run([sys.executable, "-m", "pytest", "-q", "-p", "no:cacheprovider", bench.rtl_test],
-                   cwd=ROOT, check=False)
+                   cwd=ROOT, env=env, check=False)
     return read_results(results)
 
 
-def run_gate(design, bench, netlist, cases):
+def run_gate(design, bench, netlist, cases, sub):
     build_dir = GLS_BUILD / design / netlist.stem
+    build_dir.mkdir(parents=True, exist_ok=True)
 
     cells = sorted(CELL_MODELS.glob("*RVT*.v")) + [CELL_MODELS / "empty.v"]
     package = [line for line in (ROOT / "rtl" / "tdbs.f").read_text().split()
                if line.startswith(("rtl/pkg/", "rtl/macros/")) or line.endswith("_pkg.sv")]
-    sources = [ROOT / f for f in package] + cells + [netlist] + [ROOT / f for f in bench.sources]
+    if sub:
+        _, module, params = sub
+        design_files = [ROOT / "syn" / "gls_held_dff.v",
+                        bind_netlist(netlist, module, design, build_dir),
+                        write_unit(bench, module, design, params, build_dir)]
+    else:
+        design_files = [netlist] + [ROOT / f for f in bench.sources]
+    sources = [ROOT / f for f in package] + cells + design_files
     for source in sources:
         if not Path(source).is_file():
             fail(f"missing source {source}")
@@ -157,21 +302,22 @@ def main():
     if len(sys.argv) != 3:
         fail("usage: gls.py DESIGN NETLIST")
     design, netlist = sys.argv[1], Path(sys.argv[2]).resolve()
-    if design not in BENCHES:
-        fail(f"no unit bench for {design}, known: {', '.join(sorted(BENCHES))}")
+    sub = subunit(design)
+    if design not in BENCHES and not sub:
+        fail(f"no unit bench for {design}, known: {', '.join(sorted(BENCHES))} and their sub-units")
     if not netlist.is_file():
         fail(f"missing netlist {netlist}")
-    bench = BENCHES[design]
+    bench = BENCHES[sub[0] if sub else design]
 
-    rtl = run_rtl(bench)
     selected = os.environ.get("GLS_TESTCASE")
+    rtl = run_rtl(bench, selected)
     if selected:
         names = selected.split(",")
         missing = [name for name in names if name not in rtl]
         if missing:
             fail(f"no such test case: {', '.join(missing)}")
         rtl = {name: rtl[name] for name in names}
-    gate = run_gate(design, bench, netlist, rtl)
+    gate = run_gate(design, bench, netlist, rtl, sub)
 
     width = max(len(name) for name in rtl | gate)
     print(f"\n{design} on {netlist.name}")
