@@ -440,6 +440,25 @@ async def test_soft_reset(dut):
     await stream_frames(bench, [frame], 0.8, 0.8)
 
 
+@cocotb.test()
+async def test_first_transforms(dut):
+    """The first transforms after reset at 512, 256 and 128 points, bit exact with saturation."""
+    rng = random.Random(707)
+    bench = RfftBench(dut, rng)
+    await bench.start()
+    await bench.load_window(0, random_window(rng))
+    sizes = os.environ.get("RFFT_FIRST_SIZES", "512,256,128")
+    for n_samples in map(int, sizes.split(",")):
+        scale = 0x155 & ((1 << (n_samples.bit_length() - 1)) - 1)
+        bench.set_ctx(0, n_samples, scale, 0)
+        frame = Frame(rng, 0, n_samples, scale, 0, chirps=2, amplitude=(-32768, 32767),
+                      missing=0.0)
+        count = frame.expected(bench.windows)[1]
+        assert count > 0, f"N_s={n_samples}: no saturation in the model, the case checks none"
+        await stream_frames(bench, [frame], p_valid=0.6, p_ready=0.8)
+        dut._log.info("N_s=%d bit exact, %d saturations", n_samples, count)
+
+
 # =============================================================================
 # Runner
 # =============================================================================
@@ -448,17 +467,25 @@ BUILD = ROOT / "build" / "acq" / "rfft"
 RTL = ["rtl/tdbs_rfft_twiddle_rom.sv", "rtl/tdbs_rfft_stage.sv", "rtl/tdbs_rfft_window.sv",
        "rtl/tdbs_rfft_path.sv", "rtl/tdbs_rfft.sv"]
 SEED = 7301
+FIRST_SEEDS = (7302, 7303)
 
 
-def test_rfft():
-    from cocotb_tools.runner import get_results, get_runner
+def build(build_dir):
+    from cocotb_tools.runner import get_runner
 
     from dv.common.runner import BUILD_ARGS, common_files
 
     sources = common_files() + [ROOT / f for f in RTL] + [Path(__file__).parent / "tb_rfft.sv"]
     sim = get_runner("verilator")
-    sim.build(sources=[str(s) for s in sources], hdl_toplevel="tb_rfft", build_dir=BUILD,
+    sim.build(sources=[str(s) for s in sources], hdl_toplevel="tb_rfft", build_dir=build_dir,
               build_args=BUILD_ARGS + ["-j", "2"], timescale=("1ns", "1ps"), always=True)
+    return sim
+
+
+def test_rfft():
+    from cocotb_tools.runner import get_results
+
+    sim = build(BUILD)
     results = sim.test(hdl_toplevel="tb_rfft", test_module="dv.units.rfft.test_rfft",
                        build_dir=BUILD, test_dir=BUILD, seed=SEED,
                        testcase=os.environ.get("RFFT_TESTCASE") or None,
@@ -467,3 +494,23 @@ def test_rfft():
     tests, failed = get_results(results)
     assert tests > 0, "no cocotb test ran"
     assert failed == 0, f"{failed} of {tests} rfft tests failed"
+
+
+def test_rfft_first_transforms():
+    """Each size alone in its own simulation, from two random initial states."""
+    from cocotb_tools.runner import get_results
+
+    build_dir = BUILD.with_name("rfft_first")
+    sim = build(build_dir)
+    for seed in FIRST_SEEDS:
+        for n_samples in (512, 256, 128):
+            test_dir = build_dir / f"seed{seed}_{n_samples}"
+            results = sim.test(hdl_toplevel="tb_rfft", test_module="dv.units.rfft.test_rfft",
+                               build_dir=build_dir, test_dir=test_dir, seed=seed,
+                               testcase="test_first_transforms",
+                               extra_env={"RFFT_FIRST_SIZES": str(n_samples)},
+                               plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
+                               results_xml=str(test_dir / "results.xml"))
+            tests, failed = get_results(results)
+            assert tests == 1, f"seed {seed}, N_s={n_samples}: {tests} cases ran"
+            assert failed == 0, f"seed {seed}, N_s={n_samples}: first transforms failed"
