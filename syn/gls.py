@@ -12,6 +12,7 @@ It fails unless every test case of the RTL run also ran on the netlist and
 both passed.
 """
 
+import json
 import os
 import re
 import subprocess
@@ -166,27 +167,69 @@ def yosys(script, log):
         fail(f"yosys failed, see {log}")
 
 
-def write_unit(bench, module, design, params, build_dir):
-    """The unit's bench in Verilog, with the design's instances of module as black boxes."""
-    read = (f"read_slang -f rtl/tdbs.f {' '.join(bench.sources)} --top {bench.toplevel} "
-            "--keep-hierarchy --ignore-assertions")
-    chosen = f"t:{module}" + "".join(f" r:{name}={value} %i" for name, value in params.items())
-    cells_file = build_dir / "cells.txt"
-    yosys(f"{read} --blackboxed-module {module}\ntee -q -o {cells_file} select -list {chosen}\n",
-          build_dir / "cells.log")
-    cells = cells_file.read_text().split()
-    if not cells:
-        fail(f"no instance of {module} with {params} under {bench.toplevel}")
-    print(f"gls: {design} bound to {', '.join(cells)}")
+def number(text):
+    """Value of an integer literal of slang's AST, or None."""
+    found = re.fullmatch(r"(?:\d*'s?([dhbo]))?(-?[0-9a-fA-F_]+)", str(text))
+    if not found:
+        return None
+    return int(found.group(2), {"h": 16, "b": 2, "o": 8}.get(found.group(1), 10))
 
+
+def instance_paths(bench, module, params, build_dir):
+    """Hierarchical names of the instances of module at the layout parameters."""
+    ast = build_dir / "ast.json"
+    subprocess.run(["slang", "-q", "-D", "SYNTHESIS", "-f", "rtl/tdbs.f", *bench.sources,
+                    "--top", bench.toplevel, "--disable-instance-caching", "--ast-json", str(ast)],
+                   cwd=ROOT, check=True)
+    found = []
+
+    def walk(node, path):
+        if isinstance(node, list):
+            for item in node:
+                walk(item, path)
+            return
+        if not isinstance(node, dict) or node.get("isUninstantiated"):
+            return
+        kind, name = node.get("kind"), node.get("name")
+        if kind == "Instance":
+            path = path + [name]
+            node = node["body"]
+            values = {m["name"]: m.get("value") for m in node.get("members", ())
+                      if m.get("kind") == "Parameter"}
+            if node["name"] == module:
+                if all(number(values.get(k)) == int(v) for k, v in params.items()):
+                    found.append(".".join(path))
+                return
+        elif kind == "GenerateBlockArray":
+            path = path + [name]
+        elif node.get("branchKind") == "LoopIteration":
+            index = next(m["value"] for m in node["members"] if m.get("kind") == "Parameter")
+            path = path[:-1] + [f"{path[-1]}[{number(index)}]"]
+        elif kind == "GenerateBlock" and name:
+            path = path + [name]
+        for value in node.values():
+            if isinstance(value, (dict, list)):
+                walk(value, path)
+
+    walk(json.loads(ast.read_text()), [])
+    return found
+
+
+def write_unit(bench, module, design, params, build_dir):
+    """The unit's bench in Verilog, with the design's instances of module left to the netlist."""
+    paths = instance_paths(bench, module, params, build_dir)
+    if not paths:
+        fail(f"no instance of {module} with {params} under {bench.toplevel}")
+    print(f"gls: {design} bound to {', '.join(paths)}")
+
+    # Yosys names a module elaborated for one instance after its path, and its
     # selection patterns read brackets as character classes
-    patterns = [re.sub(r"[][]", "?", cell) for cell in cells]
-    retype = "".join(f"select -assert-count 1 {pattern}\nchtype -set {design} {pattern}\n"
-                     for pattern in patterns)
+    types = [re.sub(r"[][]", "?", f"t:{module}${path}") for path in paths]
+    retype = "".join(f"select -assert-min 1 {t}\nchtype -set {design} {t}\n" for t in types)
     unit_file = build_dir / "unit.v"
-    yosys(f"{read}\n{retype}hierarchy -top {bench.toplevel}\nbwmuxmap\n"
-          f"write_verilog -noattr {unit_file}\n",
-          build_dir / "unit.log")
+    yosys(f"read_slang -f rtl/tdbs.f {' '.join(bench.sources)} --top {bench.toplevel} "
+          f"--keep-hierarchy --ignore-assertions\n{retype}hierarchy -top {bench.toplevel}\n"
+          f"bwmuxmap\nwrite_verilog -noattr {unit_file}\n", build_dir / "unit.log")
     return unit_file
 
 
