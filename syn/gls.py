@@ -288,7 +288,7 @@ def read_results(path):
 def run_rtl(bench, selected):
     results = ROOT / bench.rtl_results
     results.unlink(missing_ok=True)
-    # a bench that names its own cases ignores the filter and runs them all
+    # the filter in the environment takes precedence over a bench's own case list
     env = dict(os.environ)
     if selected:
         env["COCOTB_TEST_FILTER"] = "|".join(rf"\.{re.escape(name)}$" for name in selected.split(","))
