@@ -242,8 +242,8 @@ def bind_netlist(netlist, module, design, build_dir):
     for name in names:
         escape = "\\" if name.startswith("\\") else ""
         new = design if name == module else f"{escape}{design}__{name.lstrip(chr(92))}"
-        text = re.sub(rf"^(\s*(?:module\s+)?){re.escape(name)}(?=[\s(])", lambda m: m.group(1) + new,
-                      text, flags=re.M)
+        text = re.sub(rf"^(\s*(?:module\s+)?){re.escape(name)}(?=[\s(])",
+                      lambda m: m.group(1) + new, text, flags=re.M)
     if design in HELD_FLOPS:
         text = hold_flops(text, HELD_FLOPS[design])
     bound = build_dir / f"{design}.v"
@@ -291,7 +291,8 @@ def run_rtl(bench, selected):
     # the filter in the environment takes precedence over a bench's own case list
     env = dict(os.environ)
     if selected:
-        env["COCOTB_TEST_FILTER"] = "|".join(rf"\.{re.escape(name)}$" for name in selected.split(","))
+        names = selected.split(",")
+        env["COCOTB_TEST_FILTER"] = "|".join(rf"\.{re.escape(name)}$" for name in names)
     subprocess.run([sys.executable, "-m", "pytest", "-q", "-p", "no:cacheprovider", bench.rtl_test],
                    cwd=ROOT, env=env, check=False)
     return read_results(results)
