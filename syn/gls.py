@@ -127,11 +127,11 @@ BENCHES = {
 }
 
 
-# Flops of a sub-unit netlist that start at a random value instead of X. The
-# two delay words of range FFT stage 7 feed the sum and the difference, and the
-# first-half write of the saturation bits mixes them in cells whose inputs
-# reconverge ((a | b) and ~(a | b) into one AND), so an X word turns the first
-# written word X although its value is the input's.
+# Flops of a design that start at a random value held through reset instead of
+# at X. The two delay words of range FFT stage 7 are not written before its
+# first block, and its netlist forms the saturation bits of the first word that
+# block writes from (a | b) and ~(a | b) of their difference, which the cell
+# models leave X although the word takes the input's count.
 HELD_FLOPS = {
     "tdbs_rfft_stage_7": r"^\\g_flops\.delay_r\[",
 }
