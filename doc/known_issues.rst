@@ -586,9 +586,6 @@ built and weaknesses found by tests, probes or reasoning.
        another seed the model reports a good frame at −0.81°, and at 32
        loops frames that follow the specification reach 2.6°. The ego
        target is an RMS over 200 frames, not a per-frame bound.
-   * - Grid pose on the first frame of a grid start
-     - A frame that is not good and starts the grid with ``POSE_SRC`` =
-       CAN sets POSE_CAN, although Δt is 0 and the pose does not move.
    * - Ego reference gate after a long stale gap
      - The kept result's gate grows by about 12 m/s² times its age. Once
        it exceeds a jam's offset and the vehicle's speed has also moved, a
@@ -607,6 +604,12 @@ built and weaknesses found by tests, probes or reasoning.
    * - CAN speed error inside the gate
      - A CAN speed wrong by less than EGO_GATE is followed by the
        consensus.
+   * - DC estimate after a descriptor error in the model
+     - The model stores no beat of a frame refused for its descriptor
+       (DESC_ERROR), while the block updates the DC estimate with the beats
+       it took before the drop. The next frame with the same
+       ``DC_CTRL.SHIFT`` > 0 is therefore not predicted bit for bit. No
+       current case has that combination.
    * - CAN sampling in the model
      - The top-level model reads CAN as it stood at the frame end, while
        the block samples it at the ego start. A top-level case that writes
