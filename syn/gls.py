@@ -12,6 +12,7 @@ It fails unless every test case of the RTL run also ran on the netlist and
 both passed.
 """
 
+import fcntl
 import json
 import os
 import re
@@ -287,15 +288,20 @@ def read_results(path):
 # =============================================================================
 def run_rtl(bench, selected):
     results = ROOT / bench.rtl_results
-    results.unlink(missing_ok=True)
     # the filter in the environment takes precedence over a bench's own case list
     env = dict(os.environ)
     if selected:
         names = selected.split(",")
         env["COCOTB_TEST_FILTER"] = "|".join(rf"\.{re.escape(name)}$" for name in names)
-    subprocess.run([sys.executable, "-m", "pytest", "-q", "-p", "no:cacheprovider", bench.rtl_test],
-                   cwd=ROOT, env=env, check=False)
-    return read_results(results)
+
+    # runs for two designs of one unit share the bench's results file
+    GLS_BUILD.mkdir(parents=True, exist_ok=True)
+    with open(GLS_BUILD / f"{bench.toplevel}.lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        results.unlink(missing_ok=True)
+        subprocess.run([sys.executable, "-m", "pytest", "-q", "-p", "no:cacheprovider",
+                        bench.rtl_test], cwd=ROOT, env=env, check=False)
+        return read_results(results)
 
 
 def run_gate(design, bench, netlist, cases, sub):
