@@ -715,3 +715,17 @@ these.
      - Writes are logged in the cycle before BVALID rises, where they take
        effect.
      - ``test_ports_enable_edge``.
+   * - RR-27
+     - The routed netlist of range FFT stage 7, started from X, gave an X
+       saturation bit on its first valid output after reset, and
+       test_numpy_bound and test_throughput failed on it. The netlist forms
+       the saturation bits written into a delay word from (a | b) and
+       ~(a | b) of the same unwritten words (an AO31x2 cell), which the cell
+       models leave X although the word takes the input's count.
+     - minor
+     - No RTL change, because the RTL reads no unwritten delay word into an
+       output. The gate-level run starts the stage's 84 delay-word flops at
+       a random value held through reset.
+     - rfft ``test_first_transforms`` at 512, 256 and 128 points from two
+       random initial states; ``make gls DESIGN_NAME=tdbs_rfft_stage_7``, all
+       seven cases on the routed netlist.

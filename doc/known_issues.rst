@@ -449,17 +449,16 @@ built and weaknesses found by tests, probes or reasoning.
        counts only the BC clock insertion, while the WC insertion is larger,
        so the flow still pads some short input paths at WC.
    * - Gate-level runs of the sub-unit layouts
-     - A gate-level run of a sub-unit netlist inside its unit's testbench,
-       the rest of the unit elaborated by Yosys, exists outside main and
-       is not yet part of ``make gls``. On it, the routed netlists of range
-       FFT stages 0, 1, 3 to 6 and 8, the Doppler output stage and stage 6,
-       and the dbf calibration and log2 stages passed every case that was
-       run (some ran only their short cases). Range FFT stage 7 fails
-       test_numpy_bound and test_throughput with X on ``o_sat_count``: its
-       first valid output after an idle input carries an X saturation bit
-       while its data is known, also with every flop of the stage started
-       at a random known value. Whether this is X pessimism of the cell
-       models or a real difference of the netlist is not settled.
+     - ``make gls DESIGN_NAME=<design>`` runs a sub-unit netlist inside its
+       unit's testbench, with the rest of the unit written out by Yosys.
+       Most sub-unit designs ran only their short cases (section 2.4),
+       because the unit benches run slowly in Icarus. The Doppler stage
+       designs fail test_window_saturation there with X on
+       ``o_sat_count``. The X does not come from the netlist but from the
+       Yosys-written RTL of tdbs_dfft's own window saturation count, which
+       reads the unreset window product in cycles without a sample, where
+       the RTL does not count it. The rest of the unit would need a random
+       start, memories included, before these runs can pass.
    * - Six units too large to lay out whole
      - tdbs_ego (about 79,000 cells), tdbs_itfm (67,000), tdbs_dbsm
        (119,000), tdbs_rfft (103,000), tdbs_dfft (126,000) and tdbs_dbf
