@@ -101,10 +101,11 @@ before:
    descriptor (section 5.5) drops the frame with DESC_ERROR.
 
 A frame dropped at its start acquires nothing. Its record joins the record
-queue at once: it takes the descriptor at HEAD at once when COUNT is not 0 and
-no record waits; otherwise it waits and takes one, in sequence order, when the
-host adds descriptors. A kept frame's descriptor claim completes before its
-pass 1 starts.
+queue (section 5.6) at once and stays there until it is written. It takes the
+descriptor at HEAD at once when COUNT is not 0 and no record waits for a
+descriptor; otherwise it takes one, in sequence order, when the host adds
+descriptors. A kept frame's descriptor claim completes before its pass 1
+starts.
 
 Frame starts are numbered from 0 after a hardware or soft reset.
 ``FRAME_COUNT`` reads the number of frame starts, which is the sequence number
@@ -209,15 +210,18 @@ data writes.
 5.6 Record queue
 ----------------
 
-Drop records that wait for a descriptor are queued in sequence order with
-their reason and start time. The queue keeps full records for 16 frames. When
-16 records wait, a further frame that would be dropped at its start is dropped
-with NO_DESCRIPTOR and counted, whatever its reason. While counted records
-wait, every frame start is dropped with NO_DESCRIPTOR and counted, so that the
-count covers consecutive sequence numbers. Counted records are written later
-with ``START_KEPT`` = 0 and zero times. A record of a frame dropped at its
-start has T_LAST = 0 and zero counts. No record is ever lost. Queued records
-take descriptors, in order, before any new frame.
+The record of a frame dropped at its start is queued in sequence order with
+its reason and start time until it is written. A queued record waits either for
+a descriptor or, holding one, for the records ahead of it, including that of an
+earlier kept frame still being processed. Both kinds count toward the queue,
+which keeps full records for 16 frames. When 16 records are queued, a further
+frame that would be dropped at its start is dropped with NO_DESCRIPTOR and
+counted, whatever its reason. While counted records are queued, every frame
+start is dropped with NO_DESCRIPTOR and counted, so that the count covers
+consecutive sequence numbers. Counted records are written later with
+``START_KEPT`` = 0 and zero times. A record of a frame dropped at its start has
+T_LAST = 0 and zero counts. No record is ever lost. Queued records take
+descriptors, in order, before any new frame.
 
 5.7 Quality word
 ----------------
