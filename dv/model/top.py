@@ -510,14 +510,37 @@ class TopModel:
     def _drop_at_start(self, frame, reason, cycle):
         frame.acquiring = False
         frame.drop = reason
-        frame.queue_position = len(self.queue)
+        waiting = self._unwritten_drops(cycle)
+        frame.queue_position = len(waiting)
         # past 16 waiting records, and while counted ones wait, only a count is kept
-        if frame.queue_position >= QUEUE_KEPT or any(f.counted for f in self.queue):
+        if frame.queue_position >= QUEUE_KEPT or any(f.counted for f in waiting):
             frame.counted = True
             frame.drop = ing.DROP_NO_DESCRIPTOR
         self.drop_count += 1
         self.queue.append(frame)
         self._drain_queue(cycle)
+
+    def _unwritten_drops(self, cycle):
+        """Records of frames dropped at their start that are not yet written.
+
+        A record that holds a descriptor still waits behind any earlier kept
+        frame whose record is not written. Its own hand-back cycle decides when
+        it is known."""
+        waiting = []
+        behind = False
+        for frame in self.frames[self.ring_epoch:-1]:
+            done = self.record_cycle(frame.seq)
+            if frame.acquiring:
+                behind = behind or done is None or done >= cycle
+                continue
+            if frame in self.queue:
+                waiting.append(frame)
+            elif done is not None:
+                if done >= cycle:
+                    waiting.append(frame)
+            elif behind:
+                waiting.append(frame)
+        return waiting
 
     def _drain_queue(self, cycle):
         while self.queue and self.count > 0:

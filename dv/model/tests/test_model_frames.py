@@ -450,6 +450,51 @@ def test_records_past_sixteen_are_counted():
     assert [f.seq for f in model.queue] == [f.seq for f in frames[16:]]
 
 
+def start_drops_behind_kept(record_cycle):
+    """A kept frame, then 17 frames dropped with BAD_CONFIG that take descriptors at once."""
+    cfg = small_cfg()
+    model = TopModel(time_of, record_cycle=record_cycle)
+    for addr, value in staged_writes(cfg):
+        assert model.reg_write(0, addr, value) == OKAY
+    model.reg_write(0, REG["RING_BASE_LO"], 0x10000)
+    model.reg_write(0, REG["RING_SIZE"], 32)
+    model.reg_write(0, REG["CTRL"], CTRL_RING_SETUP)
+    for i in range(24):
+        model.set_descriptor(i, Descriptor(True, 0x100000, 0x200000, 0x300000, 64))
+    model.reg_write(0, REG["RING_DOORBELL"], 24)
+    model.reg_write(0, REG["CTRL"], CTRL_ENABLE | CTRL_COMMIT)
+    samples = samples_for(cfg)
+    period = chirp_period(cfg.n_s)
+    stream = Stream()
+    stream.frame(samples, cfg.n_tx, period)
+    kept_end = int(stream.arrays()[0][-1])
+    for _ in range(17):
+        stream.chirp(0, 0, samples[0, 0], period=period)
+        stream.chirp(31, 1, samples[31, 1], period=period)
+    frame_size = dict(staged_writes(small_cfg(n_s=100)))[REG["FRAME_SIZE"]]
+    bad = [(kept_end + 10, REG["FRAME_SIZE"], frame_size), (kept_end + 10, REG["CTRL"], CTRL_ENABLE | CTRL_COMMIT)]
+    return run_with_writes(model, stream, bad)
+
+
+def test_records_behind_a_kept_frame_count_toward_sixteen():
+    """Records that hold descriptors but wait behind a kept frame's record fill the queue."""
+    frames = start_drops_behind_kept(lambda seq: None)
+    assert frames[0].kept
+    assert all(f.desc_index is not None for f in frames[1:17])
+    assert [f.drop for f in frames[1:17]] == [ing.DROP_BAD_CONFIG] * 16
+    assert [f.counted for f in frames] == [False] * 17 + [True]
+    assert frames[17].drop == ing.DROP_NO_DESCRIPTOR
+    rec = frames[17].expect_record(with_pass1=False)
+    assert rec.start_kept == 0 and rec.t_start == 0 and rec.reason == ing.DROP_NO_DESCRIPTOR
+
+
+def test_written_records_leave_the_queue():
+    """With every record written as soon as it can be, nothing is counted."""
+    frames = start_drops_behind_kept(lambda seq: 0)
+    assert not any(f.counted for f in frames)
+    assert [f.drop for f in frames[1:]] == [ing.DROP_BAD_CONFIG] * 17
+
+
 def test_ring_lockout():
     cfg = small_cfg()
     model = TopModel(time_of)
