@@ -303,7 +303,7 @@ async def odd_ring_wrap(dut):
 
 
 @needs(FULL)
-@pytest.mark.parametrize("size", [3, pytest.param(5, marks=known("record_queue"))])
+@pytest.mark.parametrize("size", [3, 5])
 def test_ports_odd_ring_wrap(size):
     harness.run("dv.tb.test_top_ports", "odd_ring_wrap", name=f"ports_odd_ring_{size}",
                 extra_env={"TDBS_RING": str(size)})
