@@ -16,10 +16,10 @@ LANDED = set(UNITS)
 # Known mismatches, each written up with inputs, expected and seen values. A test
 # listed here runs and is reported as an expected failure until the issue is fixed.
 KNOWN = {
-    "record_queue": "the block counts toward the 16 queued records every record of a frame dropped at its "
-                    "start that is not yet written, including those that took a descriptor at once; the "
-                    "model counts only records waiting for a descriptor (interface specification, sections "
-                    "5.2 and 5.6)",
+    "record_queue": "with two-chirp frames queued behind a kept frame in a ring of 256, the block drops "
+                    "frames 20 to 60 at their start with NO_DESCRIPTOR and counts them, where the model, "
+                    "which counts the unwritten records of frames dropped at their start, lets them "
+                    "acquire and drop with MISSING (interface specification, section 5.6)",
 }
 
 REGISTERS = ("ctl",)
