@@ -729,3 +729,14 @@ these.
      - rfft ``test_first_transforms`` at 512, 256 and 128 points from two
        random initial states; ``make gls DESIGN_NAME=tdbs_rfft_stage_7``, all
        seven cases on the routed netlist.
+   * - RR-28
+     - On a ring of five, records of frames dropped at their start that
+       held descriptors behind a kept frame's record filled the 16-record
+       queue, and the block counted the next frame as NO_DESCRIPTOR. The
+       specification did not say which records the limit counts, and the
+       model counted only records waiting for a descriptor.
+     - major
+     - Every unwritten record of a frame dropped at its start counts,
+       whether or not it holds a descriptor, and the model follows it.
+     - ``test_ports_odd_ring_wrap[5]``; model test of records behind a kept
+       frame.

@@ -621,6 +621,14 @@ built and weaknesses found by tests, probes or reasoning.
      - The model predicts a BUSY drop from running out of contexts only when
        the record shows it. When a test trims its logs and only one frame
        was dropped, cube bursts are still assigned to frames by order.
+   * - Queued ring of 256 (``make test-long``)
+     - ``test_ports_ring_256_queued`` fails and is marked as a known failure.
+       With 268 two-chirp frames behind a kept frame on a ring of 256, the
+       block drops frames 20 to 60 at their start with NO_DESCRIPTOR and
+       counts them, where the model lets them acquire and drop with
+       MISSING. Frames dropped during acquisition keep their context until
+       their record is written behind the kept frame's, so the block may be
+       right and the model short of the BUSY drops above. Not settled.
    * - Interference detector limits
      - Noise under about 3 LSB RMS is flagged in most full-size frames at
        the reset factor, because the quartile falls into the wide codes 0

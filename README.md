@@ -147,26 +147,23 @@ and the open issues.
 | Whole-block slow-corner timing before placement | 3.0 ns | +1,178.7 ps, no failing endpoint, 1,056,890 cells, on the RTL before the dfft, dbf, dbsm, ego and ingest changes of this release | `make synth sta` |
 | Line and branch coverage per unit, on its unit testbenches | 90 % | at least 98.5 % of lines and 97.7 % of branches after exclusions | `make coverage-ci` |
 | Functional coverage bins | every bin | 92 of 92 | `make coverage-ci` |
-| Layout of the units below 60,000 cells | no violation | tdbs_ingest, tdbs_cfar and tdbs_dma: all nets routed, 0 DRC, worst setup +255, +210 and +174 ps (WC), worst hold +24, +9 and +13 ps (BC); tdbs_ingest on the RTL before two small changes; tdbs_ctl, tdbs_cube and tdbs_grid globally routed only | `make pnr pnr-report` |
+| Layout of the units below 60,000 cells | no violation | tdbs_ingest, tdbs_cfar and tdbs_dma: all nets routed, 0 DRC, worst setup +245, +210 and +174 ps (WC), worst hold +27, +9 and +13 ps (BC); tdbs_dma on the RTL before its descriptor-ring changes; tdbs_ctl, tdbs_cube and tdbs_grid not laid out | `make pnr pnr-report` |
+| Layout of the sub-unit designs of the six larger units | no violation | 27 of 41 designs clean (doc/known_issues.rst, section 2.4) | `make pnr pnr-report` |
 
 ## Status
 
 This is not a release. Every unit runs at the top level under the top-level
 testbench, and every feature listed above is exercised by a top-level test.
 Three unit layouts (tdbs_ingest, tdbs_cfar and tdbs_dma) have finished clean
-at full size on their current RTL, and tdbs_ingest and tdbs_dma pass their
-main testbenches on their routed netlists. Twelve sub-unit designs of the
-large units have finished clean: the range FFT stages 0, 1 and 3 to 8, the
-Doppler FFT stage 6 and output stage, and the dbf calibration and log2
-stages.
-tdbs_ctl and tdbs_grid are globally routed and wait for detailed routing,
-tdbs_cube changed after its global routing, and the other sub-unit designs
-have not been laid out. The whole block was synthesized and timed on the
-RTL before the last two releases' unit changes, most of which were
-synthesized alone, and its netlist leaves reset from X with every control
-output known; no frame has run on the whole netlist. The figures of each
-layout are in doc/known_issues.rst (section 2.4, `make pnr-report`), which
-also lists every other weakness.
+at full size, tdbs_ingest on its current RTL and tdbs_dma on the RTL before
+its descriptor-ring changes. tdbs_ingest and tdbs_dma pass their main
+testbenches on their routed netlists. SUBUNIT_SENTENCE tdbs_ctl, tdbs_cube
+and tdbs_grid have not been laid out on their current RTL. The whole block
+was synthesized and timed on the RTL before the last releases' unit changes,
+most of which were synthesized alone, and its netlist leaves reset from X
+with every control output known; no frame has run on the whole netlist. The
+figures of each layout are in doc/known_issues.rst (section 2.4,
+`make pnr-report`), which also lists every other weakness.
 
 ## Physical design
 
@@ -193,6 +190,13 @@ make pnr DESIGN_NAME=tdbs_rfft_stage DESIGN_NICKNAME=tdbs_rfft_stage_2
 make pnr-report DESIGN_NAME=tdbs_rfft_stage_2
 make pnr DESIGN_NAME=tdbs_dbf_beam_acc DESIGN_NICKNAME=tdbs_dbf_beam_acc_1
 ```
+
+`make gls DESIGN_NAME=<design>` runs a layout's routed netlist from X in
+Icarus in its unit's own testbench, against the RTL run of the same cases. A
+sub-unit design runs inside its unit's bench, with the rest of the unit
+written out as Verilog by Yosys and every instance of the module at the
+design's layout parameters bound to the netlist. `GLS_NETLIST` overrides the
+netlist path and `GLS_TESTCASE=a,b` runs only the named cases.
 
 A sub-unit keeps the unit budget on its ports with two exceptions. An input
 that goes into arithmetic straight from a flop of the unit or of a neighbouring
