@@ -7,10 +7,9 @@ Talavera-DBS Known Issues
 
 Every unit has RTL and its own testbench, and the units run together in the
 top-level testbench. The block is not yet a release: three of the six
-units that fit the machine whole are laid out, and 12 of the 41 sub-unit
+units that fit the machine whole are laid out, and 29 of the 41 sub-unit
 designs of the six larger units. The whole block was last synthesized and
-timed on the RTL before the unit changes of the last two releases. This
-document
+timed on the RTL before the unit changes of the last releases. This document
 lists the measured results with the make target that measured them, and every
 open failure, missed or unmeasured target and weakness, one line and one
 reason each.
@@ -337,93 +336,147 @@ stage's ±64-cycle boundary is tested at ±(64 + 16) cycles on a small frame
 2.4 Layout
 ----------
 
-``make pnr`` takes one unit at a time through the stock flow with
+``make pnr`` takes one design at a time through the stock flow with
 ``syn/config.mk`` and ``syn/constraint.sdc``. A unit gets 1,800 ps of each
 3,000 ps cycle outside it on every port, and a minimum input delay of 165 ps
 that counts the driving unit's clock insertion (about 170 ps at BC) and its
 clock-to-output, less 40 ps of skew between the trees of two units.
 ``make pnr-report`` reads the routed timing of ``syn/final_timing.tcl``,
 the flow's final reports and both routed databases. The first table gives
-the figures it printed for the three whole units that finished, each at full
-size on the current RTL of the unit.
+the figures it printed for the three whole units that finished at full size.
+tdbs_ingest was laid out on its current RTL, with the DC estimate kept across
+frames. tdbs_cfar has not changed since, and tdbs_dma was laid out on the RTL
+before its descriptor-ring changes (design review, RR-19 and RR-20).
 
 =====================  ===============  ===============  ===============
 Figure                 tdbs_ingest      tdbs_cfar        tdbs_dma
 =====================  ===============  ===============  ===============
-Worst setup, WC (ps)   +212.2           +209.8           +174.1
-Worst setup, BC (ps)   +769.5           +679.3           +701.4
+Worst setup, WC (ps)   +245.1           +209.8           +174.1
+Worst setup, BC (ps)   +784.4           +679.3           +701.4
 TNS, WC and BC         0                0                0
-Worst hold, BC (ps)    +28.4            +9.1             +13.3
-Worst hold, WC (ps)    +46.9            +58.1            +74.4
-Area (µm²)             3,174            8,996            7,651
+Worst hold, BC (ps)    +27.0            +9.1             +13.3
+Worst hold, WC (ps)    +40.2            +58.1            +74.4
+Area (µm²)             3,223            8,996            7,651
 Utilization            42 %             41 %             45 %
 Macros                 0                3                12
 Router DRC             0                0                0
-Flow time              75 minutes       97 minutes       158 minutes
-Flow peak memory       8.6 GB           13.7 GB          16.5 GB
+Flow time              58 minutes       97 minutes       158 minutes
+Flow peak memory       7.6 GB           13.7 GB          16.5 GB
 =====================  ===============  ===============  ===============
 
 The worst setup path of each runs from an input port (tdbs_ingest) or to an
 output port (tdbs_cfar, tdbs_dma) under the unit budget. Register-to-register
-setup slack is +565 ps (tdbs_ingest), +1,318 ps (tdbs_cfar) and +1,355 ps
+setup slack is +642 ps (tdbs_ingest), +1,318 ps (tdbs_cfar) and +1,355 ps
 (tdbs_dma) at WC. Flow times are wall-clock on a machine shared with other
-layouts and tests.
+layouts and tests, tdbs_ingest with two threads.
 
-The second table gives the sub-unit layouts that finished, each a module of
-its unit's RTL with the parameters of its instance (README, Physical design),
-taken by ``make pnr DESIGN_NAME=<module> DESIGN_NICKNAME=<design>`` and read
-by ``make pnr-report DESIGN_NAME=<design>``. Every net is routed with no
-router DRC violation, and no path fails setup or hold at either corner. Each
-ran with two threads beside four other layouts.
+The second table gives the 29 sub-unit layouts that finished clean, each a
+module of its unit's RTL with the parameters of its instance (README, Physical
+design), taken by ``make pnr DESIGN_NAME=<module> DESIGN_NICKNAME=<design>``
+and read by ``make pnr-report DESIGN_NAME=<design>``. Every net is routed with
+no router DRC violation, and no path fails setup or hold at either corner.
+Each ran with two threads beside three or four other layouts. Area includes
+the RAM macros.
 
-==================  ========  ========  =======  =======  =====  ====  ======  ======  ======
-Design              Setup WC  Setup BC  Hold BC  Hold WC  Area   Util  Macros  Time    Memory
-                    (ps)      (ps)      (ps)     (ps)     (µm²)  (%)           (min)   (GB)
-==================  ========  ========  =======  =======  =====  ====  ======  ======  ======
-tdbs_rfft_stage_0   +280.5    +800.5    +0.9     +59.3    2,134  40    2       80      7.3
-tdbs_rfft_stage_1   +540.7    +888.4    +17.3    +90.0    542    26    1       30      1.8
-tdbs_rfft_stage_3   +580.6    +916.9    +50.8    +89.4    1,353  41    0       64      3.7
-tdbs_rfft_stage_4   +375.4    +838.6    +49.6    +60.0    2,003  40    0       86      5.1
-tdbs_rfft_stage_5   +618.5    +924.8    +50.6    +86.4    515    41    0       18      1.9
-tdbs_rfft_stage_6   +359.9    +827.9    +50.6    +93.4    1,640  40    0       78      4.3
-tdbs_rfft_stage_7   +616.5    +949.2    +50.1    +80.2    306    42    0       26      2.5
-tdbs_rfft_stage_8   +687.2    +976.8    +50.3    +103.2   200    42    0       29      3.5
-tdbs_dfft_stage_6   +610.7    +939.7    +10.4    +49.6    2,201  41    1       17      4.9
-tdbs_dfft_out       +208.5    +424.6    +51.4    +92.4    334    43    0       23      1.6
-tdbs_dbf_cal        +81.1     +342.2    +52.0    +45.5    635    41    0       38      3.7
-tdbs_dbf_beam_log   +916.5    +1,050.7  +48.1    +36.6    860    41    0       39      2.7
-==================  ========  ========  =======  =======  =====  ====  ======  ======  ======
+====================  ==========  ==========  =========  =========  =======  ======  ========  ========  ========
+Design                Setup WC    Setup BC    Hold BC    Hold WC    Area     Util    Macros    Time      Memory
+                      (ps)        (ps)        (ps)       (ps)       (µm²)    (%)               (min)     (GB)
+====================  ==========  ==========  =========  =========  =======  ======  ========  ========  ========
+tdbs_rfft_stage_0     +280.5      +800.5      +0.9       +59.3      2,134    40      2         80        7.3
+tdbs_rfft_stage_1     +540.7      +888.4      +17.3      +90.0      542      26      1         30        1.8
+tdbs_rfft_stage_3     +580.6      +916.9      +50.8      +89.4      1,353    41      0         64        3.7
+tdbs_rfft_stage_4     +375.4      +838.6      +49.6      +60.0      2,003    40      0         86        5.1
+tdbs_rfft_stage_5     +618.5      +924.8      +50.6      +86.4      515      41      0         18        1.9
+tdbs_rfft_stage_6     +359.9      +827.9      +50.6      +93.4      1,640    40      0         78        4.3
+tdbs_rfft_stage_7     +616.5      +949.2      +50.1      +80.2      306      42      0         26        2.5
+tdbs_rfft_stage_8     +687.2      +976.8      +50.3      +103.2     200      42      0         29        3.5
+tdbs_dfft_stage_0     +448.8      +876.1      +19.1      +73.5      28,019   40      8         44        7.1
+tdbs_dfft_stage_2     +512.3      +919.3      +3.9       +86.5      9,278    41      3         33        6.6
+tdbs_dfft_stage_4     +672.0      +941.2      +48.2      +69.3      3,520    41      1         23        3.2
+tdbs_dfft_stage_6     +610.7      +939.7      +10.4      +49.6      2,201    41      1         17        4.9
+tdbs_dfft_stage_7     +316.2      +796.0      +49.8      +58.0      3,194    41      0         34        7.3
+tdbs_dfft_out         +208.5      +424.6      +51.4      +92.4      334      43      0         23        1.6
+tdbs_dbf_cal          +81.1       +342.2      +52.0      +45.5      635      41      0         38        3.7
+tdbs_dbf_pick         +622.8      +950.1      +30.2      +39.2      993      45      0         14        2.6
+tdbs_dbf_beam_rotate  +176.5      +715.6      +52.2      +36.7      2,659    42      0         44        6.5
+tdbs_dbf_beam_log     +916.5      +1,050.7    +48.1      +36.6      860      41      0         39        2.7
+tdbs_dbf_beam_peak    +611.2      +939.5      +42.5      +36.7      899      44      0         17        2.5
+tdbs_ego_pair         +776.8      +1,015.5    +48.2      +78.2      1,374    41      0         32        3.7
+tdbs_ego_sums         +711.8      +992.1      +16.3      +39.8      2,944    41      0         39        6.6
+tdbs_ego_solve        +203.0      +729.5      +48.8      +80.9      1,229    42      0         31        3.3
+tdbs_ego_prep         +634.8      +928.1      +24.8      +36.6      1,544    40      0         51        4.5
+tdbs_ego_kinematics   +207.0      +423.5      +45.5      +91.7      909      41      0         19        2.8
+tdbs_dbsm_unwrap      +687.9      +1,010.8    +20.9      +51.0      3,810    41      0         62        8.9
+tdbs_dbsm_reader      +443.9      +528.2      +23.4      +38.2      995      43      2         9         2.2
+tdbs_dbsm_splat       +410.6      +848.9      +30.0      +43.6      352      42      0         9         1.7
+tdbs_dbsm_classify    +547.1      +912.9      +30.8      +32.2      274      45      0         6         1.4
+tdbs_dbsm_asin_stage  +486.9      +873.7      +49.6      +70.1      344      45      0         7         2.8
+====================  ==========  ==========  =========  =========  =======  ======  ========  ========  ========
 
-tdbs_rfft is laid out except its stage 2 (30,130 cells) and the unit's own
-logic with the window RAMs (README). The first run of tdbs_dfft_stage_6
-finished with hold failing at BC by 8.3 ps at 120 data pins of its
-delay-line RAM (setup +605.6 ps WC), because the flow's hold repair stopped
-at zero slack short of what the final timing found at BC. Its second run,
-from clock tree synthesis with a hold margin of 20 ps for this design in
-``syn/config.mk``, is the row above, with eight threads and alone. tdbs_ctl, tdbs_cube and tdbs_grid
-reached global routing on their RTL of the earlier release and wait for
-detailed routing, which takes one large design at a time on this machine.
-tdbs_cube's RTL has changed since (design review, RR-14 to RR-16), so its
-layout starts again from synthesis. Detailed routing peaked at 8 to 16.5 GB
-for the 20,000 to 41,000 cells of the whole units above, so the
-49,000-cell tdbs_cube and 53,000-cell tdbs_grid, whose dies are two to three
-times wider because of their RAM macros, may not route in 24 GB. The macro
-halo of tdbs_cube and tdbs_grid is 5 µm, because 2 µm left channels between
-their RAMs that the power grid could not strap (tdbs_grid) and cells that
-detailed placement could not legalize (tdbs_cube).
+Detailed routing left the data and address pins of RAM macros short of hold
+at BC, which only the final timing checks, although the flow's hold repair
+after global routing had met them. Doppler stage 6 failed by 8.3 ps with no
+margin and Doppler stage 2 by 16.8 ps with a margin of 20 ps, and the dbsm
+reader's register-file address pins by 6.3 ps with no margin. A margin of
+60 ps made stage 2 run out of hold buffers at clock tree synthesis. The rows
+above of Doppler stages 0 and 2 and the dbsm reader are their second runs
+from clock tree synthesis, with the margins now in ``syn/config.mk`` (60, 40
+and 30 ps), and their times count that run alone, as the time of Doppler stage 7
+counts its second detailed route. The first run of Doppler
+stage 0 was stopped in detailed routing for memory. The arcsine stage was
+first laid out at a side width of 92 bits, while its instances have 94, and
+was laid out again at 94. Range FFT stage 7 was laid out again for its
+gate-level run and gave the same figures as before.
+
+The kernel stopped the detailed routing of Doppler stage 7 for memory beside
+three other routes, and its row is the second run of detailed routing alone.
+The detailed routing of tdbs_itfm_read (9 GB) was stopped the same way and
+not run again. Not laid out: range FFT stage 2,
+Doppler stages 1, 3 and 5, tdbs_dbf_front, tdbs_dbf_merge, both beam
+accumulators and tdbs_dbf_beam_power, tdbs_itfm_track, tdbs_itfm_read and
+tdbs_dbsm_rowbuf, and the whole units tdbs_ctl, tdbs_cube and tdbs_grid on
+their current RTL.
 
 The gate-level runs of ``make gls`` start each routed netlist from X in
 Icarus and run the unit's own cocotb test against its RTL run. tdbs_ingest
-passes all 15 cases of its bench on its routed netlist (80 minutes). Its
-earlier layout had failed test_dc_removal there from X pessimism of the cell
-models at the DC accumulators, which had no reset and are now reset.
-tdbs_cfar passes its two short cases (test_detection_cap
-and test_flush, with ``GLS_TESTCASE``); its two long cases (about 300,000
-cycles) were not run, because Icarus simulates the netlist at about 6 cycles
-a second. tdbs_dma passes all five cases of its main bench (test_dma) on its
-routed netlist. Its flush, held-flush and soft-reset benches are separate
-testbenches that ``make gls`` does not run, so they were not run on the
-netlist.
+passes all 19 cases of its bench on its routed netlist (8 minutes with two
+jobs). tdbs_cfar passes its two short cases (test_detection_cap and
+test_flush, with ``GLS_TESTCASE``); its two long cases (about 300,000 cycles)
+were not run, because Icarus simulates the netlist at about 6 cycles a second.
+tdbs_dma passes all five cases of its main bench (test_dma) on its routed
+netlist of the earlier RTL, and its flush, held-flush and soft-reset benches
+were not run on it.
+
+A sub-unit design runs inside its unit's bench with the rest of the unit
+written out by Yosys. The table lists the cases run on each sub-unit
+netlist. The other cases of each bench were not run, for time: the unit
+benches run slowly in Icarus (about 8 minutes a case for ego, and dbf cases
+ran over 15 minutes).
+
+=======================================  ==========================================  ======
+Design                                   Cases run                                   Result
+=======================================  ==========================================  ======
+tdbs_rfft_stage_7                        all seven                                   pass
+tdbs_ego_pair, tdbs_ego_prep,            test_stale_yaw_no_kept,                     pass
+tdbs_ego_solve                           test_can_after_frame_end, test_pose_sources,
+                                         test_large_span, test_ego_flush,
+                                         test_cycle_budget
+tdbs_ego_kinematics                      test_stale_yaw_no_kept,                     pass
+                                         test_can_after_frame_end, test_pose_sources
+tdbs_ego_sums                            test_can_after_frame_end,                   pass
+                                         test_stale_yaw_no_kept
+tdbs_dbsm_classify, tdbs_dbsm_splat      test_velocity_direction,                    pass
+                                         test_flush_and_soft_reset
+tdbs_dbsm_asin_stage                     test_velocity_direction                     pass
+tdbs_dbf_pick, tdbs_dbf_beam_peak        test_full_rate                              pass
+tdbs_dfft_stage_0                        test_window_saturation                      fail
+=======================================  ==========================================  ======
+
+The tdbs_dfft_stage_0 failure is X on ``o_sat_count`` from the Yosys-written
+RTL of the rest of the unit, not from the netlist (section 3). The dbsm
+reader ran its two short cases on its first layout, which failed hold, and
+not on the layout above. Doppler stages 2 and 4, the dbsm unwrap, the dbf
+beam rotation and Doppler stage 7 were not run on their netlists.
 
 3. Open items
 =============
@@ -439,15 +492,17 @@ built and weaknesses found by tests, probes or reasoning.
      - Reason
    * - Layouts not finished
      - tdbs_ingest, tdbs_cfar and tdbs_dma are laid out clean at full size,
-       and 12 sub-unit designs of tdbs_rfft, tdbs_dfft and tdbs_dbf
-       (section 2.4). tdbs_ctl and tdbs_grid are globally routed on their
-       current RTL and were not routed in detail, because a whole-unit
-       detailed route takes 8 to 16.5 GB and runs alone, and the sub-unit
-       layouts had the machine instead. tdbs_cube changed after its global
-       routing and starts again. Detailed routing of tdbs_cube and
-       tdbs_grid may not fit in 24 GB (section 2.4). The minimum input delay
-       counts only the BC clock insertion, while the WC insertion is larger,
-       so the flow still pads some short input paths at WC.
+       tdbs_dma on the RTL before its descriptor-ring changes, and 29
+       sub-unit designs (section 2.4). tdbs_ctl, tdbs_cube and tdbs_grid are
+       not laid out on their current RTL, because a whole-unit detailed
+       route takes 8 to 16.5 GB and runs alone, and the sub-unit layouts had
+       the machine instead. Detailed routing of tdbs_cube and tdbs_grid,
+       whose dies are two to three times wider because of their RAM macros,
+       may not fit in 24 GB. tdbs_ctl's worst path before placement is
+       +70 ps (section 2.1). Sub-unit designs with RAM macros need a hold
+       margin in the flow (section 2.4). The minimum input delay counts only
+       the BC clock insertion, while the WC insertion is larger, so the flow
+       still pads some short input paths at WC.
    * - Gate-level runs of the sub-unit layouts
      - ``make gls DESIGN_NAME=<design>`` runs a sub-unit netlist inside its
        unit's testbench, with the rest of the unit written out by Yosys.
@@ -465,12 +520,12 @@ built and weaknesses found by tests, probes or reasoning.
        (327,000) are beyond what a 24 GB machine lays out. ``make pnr``
        takes them by sub-unit, each sub-unit a module of the unit's RTL of
        at most 41,000 cells, except tdbs_dbf_front (51,000), with the part
-       of each unit that its sub-units leave out listed in the README. 12
-       sub-unit designs of tdbs_rfft, tdbs_dfft and tdbs_dbf are laid out
-       (section 2.4), and the others are not. The tdbs_dbf beam stages were split
+       of each unit that its sub-units leave out listed in the README. 29
+       sub-unit designs are laid out (section 2.4), and the others are not. The tdbs_dbf beam stages were split
        into modules for this and their cells do not add up to the unit's
        earlier total (README). The sub-unit cell counts of tdbs_dbsm and
-       tdbs_dfft in the README were taken before their later changes. The
+       tdbs_dfft in the README were taken before their later changes, and the
+       arcsine stage's at a side width of 92 bits instead of 94. The
        mover band grew tdbs_dbsm by about 8,000 cells, most of them in
        tdbs_dbsm_unwrap, and tdbs_dfft moved by under 1 %.
    * - Whole-block gate-level runs
