@@ -476,7 +476,12 @@ The tdbs_dfft_stage_0 failure is X on ``o_sat_count`` from the Yosys-written
 RTL of the rest of the unit, not from the netlist (section 3). The dbsm
 reader ran its two short cases on its first layout, which failed hold, and
 not on the layout above. Doppler stages 2 and 4, the dbsm unwrap, the dbf
-beam rotation and Doppler stage 7 were not run on their netlists.
+beam rotation and Doppler stage 7 were not run on their netlists. The
+netlists of the earlier sub-unit layouts (range FFT stages 0, 1, 3 to 6 and
+8, the Doppler output stage and stage 6, the dbf calibration and log2
+stages) passed every case run on them with an earlier form of this harness,
+some only their short cases. Those netlists are not kept, so they have not
+been run with ``make gls``.
 
 3. Open items
 =============
