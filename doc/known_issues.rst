@@ -164,13 +164,11 @@ The table gives each figure with the make target that measured it.
      - ``make synth sta``
    * - CI run time on a clean clone
      - 90 minutes
-     - 22 minutes on 8 cores in all, with 95.5 core-minutes of user and
-       system time as the run printed it per step: coverage-ci 10.8
-       minutes (62.7 core-minutes), the mutants 6.4 minutes (23.8),
-       ``make formal`` 4.0 minutes (7.7), lint and elab 0.5 minutes. On two
-       cores that is at least 48 minutes, and about 61 minutes by a
-       simulation of the test scheduling from measured test times (section
-       3)
+     - 21 minutes on 8 cores in all, with 105 core-minutes of user and
+       system time as the run printed it per step: coverage-ci 8.8 minutes
+       (67.1 core-minutes), the mutants 7.5 minutes (28.2), ``make formal``
+       4.5 minutes (9.0), lint and elab 0.5 minutes. On two cores that is
+       at least 53 minutes (section 3)
      - ``bash .ci/run``
 
 2.1 Synthesis and timing
@@ -303,7 +301,7 @@ run on the RTL before this release's changes to eleven units.
 ========  ===========  ===========  ==============  ==============  ==========
 Unit      Lines (%)    Lines net    Branches (%)    Branches net    Excluded
 ========  ===========  ===========  ==============  ==============  ==========
-ingest    99.8         100.0        98.0            100.0           2
+ingest    99.8         100.0        98.1            100.0           2
 itfm      99.6         100.0        98.7            100.0           1
 rfft      100.0        100.0        98.8            98.8            0
 cube      98.5         98.5         98.9            98.9            0
@@ -314,7 +312,7 @@ ego       98.5         98.5         98.0            98.0            0
 dbsm      100.0        100.0        99.9            99.9            0
 grid      100.0        100.0        100.0           100.0           0
 dma       99.7         99.7         97.3            97.7            1
-ctl       99.4         99.4         96.7            98.0            2
+ctl       99.4         99.4         96.8            98.1            2
 common    97.3         100.0        98.2            100.0           6
 ========  ===========  ===========  ==============  ==============  ==========
 
@@ -610,9 +608,9 @@ built and weaknesses found by tests, probes or reasoning.
        30 to 56 minutes. Simulation covers the rest.
    * - CI on two cores
      - The two-core CI time is derived, not measured on a two-core
-       machine: 95.5 core-minutes in the 8-core run, so at least 48
-       minutes, and about 61 minutes when the test sessions' scheduling is
-       simulated from measured test times. The unit and top-level sessions
+       machine: 105 core-minutes in the 8-core run, so at least 53 minutes.
+       An earlier simulation of the test scheduling from measured test
+       times gave about 13 minutes above the bound. The unit and top-level sessions
        of the coverage step now run side by side, so each session's slowest
        test no longer leaves cores idle at its end, and benches that build
        the same Verilator model share one build.
