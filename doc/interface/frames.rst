@@ -107,6 +107,15 @@ descriptor; otherwise it takes one, in sequence order, when the host adds
 descriptors. A kept frame's descriptor claim completes before its pass 1
 starts.
 
+The block has two cube buffers and four frame contexts. A frame that passes
+step 4 takes a context and holds it until its record is written, whether it
+is kept or dropped later. A frame dropped during acquisition therefore holds
+its context while its record waits behind the record of an earlier kept
+frame. While four contexts are held, every frame start is dropped with BUSY,
+or with NO_DESCRIPTOR once the record queue is full (section 5.6). A frame
+dropped at its start takes no context. ``STATUS.LIVE`` reads the number of
+contexts held.
+
 Frame starts are numbered from 0 after a hardware or soft reset.
 ``FRAME_COUNT`` reads the number of frame starts, which is the sequence number
 of the next frame. ``DROP_COUNT`` counts frames whose drop has been decided.
@@ -205,7 +214,10 @@ record the block writes the record body (bytes 64 to 127), waits for its B
 response, and then writes the first word with OWN = 0 and DONE = 1, with only
 the strobes of bytes 0 to 3 on. The interrupt is raised after that word's B
 response. A kept frame's record is written only after every B response of its
-data writes.
+data writes. A record counts as written, for the record queue and for its
+frame's context, from the B response of its first word. A frame start in the
+cycle of that response or earlier sees the record unwritten, one more than
+16 cycles later sees it written, and one in between may see either.
 
 5.6 Record queue
 ----------------
