@@ -42,6 +42,10 @@ PROCESSING_DROPS = (ing.DROP_WATCHDOG, ing.DROP_AXI_ERROR)
 # The first frame after a reset takes sequence number SEQ_BASE.
 SEQ_BASE = 0
 QUEUE_KEPT = 16
+CONTEXTS = 4
+# cycles after a record's word-0 B response in which the block may not yet
+# count the record as written at a frame start
+WRITE_SLACK = 16
 # cycles after the host sees DONE by which word 0's B response has surely returned
 RETURN_SLACK = 5000
 # cycles around an ego start taken from the master port within which a CAN write
@@ -79,6 +83,7 @@ class FrameModel(ing.AcqFrame):
     descriptor: Descriptor = None
     queued_at_start: bool = False
     queue_position: int = 0
+    context: bool = False
     start_cycle_record: int = None
     counted: bool = False
     bad_fields: list = field(default_factory=list)
@@ -212,15 +217,21 @@ class TopModel:
     finish(). `oracle(seq)` may return the observed drop reason of a frame
     for the outcomes that depend on processing time (BUSY, INPUT_OVERFLOW);
     `record_cycle(seq)` returns the cycle a frame's record was handed back,
-    `stage_of(seq)` the stage field of its record. `ego_start(seq)` may give
-    the cycle of a kept frame's ego start, at which the block samples CAN;
-    without it CAN is taken as it stood at the frame end.
+    `stage_of(seq)` the stage field of its record. `record_written(seq)` may
+    give the cycle of the B response of the record's word 0, and
+    `counted_of(seq)` whether the record has START_KEPT = 0; both settle
+    frame starts that fall within WRITE_SLACK of a record write.
+    `ego_start(seq)` may give the cycle of a kept frame's ego start, at which
+    the block samples CAN; without it CAN is taken as it stood at the frame end.
     """
 
-    def __init__(self, time_of, oracle=None, record_cycle=None, stage_of=None, ego_start=None):
+    def __init__(self, time_of, oracle=None, record_cycle=None, stage_of=None, ego_start=None,
+                 record_written=None, counted_of=None):
         self.time_of = time_of
         self.oracle = oracle or (lambda seq: None)
         self.record_cycle = record_cycle or (lambda seq: None)
+        self.record_written = record_written or (lambda seq: None)
+        self.counted_of = counted_of or (lambda seq: None)
         self.stage_of = stage_of or (lambda seq: None)
         self.ego_start = ego_start or (lambda seq: None)
         # frames whose CAN sample is ambiguous: a value write within EGO_START_SLACK of the ego start
@@ -478,17 +489,53 @@ class TopModel:
             self._drop_at_start(frame, ing.DROP_BAD_CONFIG, cycle)
         elif self.count == 0 or self.queue:
             self._drop_at_start(frame, ing.DROP_NO_DESCRIPTOR, cycle)
+        elif self._contexts_full(cycle, observed):
+            self._drop_at_start(frame, ing.DROP_BUSY, cycle)
         elif observed == ing.DROP_BUSY and self._busy_possible(cycle):
             self._drop_at_start(frame, ing.DROP_BUSY, cycle)
+        elif self._counted_waiting(frame, cycle):
+            self._drop_at_start(frame, ing.DROP_NO_DESCRIPTOR, cycle)
         else:
             self._claim(frame)
             frame.acquiring = True
+            frame.context = True
             if frame.descriptor is not None and frame.descriptor.refused():
                 frame.acquiring = False
                 frame.drop = ing.DROP_DESC_ERROR
                 self.irq_status |= IRQ_DESC_ERROR
                 self.drop_count += 1
         return frame
+
+    def _written(self, frame, cycle):
+        """Whether the frame's record counts as written at a frame start in
+        `cycle`: True or False when sure, None when it cannot be told."""
+        written = self.record_written(frame.seq)
+        if written is not None:
+            if written + WRITE_SLACK < cycle:
+                return True
+            return False if written >= cycle else None
+        done = self.record_cycle(frame.seq)
+        return None if done is None else done < cycle
+
+    def _contexts_full(self, cycle, observed):
+        """Every context is held by a frame whose record is not written. A
+        start that may fall either side of a record write follows the record:
+        BUSY, or NO_DESCRIPTOR when the queue turned it into a count."""
+        holders = [f for f in self.frames[self.ring_epoch:-1] if f.context]
+        surely = sum(1 for f in holders if self._written(f, cycle) is False)
+        possibly = sum(1 for f in holders if not self._written(f, cycle))
+        if surely >= CONTEXTS:
+            return True
+        return possibly >= CONTEXTS and observed in (ing.DROP_BUSY, ing.DROP_NO_DESCRIPTOR)
+
+    def _counted_waiting(self, frame, cycle):
+        """A counted record is still queued, so this start is counted too."""
+        surely, possibly = self._unwritten_drops(cycle)
+        if any(f.counted for f in surely):
+            return True
+        if any(f.counted for f in possibly):
+            return bool(self.counted_of(frame.seq))
+        return False
 
     def _busy_possible(self, cycle):
         held = 0
@@ -510,37 +557,46 @@ class TopModel:
     def _drop_at_start(self, frame, reason, cycle):
         frame.acquiring = False
         frame.drop = reason
-        waiting = self._unwritten_drops(cycle)
-        frame.queue_position = len(waiting)
+        surely, possibly = self._unwritten_drops(cycle)
+        frame.queue_position = len(surely)
         # past 16 waiting records, and while counted ones wait, only a count is kept
-        if frame.queue_position >= QUEUE_KEPT or any(f.counted for f in waiting):
+        if len(surely) >= QUEUE_KEPT or any(f.counted for f in surely):
             frame.counted = True
+        elif len(surely) + len(possibly) >= QUEUE_KEPT or any(f.counted for f in possibly):
+            frame.counted = bool(self.counted_of(frame.seq))
+        if frame.counted:
             frame.drop = ing.DROP_NO_DESCRIPTOR
         self.drop_count += 1
         self.queue.append(frame)
         self._drain_queue(cycle)
 
     def _unwritten_drops(self, cycle):
-        """Records of frames dropped at their start that are not yet written.
+        """Records of frames dropped at their start that are not yet written,
+        as two lists: those surely queued, and those written within
+        WRITE_SLACK of the start.
 
         A record that holds a descriptor still waits behind any earlier kept
-        frame whose record is not written. Its own hand-back cycle decides when
-        it is known."""
-        waiting = []
+        frame whose record is not written. Its own write decides when it is
+        known."""
+        surely = []
+        possibly = []
         behind = False
         for frame in self.frames[self.ring_epoch:-1]:
-            done = self.record_cycle(frame.seq)
+            written = self._written(frame, cycle)
             if frame.acquiring:
-                behind = behind or done is None or done >= cycle
+                behind = behind or not written
                 continue
             if frame in self.queue:
-                waiting.append(frame)
-            elif done is not None:
-                if done >= cycle:
-                    waiting.append(frame)
-            elif behind:
-                waiting.append(frame)
-        return waiting
+                surely.append(frame)
+            elif written is False:
+                surely.append(frame)
+            elif written is None:
+                known = self.record_written(frame.seq) is not None
+                if known:
+                    possibly.append(frame)
+                elif behind:
+                    surely.append(frame)
+        return surely, possibly
 
     def _drain_queue(self, cycle):
         while self.queue and self.count > 0:

@@ -495,6 +495,84 @@ def test_written_records_leave_the_queue():
     assert [f.drop for f in frames[1:]] == [ing.DROP_BAD_CONFIG] * 17
 
 
+def missing_frames_behind_kept(record_written, counted_of=None):
+    """A kept frame, then 25 radar frames of chirps (0, 0) and (1, 0) alone,
+    each dropped with MISSING at its end if it acquires."""
+    cfg = small_cfg()
+    model = TopModel(time_of, record_written=record_written, counted_of=counted_of)
+    for addr, value in staged_writes(cfg):
+        assert model.reg_write(0, addr, value) == OKAY
+    model.reg_write(0, REG["RING_BASE_LO"], 0x10000)
+    model.reg_write(0, REG["RING_SIZE"], 32)
+    model.reg_write(0, REG["CTRL"], CTRL_RING_SETUP)
+    for i in range(32):
+        model.set_descriptor(i, Descriptor(True, 0x100000, 0x200000, 0x300000, 64))
+    model.reg_write(0, REG["RING_DOORBELL"], 32)
+    model.reg_write(0, REG["CTRL"], CTRL_ENABLE | CTRL_COMMIT)
+    samples = samples_for(cfg)
+    period = chirp_period(cfg.n_s)
+    stream = Stream()
+    stream.frame(samples, cfg.n_tx, period)
+    for _ in range(25):
+        stream.chirp(0, 0, samples[0, 0], period=period)
+        stream.chirp(1, 0, samples[1, 0], period=period)
+    return run(model, stream)
+
+
+def outcome(frame):
+    if frame.counted:
+        return "counted"
+    return {ing.DROP_NONE: "kept", ing.DROP_MISSING: "missing", ing.DROP_BUSY: "busy"}[frame.drop]
+
+
+NEVER = 10**9
+HELD = ["kept"] + ["missing"] * 3 + ["busy"] * 16
+
+
+def start_cycles():
+    return [f.start_cycle for f in missing_frames_behind_kept(lambda seq: NEVER)]
+
+
+def test_frames_dropped_in_acquisition_hold_contexts():
+    """Four contexts, held until the record's word 0 is answered (interface
+    specification, sections 5.2 and 5.5). With no record written, the kept
+    frame and frames 1 to 3 take the four contexts, frames 4 to 19 are BUSY
+    and fill the record queue, and frames 20 to 25 are counted."""
+    frames = missing_frames_behind_kept(lambda seq: NEVER)
+    assert [outcome(f) for f in frames] == HELD + ["counted"] * 6
+    assert [f.desc_index for f in frames] == list(range(26))
+
+
+def test_counted_records_keep_counting_until_written():
+    """Records 0 to 19 are written one cycle apart from one cycle after frame
+    22 starts, so frames 23 to 25 find free contexts but are counted while the
+    counted records 20 to 22 wait. With records 0 to 24 written from one cycle
+    after frame 24 starts, frame 25 finds the queue empty and acquires."""
+    starts = start_cycles()
+    first = starts[22] + 1
+    assert first + 19 + 16 < starts[23]
+    frames = missing_frames_behind_kept(lambda seq: first + seq if seq <= 19 else NEVER)
+    assert [outcome(f) for f in frames] == HELD + ["counted"] * 6
+    assert all(f.counted for f in frames[20:])
+    first = starts[24] + 1
+    assert first + 24 + 16 < starts[25]
+    frames = missing_frames_behind_kept(lambda seq: first + seq if seq <= 24 else None)
+    assert [outcome(f) for f in frames] == HELD + ["counted"] * 5 + ["missing"]
+
+
+def test_start_just_after_a_record_write_follows_the_record():
+    """Frame 25 starts 10 cycles after the last write that would free it,
+    inside the 16 cycles in which the block may see the record either way, so
+    its own record decides."""
+    starts = start_cycles()
+    last = starts[25] - 10
+    written = lambda seq: last - 24 + seq if seq <= 24 else None  # noqa: E731
+    counted = missing_frames_behind_kept(written, counted_of=lambda seq: seq >= 20)
+    assert [outcome(f) for f in counted] == HELD + ["counted"] * 6
+    acquired = missing_frames_behind_kept(written, counted_of=lambda seq: 20 <= seq <= 24)
+    assert [outcome(f) for f in acquired] == HELD + ["counted"] * 5 + ["missing"]
+
+
 def test_ring_lockout():
     cfg = small_cfg()
     model = TopModel(time_of)
