@@ -242,7 +242,9 @@ class TopEnv:
         oracle = lambda seq: captures[seq].record["reason"] if seq in captures else None  # noqa: E731
         done = lambda seq: captures[seq].cycle if seq in captures else None  # noqa: E731
         stage = lambda seq: captures[seq].record["stage"] if seq in captures else None  # noqa: E731
-        model = TopModel(self.time_of, oracle, done, stage)
+        counted = lambda seq: not captures[seq].record["start_kept"] if seq in captures else None  # noqa: E731
+        written = self._record_writes(captures)
+        model = TopModel(self.time_of, oracle, done, stage, record_written=written.get, counted_of=counted)
         events = []
         for cycle, addr, data, resp in self.reg_log:
             if cycle > start:
@@ -278,6 +280,20 @@ class TopEnv:
             model.ego_start = self._ego_start_of(model)
         self.model = model
         return model
+
+    def _record_writes(self, captures):
+        """Cycle of the B response of each collected record's word 0."""
+        from .checks import WID_RECORD
+        word0 = {}
+        for burst in self.dram.write_log:
+            if burst.awid == WID_RECORD and not burst.addr & 0x7F:
+                word0.setdefault(burst.addr, []).append(burst)
+        written = {}
+        for seq, cap in captures.items():
+            bursts = [b for b in word0.get(self.host.ring_base + 128 * cap.index, []) if b.aw_cycle <= cap.cycle]
+            if bursts and bursts[-1].b_cycle:
+                written[seq] = bursts[-1].b_cycle
+        return written
 
     def _ego_start_of(self, model):
         from .checks import ego_start_cycles
