@@ -476,8 +476,10 @@ table names each case and what it must show.
      - A ring of 256 descriptors wrapped by 270 frames, a kept frame at each
        end and two-chirp frames between, which follow once the first
        frame's record is collected. ``test_ports_ring_256_queued`` sends
-       them at once, so the drop records of frames that find no free context
-       wait behind the first frame's record.
+       them at once, so frames dropped with MISSING hold the four contexts,
+       the next starts are BUSY until 16 drop records wait behind the first
+       frame's record, and later starts are counted as NO_DESCRIPTOR until
+       the counted records are written.
      - yes (queued: no)
    * - ``test_ports_enable_toggle``
      - ENABLE cleared between frames (the next radar frame leaves no

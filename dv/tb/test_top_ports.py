@@ -19,7 +19,7 @@ from dv.tb.clock import cycles
 from dv.tb.env import CheckFailure, TopEnv
 from dv.tb.regs import CTRL_COMMIT, CTRL_ENABLE, IRQ_ALL, REG, SLVERR, STAGE_EGO, STAGE_PASS1, STAGE_PASS2
 from dv.tb.scenario import BASES, make_config, make_samples, make_stream
-from dv.tb.units import FULL, known, long_case, needs
+from dv.tb.units import FULL, long_case, needs
 
 FIELD = {"name": "ports_field", "n_s": 128, "n_l": 32, "n_tx": 1, "seed": 91, "speed": 10.0, "field": True}
 POINT = {"name": "ports_point", "n_s": 128, "n_l": 32, "n_tx": 1, "seed": 241, "road": False}
@@ -317,8 +317,11 @@ async def ring_256_wrap(dut):
     """A ring of 256 descriptors, the largest, wrapped once by 270 frames, a
     kept frame at each end and two-chirp frames between. With TDBS_CASE
     "drained" the two-chirp frames follow once the first frame's record is
-    collected. With "queued" they follow the first frame at once, so the
-    drop records of frames that find no free context wait behind its record.
+    collected. With "queued" they follow the first frame at once. Frames
+    dropped with MISSING then hold the four contexts while their records wait
+    behind the first frame's, the starts after them are BUSY until 16 drop
+    records are queued, and later starts are counted as NO_DESCRIPTOR until
+    the counted records are written.
     Every frame start must yield exactly one record in descriptor seq mod 256,
     as the model gives it."""
     queued = os.environ.get("TDBS_CASE") == "queued"
@@ -341,6 +344,8 @@ async def ring_256_wrap(dut):
     env.note(f"{len(frames)} frames, {len(model.kept())} kept")
     if len(frames) <= 256:
         report.fail(f"{len(frames)} frames: the ring did not wrap")
+    if queued and not any(f.counted for f in frames):
+        report.fail("no record counted past the queue: the case missed its point")
     for frame in frames:
         if frame.desc_index is not None and frame.desc_index != frame.seq % 256:
             report.fail(f"frame {frame.seq}: model descriptor {frame.desc_index}")
@@ -358,7 +363,6 @@ def test_ports_ring_256_wrap():
 
 
 @needs(FULL)
-@known("record_queue")
 @long_case("270 frames through a ring of 256, drop records queued behind a kept frame")
 def test_ports_ring_256_queued():
     harness.run("dv.tb.test_top_ports", "ring_256_wrap", name="ports_ring_256_queued",

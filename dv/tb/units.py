@@ -15,12 +15,7 @@ LANDED = set(UNITS)
 
 # Known mismatches, each written up with inputs, expected and seen values. A test
 # listed here runs and is reported as an expected failure until the issue is fixed.
-KNOWN = {
-    "record_queue": "with two-chirp frames queued behind a kept frame in a ring of 256, the block drops "
-                    "frames 20 to 60 at their start with NO_DESCRIPTOR and counts them, where the model, "
-                    "which counts the unwritten records of frames dropped at their start, lets them "
-                    "acquire and drop with MISSING (interface specification, section 5.6)",
-}
+KNOWN = {}
 
 REGISTERS = ("ctl",)
 ACQUISITION = ("ingest", "itfm", "rfft", "cube", "dma", "ctl")
