@@ -217,7 +217,7 @@ response. A kept frame's record is written only after every B response of its
 data writes. A record counts as written, for the record queue and for its
 frame's context, from the B response of its first word. A frame start in the
 cycle of that response or earlier sees the record unwritten, one more than
-16 cycles later sees it written, and one in between may see either.
+64 cycles later sees it written, and one in between may see either.
 
 5.6 Record queue
 ----------------

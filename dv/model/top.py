@@ -45,7 +45,7 @@ QUEUE_KEPT = 16
 CONTEXTS = 4
 # cycles after a record's word-0 B response in which the block may not yet
 # count the record as written at a frame start
-WRITE_SLACK = 16
+WRITE_SLACK = 64
 # cycles after the host sees DONE by which word 0's B response has surely returned
 RETURN_SLACK = 5000
 # cycles around an ego start taken from the master port within which a CAN write

@@ -8,7 +8,8 @@ import pytest
 from dv.model import ingest as ing
 from dv.model.config import REG, Config
 from dv.model.records import Descriptor
-from dv.model.top import CTRL_COMMIT, CTRL_ENABLE, CTRL_RING_SETUP, OKAY, SLVERR, TopModel, staged_writes
+from dv.model.top import (CTRL_COMMIT, CTRL_ENABLE, CTRL_RING_SETUP, OKAY, SLVERR, WRITE_SLACK, TopModel,
+                          staged_writes)
 from dv.scene.scene import Scene, quantize
 from dv.scene.objects import point
 from dv.scene.stream import Defects, Stream, chirp_period
@@ -550,19 +551,19 @@ def test_counted_records_keep_counting_until_written():
     after frame 24 starts, frame 25 finds the queue empty and acquires."""
     starts = start_cycles()
     first = starts[22] + 1
-    assert first + 19 + 16 < starts[23]
+    assert first + 19 + WRITE_SLACK < starts[23]
     frames = missing_frames_behind_kept(lambda seq: first + seq if seq <= 19 else NEVER)
     assert [outcome(f) for f in frames] == HELD + ["counted"] * 6
     assert all(f.counted for f in frames[20:])
     first = starts[24] + 1
-    assert first + 24 + 16 < starts[25]
+    assert first + 24 + WRITE_SLACK < starts[25]
     frames = missing_frames_behind_kept(lambda seq: first + seq if seq <= 24 else None)
     assert [outcome(f) for f in frames] == HELD + ["counted"] * 5 + ["missing"]
 
 
 def test_start_just_after_a_record_write_follows_the_record():
     """Frame 25 starts 10 cycles after the last write that would free it,
-    inside the 16 cycles in which the block may see the record either way, so
+    inside the 64 cycles in which the block may see the record either way, so
     its own record decides."""
     starts = start_cycles()
     last = starts[25] - 10
