@@ -8,8 +8,8 @@ Talavera-DBS Known Issues
 Every unit has RTL and its own testbench, and the units run together in the
 top-level testbench. The block is not yet a release: three of the six
 units that fit the machine whole are laid out, and 29 of the 41 sub-unit
-designs of the six larger units. The whole block was last synthesized and
-timed on the RTL before the unit changes of the last releases. This document
+designs of the six larger units. The whole block is synthesized and timed
+on the current RTL before placement. This document
 lists the measured results with the make target that measured them, and every
 open failure, missed or unmeasured target and weakness, one line and one
 reason each.
@@ -159,7 +159,7 @@ The table gives each figure with the make target that measured it.
      - ``make coverage-ci``
    * - Whole-block timing at the slow corner before placement, 333 MHz
      - 3.0 ns
-     - worst slack +1,178.7 ps, no failing endpoint, 1,056,890 cells
+     - worst slack +1,245.4 ps, no failing endpoint, 1,103,468 cells
        (section 2.1)
      - ``make synth sta``
    * - CI run time on a clean clone
@@ -192,32 +192,30 @@ unit are removed before it runs, because the stock flow judges its own
 intermediates by the whole file list. tdbs_ctl alone takes about 1 minute 20
 seconds on one core this way (45,166 cells).
 
-``make synth sta`` was run on the RTL of this release. The dbf, ingest and
-cfar unit netlists came from their own runs on the same RTL (the unit
-synthesis of tdbs_dbf and the two layouts), and the other nine units and the
-glue were synthesized by ``make synth``, which rebuilt only those. The table
-gives the whole-block figures at the slow corner before placement.
+``make synth sta`` was run to the end on the current RTL in a clean clone,
+with every unit and the glue synthesized afresh (23 minutes, 4.5 GB peak,
+with no layout beside it). The table gives the whole-block figures at the
+slow corner before placement.
 
 ======================  ===========
 Figure                  Value
 ======================  ===========
-Worst slack             +1,178.7 ps
+Worst slack             +1,245.4 ps
 TNS                     0
 Failing endpoints       0
-Flop-to-flop slack      +1,178.7 ps
-Cells                   1,056,890
-Flops                   114,410
-Area                    292,900 µm²
+Flop-to-flop slack      +1,245.4 ps
+Cells                   1,103,468
+Flops                   115,135
+Area                    297,926 µm²
 Macros                  110
 ======================  ===========
 
-The worst path runs inside tdbs_dbsm, from the unwrap output to the second
-arcsine stage. These whole-block figures come from the RTL before the changes
-of this release to dfft, dbf, dbsm, ego and ingest. Those units were
-synthesized again alone (table below, except dbf and ingest) but the block was
-not joined again, because the session's layouts had the machine. The earlier
-whole-block figure (+944 ps, 1,290,394 cells, 105 macros) came from unit
-netlists of an older RTL.
+The worst path runs inside tdbs_ingest, from its event register to the
+expanded beat, and every port path meets the whole-block budget with more
+slack. The unit cell counts of this run match the table below, except
+tdbs_dbf (361,901 cells), whose beam stages were split into modules after
+its last synthesis alone. The earlier whole-block figures (+1,178.7 ps,
+1,056,890 cells) came from the RTL before the last unit changes.
 
 The units changed in the last releases were also synthesized alone with the
 unit budget (``make synth sta DESIGN_NAME=<unit>``). The table gives their
@@ -533,12 +531,12 @@ built and weaknesses found by tests, probes or reasoning.
        tdbs_dbsm_unwrap, and tdbs_dfft moved by under 1 %.
    * - Whole-block gate-level runs
      - ``make gls-top`` starts the joined whole-block netlist from X in
-       Icarus and checks every control output known after reset, which
-       passed on the netlist of section 2.1 (``test_top_reset_from_x``).
-       Its second case, the smallest frame on the netlist in Verilator,
-       has not been run. A Verilator build of about a million cells needs
-       more memory than the machine had beside its layouts, and the netlist
-       is of the RTL before this release's unit changes.
+       Icarus and checks every control output known after reset
+       (``test_top_reset_from_x``). It passed on the netlist of section
+       2.1, of the current RTL, in 4 minutes, with Icarus's compiler at
+       11.2 GB. Its second case, the smallest frame on the netlist in
+       Verilator, has not been run. A Verilator build of about 1.1 million
+       cells needs more memory than the machine had beside its layouts.
    * - Reset feed-through paths
      - No unit passes a data or handshake input to an output without a
        register. Two reset paths remain by design: dma holds

@@ -144,7 +144,7 @@ and the open issues.
 | Noise-floor rise with one 20 dB burst a chirp | 3 dB | −0.1 dB at most | `make test` |
 | Noise-floor rise, 20 dB burst over 45 % of every chirp on all RX | 3 dB | −6.8 dB | `make test` |
 | Noise-only full-size frames flagged, 3.6 and 206 LSB RMS | under 1 % | 0 of 150 each | `make test` |
-| Whole-block slow-corner timing before placement | 3.0 ns | +1,178.7 ps, no failing endpoint, 1,056,890 cells, on the RTL before the dfft, dbf, dbsm, ego and ingest changes of this release | `make synth sta` |
+| Whole-block slow-corner timing before placement | 3.0 ns | +1,245.4 ps, no failing endpoint, 1,103,468 cells | `make synth sta` |
 | Line and branch coverage per unit, on its unit testbenches | 90 % | at least 98.5 % of lines and 97.7 % of branches after exclusions | `make coverage-ci` |
 | Functional coverage bins | every bin | 92 of 92 | `make coverage-ci` |
 | Layout of the units below 60,000 cells | no violation | tdbs_ingest, tdbs_cfar and tdbs_dma: all nets routed, 0 DRC, worst setup +245, +210 and +174 ps (WC), worst hold +27, +9 and +13 ps (BC); tdbs_dma on the RTL before its descriptor-ring changes; tdbs_ctl, tdbs_cube and tdbs_grid not laid out | `make pnr pnr-report` |
@@ -161,9 +161,9 @@ testbenches on their routed netlists. 29 of the 41 sub-unit designs of the
 six larger units have finished clean, among them every sub-unit of tdbs_ego.
 tdbs_ctl, tdbs_cube and tdbs_grid have not been laid out on their current
 RTL. The whole block
-was synthesized and timed on the RTL before the last releases' unit changes,
-most of which were synthesized alone, and its netlist leaves reset from X
-with every control output known; no frame has run on the whole netlist. The
+is synthesized and timed on the current RTL, and its netlist leaves reset
+from X with every control output known; no frame has run on the whole
+netlist. The
 figures of each layout are in doc/known_issues.rst (section 2.4,
 `make pnr-report`), which also lists every other weakness.
 
