@@ -154,13 +154,16 @@ module tdbs_ctl
   logic                          queue_live;
   logic                          ring_busy;
 
-  logic                          desc_avail_nxt;
-  logic                          queue_full_nxt;
-  logic                          run_busy_nxt;
+  logic         [           1:0] desc_avail_nxt;
+  logic         [           1:0] queue_full_nxt;
+  logic         [           1:0] run_busy_nxt;
   logic                          start_valid;
   logic                          start_take;
   logic                          start_queue;
   logic                          start_run;
+  logic                          plan_take;
+  logic                          plan_queue;
+  logic                          plan_run;
   logic         [     SEQ_W-1:0] start_seq;
   drop_reason_e                  start_reason;
   logic         [    TIME_W-1:0] start_time;
@@ -304,6 +307,7 @@ module tdbs_ctl
       .i_tbl_active      (tbl_active),
       .i_tbl_written     (tbl_written),
       .o_tbl_swap        (tbl_swap),
+      .i_ring_setup_nxt  (ring_setup_nxt),
       .i_desc_avail_nxt  (desc_avail_nxt),
       .i_queue_full_nxt  (queue_full_nxt),
       .i_run_busy_nxt    (run_busy_nxt),
@@ -316,6 +320,9 @@ module tdbs_ctl
       .o_start_take      (start_take),
       .o_start_queue     (start_queue),
       .o_start_run       (start_run),
+      .o_plan_take       (plan_take),
+      .o_plan_queue      (plan_queue),
+      .o_plan_run        (plan_run),
       .o_start_seq       (start_seq),
       .o_start_reason    (start_reason),
       .o_start_time      (start_time),
@@ -402,7 +409,6 @@ module tdbs_ctl
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
       .i_ring_setup    (ring_setup),
-      .i_ring_setup_nxt(ring_setup_nxt),
       .i_ring_base_cfg (ring_base_cfg),
       .i_ring_size_cfg (ring_size_cfg),
       .i_doorbell_valid(doorbell_valid),
@@ -420,6 +426,9 @@ module tdbs_ctl
       .i_start_seq     (start_seq),
       .i_start_reason  (start_reason),
       .i_start_time    (start_time),
+      .i_plan_take     (plan_take),
+      .i_plan_queue    (plan_queue),
+      .i_plan_run      (plan_run),
       .o_desc_avail_nxt(desc_avail_nxt),
       .o_queue_full_nxt(queue_full_nxt),
       .o_run_busy_nxt  (run_busy_nxt),

@@ -13,7 +13,6 @@ module tdbs_ctl_recq
     input  logic                          i_rst_n,
     // Ring setup and doorbell
     input  logic                          i_ring_setup,
-    input  logic                          i_ring_setup_nxt,
     input  logic         [AXI_ADDR_W-1:0] i_ring_base_cfg,
     input  logic         [RING_CNT_W-1:0] i_ring_size_cfg,
     input  logic                          i_doorbell_valid,
@@ -32,9 +31,12 @@ module tdbs_ctl_recq
     input  logic         [     SEQ_W-1:0] i_start_seq,
     input  drop_reason_e                  i_start_reason,
     input  logic         [    TIME_W-1:0] i_start_time,
-    output logic                          o_desc_avail_nxt,
-    output logic                          o_queue_full_nxt,
-    output logic                          o_run_busy_nxt,
+    input  logic                          i_plan_take,
+    input  logic                          i_plan_queue,
+    input  logic                          i_plan_run,
+    output logic         [           1:0] o_desc_avail_nxt,
+    output logic         [           1:0] o_queue_full_nxt,
+    output logic         [           1:0] o_run_busy_nxt,
     // Context records
     input  ctx_t         [   NUM_CTX-1:0] i_ctx,
     input  record_t      [   NUM_CTX-1:0] i_ctx_rec,
@@ -120,11 +122,13 @@ module tdbs_ctl_recq
     return ({1'b0, index} + 1'b1 >= size) ? '0 : index + 1'b1;
   endfunction
 
-  logic assign_now;
-  logic done_ok;
-  logic done_err;
-  logic queue_push;
-  logic queue_pop;
+  logic                  assign_now;
+  logic [RING_CNT_W-1:0] count_stay;
+  logic [     SEQ_W-1:0] assigned_stay;
+  logic                  done_ok;
+  logic                  done_err;
+  logic                  queue_push;
+  logic                  queue_pop;
 
   always_comb begin
     done_ok    = (wr_state_r == WR_WAIT) && i_rec_done_valid && !i_rec_done_err;
@@ -135,13 +139,17 @@ module tdbs_ctl_recq
 
     head_nxt   = head_r;
     if (i_start_take || assign_now) head_nxt = ring_next(head_r, ring_size_r);
-    tail_nxt  = done_ok ? ring_next(tail_r, ring_size_r) : tail_r;
+    tail_nxt   = done_ok ? ring_next(tail_r, ring_size_r) : tail_r;
 
-    count_nxt = count_r - RING_CNT_W'(i_start_take) - RING_CNT_W'(assign_now);
-    if (i_doorbell_valid) count_nxt = count_nxt + i_doorbell_count;
+    // The frame start comes late, so the counts it moves are made for both of
+    // its values from the registers and picked by it last
+    count_stay = count_r - RING_CNT_W'(assign_now);
+    if (i_doorbell_valid) count_stay = count_stay + i_doorbell_count;
+    count_nxt = i_start_take ? count_stay - 1'b1 : count_stay;
     owed_nxt = owed_r + RING_CNT_W'(i_start_take) + RING_CNT_W'(assign_now) - RING_CNT_W'(done_ok);
     waiting_nxt = waiting_r + SEQ_W'(i_start_valid && !i_start_take) - SEQ_W'(assign_now);
-    assigned_seq_nxt = assigned_seq_r + SEQ_W'(i_start_take) + SEQ_W'(assign_now);
+    assigned_stay = assigned_seq_r + SEQ_W'(assign_now);
+    assigned_seq_nxt = i_start_take ? assigned_stay + 1'b1 : assigned_stay;
 
     if (i_ring_setup) begin
       head_nxt  = '0;
@@ -183,12 +191,6 @@ module tdbs_ctl_recq
       queue_count_nxt = '0;
       run_count_nxt   = '0;
     end
-
-    // A RING_SETUP accepted now clears the ring next cycle, so a frame starting
-    // then must not claim from the old ring
-    o_desc_avail_nxt = (count_nxt != '0) && (waiting_nxt == '0) && !i_ring_setup_nxt;
-    o_queue_full_nxt = queue_count_nxt == (QUEUE_PTR_W + 1)'(QUEUE_DEPTH);
-    o_run_busy_nxt   = run_count_nxt != '0;
   end
 
   always_ff @(posedge i_clk) begin
@@ -196,6 +198,69 @@ module tdbs_ctl_recq
       queue_seq_r[queue_wr_r]    <= i_start_seq;
       queue_reason_r[queue_wr_r] <= i_start_reason;
       queue_time_r[queue_wr_r]   <= i_start_time;
+    end
+  end
+
+  // ===========================================================================
+  // Ring and queue outlook for the start decision
+  // ===========================================================================
+  // The sequencer decides the next frame start for both values of this
+  // cycle's frame start, so the counts are made for both from what a frame
+  // start would do. The record-done response also comes late, so the counts
+  // it lowers are compared from the registers and it picks last. The
+  // comparisons are kept as nets, because the mapper would otherwise take
+  // them from the count decrements after the response.
+  logic [RING_CNT_W-1:0] case_count;
+  logic [     SEQ_W-1:0] case_waiting;
+  logic                  case_take;
+  logic                  case_queue;
+  logic                  case_run;
+  logic                  run_done;
+  (* keep *)
+  logic                  queue_below_full;
+  (* keep *)
+  logic                  queue_full;
+  (* keep *)
+  logic                  queue_above_full;
+  (* keep *)
+  logic                  run_zero;
+  (* keep *)
+  logic                  run_one;
+  (* keep *)
+  logic                  run_all_ones;
+
+  always_comb begin
+    run_done         = done_ok && (src_r == SRC_RUN);
+    queue_below_full = queue_count_r == (QUEUE_PTR_W + 1)'(QUEUE_DEPTH - 1);
+    queue_full       = queue_count_r == (QUEUE_PTR_W + 1)'(QUEUE_DEPTH);
+    queue_above_full = queue_count_r == (QUEUE_PTR_W + 1)'(QUEUE_DEPTH + 1);
+    run_zero         = run_count_r == '0;
+    run_one          = run_count_r == SEQ_W'(1);
+    run_all_ones     = run_count_r == '1;
+
+    for (int start = 0; start < 2; start++) begin
+      case_take  = (start == 1) && i_plan_take;
+      case_queue = (start == 1) && i_plan_queue;
+      case_run   = (start == 1) && i_plan_run;
+
+      case_count = count_r - RING_CNT_W'(case_take) - RING_CNT_W'(assign_now);
+      if (i_doorbell_valid) case_count = case_count + i_doorbell_count;
+      case_waiting = waiting_r + SEQ_W'((start == 1) && !case_take) - SEQ_W'(assign_now);
+      if (i_ring_setup) case_count = '0;
+      o_desc_avail_nxt[start] = (case_count != '0) && (case_waiting == '0) && !i_soft_clear;
+
+      if (case_queue == queue_pop) o_queue_full_nxt[start] = queue_full;
+      else if (case_queue) o_queue_full_nxt[start] = queue_below_full;
+      else o_queue_full_nxt[start] = queue_above_full;
+
+      if (case_run == run_done) o_run_busy_nxt[start] = !run_zero;
+      else if (case_run) o_run_busy_nxt[start] = !run_all_ones;
+      else o_run_busy_nxt[start] = !run_one;
+
+      if (i_soft_clear) begin
+        o_queue_full_nxt[start] = 1'b0;
+        o_run_busy_nxt[start]   = 1'b0;
+      end
     end
   end
 
@@ -391,6 +456,15 @@ module tdbs_ctl_recq
   a_record_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    o_rec_valid |-> o_rec.seq == write_seq_r);
+  a_plan_take :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_start_take == (i_start_valid && i_plan_take));
+  a_plan_queue :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_start_queue == (i_start_valid && i_plan_queue));
+  a_plan_run :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_start_run == (i_start_valid && i_plan_run));
   a_ctx_record_index :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rec_valid |-> o_rec_index == tail_r);
 `endif

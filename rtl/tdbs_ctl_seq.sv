@@ -21,9 +21,10 @@ module tdbs_ctl_seq
     input  logic          [   NUM_TBL-1:0] i_tbl_written,
     output logic                           o_tbl_swap,
     // Descriptor availability
-    input  logic                           i_desc_avail_nxt,
-    input  logic                           i_queue_full_nxt,
-    input  logic                           i_run_busy_nxt,
+    input  logic                           i_ring_setup_nxt,
+    input  logic          [           1:0] i_desc_avail_nxt,
+    input  logic          [           1:0] i_queue_full_nxt,
+    input  logic          [           1:0] i_run_busy_nxt,
     input  logic          [RING_IDX_W-1:0] i_ring_head,
     // Frame start
     output cfg_t                           o_next_cfg,
@@ -34,6 +35,9 @@ module tdbs_ctl_seq
     output logic                           o_start_take,
     output logic                           o_start_queue,
     output logic                           o_start_run,
+    output logic                           o_plan_take,
+    output logic                           o_plan_queue,
+    output logic                           o_plan_run,
     output logic          [     SEQ_W-1:0] o_start_seq,
     output drop_reason_e                   o_start_reason,
     output logic          [    TIME_W-1:0] o_start_time,
@@ -188,6 +192,8 @@ module tdbs_ctl_seq
   logic         [          31:0] frame_count_nxt;
   logic         [          31:0] drop_count_r;
   logic         [          31:0] drop_count_nxt;
+  logic         [           3:0] drop_pend_r;
+  logic         [           3:0] drop_pend_nxt;
 
   // Start decision, computed from next-state values and registered
   cfg_t                          dec_cfg_r;
@@ -334,6 +340,9 @@ module tdbs_ctl_seq
   logic [NUM_CTX-1:0] free_now;
   logic [NUM_CTX-1:0] release_now;
   logic [        3:0] drops_this_cycle;
+  logic [NUM_CTX-1:0] kept_valid;
+  logic [NUM_CTX-1:0] kept_held        [2];
+  logic [NUM_CTX-1:0] kept_buf;
   logic               start_drop;
   logic               desc_error;
   logic               ring_err;
@@ -364,6 +373,8 @@ module tdbs_ctl_seq
       logic               claim_hit;
       logic               proc_hit;
       drop_reason_e       reason;
+      drop_reason_e       other_reason;
+      logic               other_drop;
       logic         [1:0] stage;
 
       live = ctx_r[i].valid && !i_soft_active;
@@ -428,6 +439,7 @@ module tdbs_ctl_seq
       end
 
       // Processing reports
+      other_reason = reason;
       if (proc_hit && !was_dropped) begin
         if (i_dfft_sat_valid && (i_dfft_sat_tag == TAG_W'(i))) begin
           rec_nxt[i].dfft_sat            = i_dfft_sat_count;
@@ -476,6 +488,19 @@ module tdbs_ctl_seq
         buf_held_nxt[i] = 1'b0;
       end
 
+      // The same release for both values of the stage drop, which comes late,
+      // for the start decision. A stage drop always names a reason.
+      other_drop = was_dropped || (other_reason != DROP_NONE);
+      for (int drop = 0; drop < 2; drop++) begin
+        kept_held[drop][i] = buf_held_r[i];
+        if (buf_held_r[i] && live &&
+            ((i_rd_done_valid && (i_rd_done_tag == TAG_W'(i))) || (proc_hit && fsm_release) ||
+             (cube_done_nxt[i] && !p1_started_r[i] &&
+              (((drop == 1) && proc_hit) || other_drop)))) begin
+          kept_held[drop][i] = 1'b0;
+        end
+      end
+
       if (i_ctx_free_valid && (i_ctx_free_tag == TAG_W'(i))) begin
         free_now[i]      = 1'b1;
         ctx_nxt[i].valid = 1'b0;
@@ -483,6 +508,12 @@ module tdbs_ctl_seq
     end
 
     if (fsm_p1_start) p1_started_nxt[head_tag] = 1'b1;
+
+    // Context file without a frame start
+    for (int i = 0; i < NUM_CTX; i++) begin
+      kept_valid[i] = ctx_nxt[i].valid;
+      kept_buf[i]   = ctx_nxt[i].cube_buf;
+    end
 
     // New frame
     start_drop = i_frame_start && !dec_ok_r;
@@ -521,7 +552,10 @@ module tdbs_ctl_seq
     cur_cfg_nxt = cur_cfg_r;
     cur_ok_nxt = cur_ok_r;
     frame_count_nxt = frame_count_r + (i_frame_start ? 32'd1 : 32'd0);
-    drop_count_nxt = drop_count_r + 32'(drops_this_cycle);
+    // The drops of a cycle are held a cycle and added on the way out, to keep
+    // the 32-bit sum off the paths from the drop reports
+    drop_pend_nxt = drops_this_cycle;
+    drop_count_nxt = drop_count_r + 32'(drop_pend_r);
     if (i_frame_start && dec_commit_r) begin
       cur_cfg_nxt = dec_cfg_r;
       cur_ok_nxt  = dec_cfg_ok_r;
@@ -534,6 +568,7 @@ module tdbs_ctl_seq
       acq_wd_on_nxt   = '0;
       frame_count_nxt = '0;
       drop_count_nxt  = '0;
+      drop_pend_nxt   = '0;
     end
   end
 
@@ -552,47 +587,116 @@ module tdbs_ctl_seq
   // ===========================================================================
   // Start decision for the next cycle
   // ===========================================================================
-  logic [NUM_CTX-1:0] valid_nxt;
-  logic [NUM_BUF-1:0] buf_busy_nxt;
-  logic               ctx_free;
-  logic [  TAG_W-1:0] ctx_free_tag;
-  logic               buf_free;
+  typedef struct packed {
+    logic         cfg_ok;
+    logic         ok;
+    drop_reason_e reason;
+    logic         take;
+    logic         run;
+  } start_dec_t;
+
+  // The frame start, an accepted RING_SETUP, a commit, a stage drop and the
+  // room they leave come late in the cycle, so the outcome is made for every
+  // value of them and they pick one last. The outcomes are kept as nets,
+  // because the mapper would otherwise fold the late selects back into the
+  // decision logic.
+  (* keep *)
+  start_dec_t                 dec_case    [2] [2] [2][2];
+  start_dec_t                 dec_pick;
+  logic         [NUM_CTX-1:0] case_valid;
+  logic         [NUM_CTX-1:0] case_held;
+  logic         [NUM_CTX-1:0] case_buf;
+  logic         [NUM_BUF-1:0] buf_busy    [2] [2];
+  logic         [        1:0] ctx_free;
+  logic         [  TAG_W-1:0] ctx_free_tag[2];
+  logic         [        1:0] ctx_room    [2];
+  logic                       staged_ok;
+  logic                       case_cfg_ok;
+  logic                       case_avail;
+  drop_reason_e               case_reason;
+  logic                       case_run;
 
   always_comb begin
-    for (int i = 0; i < NUM_CTX; i++) valid_nxt[i] = ctx_nxt[i].valid;
+    // Context file after this cycle
+    for (int start = 0; start < 2; start++) begin
+      for (int drop = 0; drop < 2; drop++) begin
+        case_valid = kept_valid;
+        case_held  = kept_held[drop];
+        case_buf   = kept_buf;
+        if ((start == 1) && dec_ok_r) begin
+          case_valid[dec_tag_r] = 1'b1;
+          case_held[dec_tag_r]  = 1'b1;
+          case_buf[dec_tag_r]   = dec_buf_r;
+        end
+        if (i_soft_clear) begin
+          case_valid = '0;
+          case_held  = '0;
+        end
 
-    buf_busy_nxt = '0;
-    for (int i = 0; i < NUM_CTX; i++) begin
-      if (valid_nxt[i] && buf_held_nxt[i]) buf_busy_nxt[ctx_nxt[i].cube_buf] = 1'b1;
-    end
+        buf_busy[start][drop] = '0;
+        for (int i = 0; i < NUM_CTX; i++) begin
+          if (case_valid[i] && case_held[i]) buf_busy[start][drop][case_buf[i]] = 1'b1;
+        end
 
-    ctx_free     = 1'b0;
-    ctx_free_tag = '0;
-    for (int i = NUM_CTX - 1; i >= 0; i--) begin
-      if (!valid_nxt[i]) begin
-        ctx_free     = 1'b1;
-        ctx_free_tag = TAG_W'(i);
+        ctx_free[start]     = 1'b0;
+        ctx_free_tag[start] = '0;
+        for (int i = NUM_CTX - 1; i >= 0; i--) begin
+          if (!case_valid[i]) begin
+            ctx_free[start]     = 1'b1;
+            ctx_free_tag[start] = TAG_W'(i);
+          end
+        end
+        ctx_room[start][drop] = ctx_free[start] && !(&buf_busy[start][drop]);
       end
     end
-    buf_free       = !(&buf_busy_nxt);
+
+    // Outcome
+    staged_ok = cfg_legal(i_staged_cfg);
+    for (int commit = 0; commit < 2; commit++) begin
+      for (int setup = 0; setup < 2; setup++) begin
+        for (int start = 0; start < 2; start++) begin
+          for (int room = 0; room < 2; room++) begin
+            if (commit == 1) case_cfg_ok = staged_ok;
+            else if ((start == 1) && dec_commit_r) case_cfg_ok = dec_cfg_ok_r;
+            else case_cfg_ok = cur_ok_r;
+
+            // A RING_SETUP accepted now clears the ring next cycle, so a frame
+            // starting then must not claim from the old ring
+            case_avail = i_desc_avail_nxt[start] && (setup == 0);
+
+            if (!case_cfg_ok) case_reason = DROP_BAD_CONFIG;
+            else if (!case_avail) case_reason = DROP_NO_DESCRIPTOR;
+            else if (room == 0) case_reason = DROP_BUSY;
+            else case_reason = DROP_NONE;
+
+            // While counted records wait, every start joins the count so the
+            // count stays a run of consecutive sequence numbers
+            case_run = i_run_busy_nxt[start] ||
+                ((case_reason != DROP_NONE) && i_queue_full_nxt[start]);
+            if (case_run) case_reason = DROP_NO_DESCRIPTOR;
+
+            dec_case[commit][setup][start][room].cfg_ok = case_cfg_ok;
+            dec_case[commit][setup][start][room].ok = case_reason == DROP_NONE;
+            dec_case[commit][setup][start][room].reason = case_reason;
+            dec_case[commit][setup][start][room].take = !case_run &&
+                (case_reason != DROP_NO_DESCRIPTOR) && case_avail;
+            dec_case[commit][setup][start][room].run = case_run;
+          end
+        end
+      end
+    end
 
     dec_commit_nxt = i_commit_pend_nxt && !i_commit_hold;
-    dec_cfg_nxt    = dec_commit_nxt ? i_staged_cfg : cur_cfg_nxt;
-    dec_cfg_ok_nxt = dec_commit_nxt ? cfg_legal(i_staged_cfg) : cur_ok_nxt;
-    dec_tag_nxt    = ctx_free_tag;
-    dec_buf_nxt    = buf_busy_nxt[0];
-
-    if (!dec_cfg_ok_nxt) dec_reason_nxt = DROP_BAD_CONFIG;
-    else if (!i_desc_avail_nxt) dec_reason_nxt = DROP_NO_DESCRIPTOR;
-    else if (!ctx_free || !buf_free) dec_reason_nxt = DROP_BUSY;
-    else dec_reason_nxt = DROP_NONE;
-
-    // While counted records wait, every start joins the count so the count
-    // stays a run of consecutive sequence numbers
-    dec_run_nxt = i_run_busy_nxt || ((dec_reason_nxt != DROP_NONE) && i_queue_full_nxt);
-    if (dec_run_nxt) dec_reason_nxt = DROP_NO_DESCRIPTOR;
-    dec_ok_nxt   = dec_reason_nxt == DROP_NONE;
-    dec_take_nxt = !dec_run_nxt && (dec_reason_nxt != DROP_NO_DESCRIPTOR) && i_desc_avail_nxt;
+    dec_cfg_nxt = dec_commit_nxt ? i_staged_cfg : cur_cfg_nxt;
+    dec_pick =
+        dec_case[dec_commit_nxt][i_ring_setup_nxt][i_frame_start][ctx_room[i_frame_start][fsm_drop]];
+    dec_cfg_ok_nxt = dec_pick.cfg_ok;
+    dec_ok_nxt = dec_pick.ok;
+    dec_reason_nxt = dec_pick.reason;
+    dec_take_nxt = dec_pick.take;
+    dec_run_nxt = dec_pick.run;
+    dec_tag_nxt = ctx_free_tag[i_frame_start];
+    dec_buf_nxt = buf_busy[i_frame_start][fsm_drop][0];
   end
 
   // ===========================================================================
@@ -632,6 +736,7 @@ module tdbs_ctl_seq
       cur_ok_r      <= 1'b1;
       frame_count_r <= '0;
       drop_count_r  <= '0;
+      drop_pend_r   <= '0;
       dec_cfg_ok_r  <= 1'b0;
       dec_commit_r  <= 1'b0;
       dec_ok_r      <= 1'b0;
@@ -656,6 +761,7 @@ module tdbs_ctl_seq
       cur_ok_r      <= cur_ok_nxt;
       frame_count_r <= frame_count_nxt;
       drop_count_r  <= drop_count_nxt;
+      drop_pend_r   <= drop_pend_nxt;
       dec_cfg_ok_r  <= dec_cfg_ok_nxt;
       dec_commit_r  <= dec_commit_nxt;
       dec_ok_r      <= dec_ok_nxt;
@@ -718,6 +824,9 @@ module tdbs_ctl_seq
   assign o_start_take   = i_frame_start && dec_take_r;
   assign o_start_queue  = start_drop && !dec_run_r;
   assign o_start_run    = start_drop && dec_run_r;
+  assign o_plan_take    = dec_take_r;
+  assign o_plan_queue   = !dec_ok_r && !dec_run_r;
+  assign o_plan_run     = !dec_ok_r && dec_run_r;
   assign o_start_seq    = frame_count_r;
   assign o_start_reason = dec_reason_r;
   assign o_start_time   = time_prev_r;
@@ -739,7 +848,7 @@ module tdbs_ctl_seq
   assign o_grid_restart   = grid_restart || pose_restart_r;
   assign o_frame_time     = ego_time;
   assign o_frame_count    = frame_count_r;
-  assign o_drop_count     = drop_count_r;
+  assign o_drop_count     = drop_count_r + 32'(drop_pend_r);
   assign o_processing     = proc_busy;
   assign o_live_count     = live_count;
   assign o_desc_error     = desc_error;
@@ -785,6 +894,8 @@ module tdbs_ctl_seq
                    o_p2_start_valid && !grid_first_r && !o_grid_restart |->
                    rec_r[proc_tag].quality[Q_POSE_CAN] == (i_ego.pose_src == POSE_CAN) &&
                    rec_r[proc_tag].quality[Q_POSE_KEPT] == (i_ego.pose_src == POSE_KEPT));
+  a_stage_drop_reason :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fsm_drop |-> fsm_reason != DROP_NONE);
   a_start_enabled_ok :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    o_start_ok |-> dec_reason_r == DROP_NONE && !dec_run_r);
