@@ -740,3 +740,20 @@ these.
        whether or not it holds a descriptor, and the model follows it.
      - ``test_ports_odd_ring_wrap[5]``; model test of records behind a kept
        frame.
+   * - RR-29
+     - The unit synthesis of tdbs_ctl under the unit budget left +70.4 ps
+       before placement. ``i_frame_start`` reached the start decision
+       through the record queue's counts and back into the sequencer in one
+       cycle, and ``i_out_done_tag`` reached the 32-bit drop count through
+       the drop decode.
+     - minor
+     - The sequencer makes the start outcome for each value of the frame
+       start, an accepted RING_SETUP, a commit, a stage drop and a free
+       context, and those select last. The record queue gives its flags for
+       both values of the frame start, with the record-done response
+       selecting last. Drops are added to the count a cycle later, on the way
+       out, so DROP_COUNT reads the same. A Yosys equivalence check of the
+       unit against the earlier RTL proved every output.
+     - ``make synth sta DESIGN_NAME=tdbs_ctl`` (+319.0 ps); ctl unit and
+       formal cases; ``test_record_conservation``, ``test_busy_discard``,
+       ``test_ports_odd_ring_wrap``, ``test_ring_lockout``.

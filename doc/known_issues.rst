@@ -235,7 +235,7 @@ tdbs_grid           53,313       53,326      50,445         +241        +1,442
 tdbs_dbsm          111,157      119,189      21,437         +201        +1,329
 tdbs_ego            79,430       79,458      15,837         +546        +1,562
 tdbs_dbf           331,899      326,683      46,235         +509        +1,193
-tdbs_ctl            45,166       45,422       6,607          +70        +1,658
+tdbs_ctl            45,166       45,719       6,651         +319        +1,566
 tdbs_dma            40,132       39,976       6,577         +453        +1,920
 tdbs_cfar           35,886       35,889       8,728         +342        +1,410
 =============  ===========  ===========  ==========  ============  ===========
@@ -273,8 +273,13 @@ before column is the earlier synthesis (tdbs_ctl without timing, tdbs_dma and
 tdbs_cfar from the README's layout table). tdbs_ingest now keeps its DC
 estimate across frames, and its worst path runs from ``i_discard_all`` to the
 frame-end statistics. tdbs_ctl has the pose-source change and the grid-start
-copy, and its worst path runs from ``i_frame_start`` to the start reason
-(+70 ps before placement, thin for a layout). tdbs_dma has the descriptor
+copy. Its start decision is now made for both values of the frame start and
+the other late inputs, which select last (design review, RR-29). The worst
+path went from +70 ps (``i_frame_start`` to the start reason) to +319 ps
+(``i_rec_done_valid`` to the start reason). Each module is mapped without
+the port delays, and slack on these paths moved by about 50 ps between runs
+of nearly the same RTL, so the late selects are kept nets. The whole-block
+figures above are of the ctl RTL before this change. tdbs_dma has the descriptor
 ring changes of design review RR-19 and RR-20, and tdbs_grid an assertion
 only.
 
