@@ -757,3 +757,20 @@ these.
      - ``make synth sta DESIGN_NAME=tdbs_ctl`` (+319.0 ps); ctl unit and
        formal cases; ``test_record_conservation``, ``test_busy_discard``,
        ``test_ports_odd_ring_wrap``, ``test_ring_lockout``.
+   * - RR-30
+     - On a ring of 256 with two-chirp frames behind a kept frame, frames
+       dropped with MISSING held the four contexts, the starts after them
+       were BUSY until 16 records were queued, and the block then counted
+       frames 20 to 60 as NO_DESCRIPTOR. The model took BUSY only from the
+       record and did not count a start that found a free context while
+       counted records waited. The specification gave neither the number of
+       contexts nor when one is freed.
+     - minor
+     - The specification gives four contexts, each held until the B response
+       of its record's first word, and a 64-cycle window in which a start
+       may see the record either way. The model predicts BUSY from held
+       contexts and counts every start while counted records wait. The RTL
+       is unchanged.
+     - ``test_ports_ring_256_queued``; model tests of contexts held by
+       frames dropped in acquisition and of counting until the records are
+       written.

@@ -679,17 +679,12 @@ built and weaknesses found by tests, probes or reasoning.
        ``DC_CTRL.SHIFT`` > 0 is therefore not predicted bit for bit. No
        current case has that combination.
    * - Model limits found by the port cases
-     - The model predicts a BUSY drop from running out of contexts only when
-       the record shows it. When a test trims its logs and only one frame
-       was dropped, cube bursts are still assigned to frames by order.
-   * - Queued ring of 256 (``make test-long``)
-     - ``test_ports_ring_256_queued`` fails and is marked as a known failure.
-       With 268 two-chirp frames behind a kept frame on a ring of 256, the
-       block drops frames 20 to 60 at their start with NO_DESCRIPTOR and
-       counts them, where the model lets them acquire and drop with
-       MISSING. Frames dropped during acquisition keep their context until
-       their record is written behind the kept frame's, so the block may be
-       right and the model short of the BUSY drops above. Not settled.
+     - The model predicts a BUSY drop for want of a cube buffer only when
+       the record shows it, because it does not model when a cube buffer is
+       released. A frame start within 64 cycles after a record's word-0 B
+       response follows the block's own record, and that bound is not
+       tested at its edge. When a test trims its logs and only one frame was
+       dropped, cube bursts are still assigned to frames by order.
    * - Interference detector limits
      - Noise under about 3 LSB RMS is flagged in most full-size frames at
        the reset factor, because the quartile falls into the wide codes 0
