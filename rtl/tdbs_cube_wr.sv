@@ -6,27 +6,27 @@ module tdbs_cube_wr
   import tdbs_pkg::*;
   import tdbs_cube_pkg::*;
 (
-    input  logic                            i_clk,
-    input  logic                            i_rst_n,
-    input  ctx_t    [          NUM_CTX-1:0] i_ctx,
-    input  logic                            i_soft_reset,
-    input  logic                            i_bin_valid,
-    output logic                            o_bin_ready,
-    input  rbin_t                           i_bin,
-    output logic                            o_wr_aw_valid,
-    input  logic                            i_wr_aw_ready,
-    output dma_aw_t                         o_wr_aw,
-    output logic                            o_wr_w_valid,
-    input  logic                            i_wr_w_ready,
-    output dma_w_t                          o_wr_w,
-    input  logic                            i_wr_b_valid,
-    input  logic    [                  1:0] i_wr_b_resp,
-    output logic                            o_cube_done_valid,
-    output logic    [            TAG_W-1:0] o_cube_done_tag,
-    output logic                            o_cube_done_err,
-    input  logic                            i_map_buf,
-    input  logic    [$clog2(MAX_PAIRS)-1:0] i_map_pair,
-    output logic    [           MAX_TX-1:0] o_map_written
+    input  logic                  i_clk,
+    input  logic                  i_rst_n,
+    input  ctx_t    [NUM_CTX-1:0] i_ctx,
+    input  logic                  i_soft_reset,
+    input  logic                  i_bin_valid,
+    output logic                  o_bin_ready,
+    input  rbin_t                 i_bin,
+    output logic                  o_wr_aw_valid,
+    input  logic                  i_wr_aw_ready,
+    output dma_aw_t               o_wr_aw,
+    output logic                  o_wr_w_valid,
+    input  logic                  i_wr_w_ready,
+    output dma_w_t                o_wr_w,
+    input  logic                  i_wr_b_valid,
+    input  logic    [        1:0] i_wr_b_resp,
+    output logic                  o_cube_done_valid,
+    output logic    [  TAG_W-1:0] o_cube_done_tag,
+    output logic                  o_cube_done_err,
+    input  logic                  i_map_buf,
+    input  logic    [ PAIR_W-1:0] i_map_pair,
+    output logic    [ MAX_TX-1:0] o_map_written
 );
 
   localparam int unsigned STAGE_WORD_W = LANES * CPLX_W;
@@ -58,69 +58,69 @@ module tdbs_cube_wr
   // ===========================================================================
   // Input state
   // ===========================================================================
-  logic                                                            frame_open_r;
-  logic                                                            frame_open_nxt;
-  logic                                                            in_chirp_r;
-  logic                                                            in_chirp_nxt;
-  logic       [             SLOT_W-1:0]                            chirp_slot_r;
-  logic       [             SLOT_W-1:0]                            chirp_slot_nxt;
-  logic       [             MAX_TX-1:0]                            even_known_r;
-  logic       [             MAX_TX-1:0]                            even_known_nxt;
-  logic       [             MAX_TX-1:0]                            even_valid_r;
-  logic       [             MAX_TX-1:0]                            even_valid_nxt;
-  logic       [             MAX_TX-1:0][   SLOT_W-1:0]             even_slot_r;
-  logic       [             MAX_TX-1:0][   SLOT_W-1:0]             even_slot_nxt;
-  logic       [             MAX_TX-1:0][   PAIR_W-1:0]             even_pair_r;
-  logic       [             MAX_TX-1:0][   PAIR_W-1:0]             even_pair_nxt;
-  logic       [              SLOTS-1:0]                            slot_used_r;
-  logic       [              SLOTS-1:0]                            slot_used_nxt;
-  logic       [                    1:0][MAX_PAIRS-1:0][MAX_TX-1:0] map_r;
-  logic       [                    1:0][MAX_PAIRS-1:0][MAX_TX-1:0] map_nxt;
+  logic                                                  frame_open_r;
+  logic                                                  frame_open_nxt;
+  logic                                                  in_chirp_r;
+  logic                                                  in_chirp_nxt;
+  logic       [   SLOT_W-1:0]                            chirp_slot_r;
+  logic       [   SLOT_W-1:0]                            chirp_slot_nxt;
+  logic       [   MAX_TX-1:0]                            even_known_r;
+  logic       [   MAX_TX-1:0]                            even_known_nxt;
+  logic       [   MAX_TX-1:0]                            even_valid_r;
+  logic       [   MAX_TX-1:0]                            even_valid_nxt;
+  logic       [   MAX_TX-1:0][   SLOT_W-1:0]             even_slot_r;
+  logic       [   MAX_TX-1:0][   SLOT_W-1:0]             even_slot_nxt;
+  logic       [   MAX_TX-1:0][   PAIR_W-1:0]             even_pair_r;
+  logic       [   MAX_TX-1:0][   PAIR_W-1:0]             even_pair_nxt;
+  logic       [    SLOTS-1:0]                            slot_used_r;
+  logic       [    SLOTS-1:0]                            slot_used_nxt;
+  logic       [          1:0][MAX_PAIRS-1:0][MAX_TX-1:0] map_r;
+  logic       [          1:0][MAX_PAIRS-1:0][MAX_TX-1:0] map_nxt;
 
   // frame lookups
-  logic                                                            in_buf;
-  logic       [               NL_W-1:0]                            in_last_loop;
-  logic       [             PAIR_W-1:0]                            in_pair;
-  logic                                                            in_odd;
-  logic                                                            in_last_even;
-  logic       [               TX_W-1:0]                            in_tx;
+  logic                                                  in_buf;
+  logic       [     NL_W-1:0]                            in_last_loop;
+  logic       [   PAIR_W-1:0]                            in_pair;
+  logic                                                  in_odd;
+  logic                                                  in_last_even;
+  logic       [     TX_W-1:0]                            in_tx;
 
   // slot allocation
-  logic                                                            slot_free_any;
-  logic       [             SLOT_W-1:0]                            slot_free;
+  logic                                                  slot_free_any;
+  logic       [   SLOT_W-1:0]                            slot_free;
 
   // decode
-  logic                                                            is_data;
-  logic                                                            is_missing;
-  logic                                                            is_frame_end;
-  logic                                                            chirp_start;
-  logic                                                            chirp_close;
-  logic       [             SLOT_W-1:0]                            cur_slot;
-  logic                                                            pair_known;
-  logic                                                            pair_written;
-  logic                                                            flush_any;
-  logic       [               TX_W-1:0]                            flush_tx;
-  logic                                                            accept;
+  logic                                                  is_data;
+  logic                                                  is_missing;
+  logic                                                  is_frame_end;
+  logic                                                  chirp_start;
+  logic                                                  chirp_close;
+  logic       [   SLOT_W-1:0]                            cur_slot;
+  logic                                                  pair_known;
+  logic                                                  pair_written;
+  logic                                                  flush_any;
+  logic       [     TX_W-1:0]                            flush_tx;
+  logic                                                  accept;
 
   // staging gather
-  logic                                                            stage_put;
-  logic       [             LANE_W-1:0]                            gather_pos;
-  logic       [             LANE_W-1:0]                            gather_count_r;
-  logic       [             LANE_W-1:0]                            gather_count_nxt;
-  stage_pos_t                                                      in_pos;
+  logic                                                  stage_put;
+  logic       [   LANE_W-1:0]                            gather_pos;
+  logic       [   LANE_W-1:0]                            gather_count_r;
+  logic       [   LANE_W-1:0]                            gather_count_nxt;
+  stage_pos_t                                            in_pos;
 
   // job queue
-  logic       [$clog2(JOB_DEPTH+1)-1:0]                            job_count;
-  logic                                                            job_push;
-  job_t                                                            job_in;
-  logic                                                            job_in_ready;
-  logic                                                            job_valid;
-  logic                                                            job_pop;
-  job_t                                                            job_out;
+  logic       [JOB_CNT_W-1:0]                            job_count;
+  logic                                                  job_push;
+  job_t                                                  job_in;
+  logic                                                  job_in_ready;
+  logic                                                  job_valid;
+  logic                                                  job_pop;
+  job_t                                                  job_out;
 
   // engine slot release
-  logic       [              SLOTS-1:0]                            release_mask;
-  logic       [              SLOTS-1:0]                            active_mask;
+  logic       [    SLOTS-1:0]                            release_mask;
+  logic       [    SLOTS-1:0]                            active_mask;
 
   always_comb begin
     slot_free_any = 1'b0;

@@ -38,11 +38,14 @@ module tdbs_cube_wr_out
   localparam int unsigned WQ_DEPTH = 32;
   localparam int unsigned WQ_CNT_W = $clog2(WQ_DEPTH + 1);
   localparam int unsigned AQ_DEPTH = 4;
+  localparam int unsigned AQ_CNT_W = $clog2(AQ_DEPTH + 1);
   localparam int unsigned DQ_DEPTH = 4;
   localparam int unsigned DQ_CNT_W = $clog2(DQ_DEPTH + 1);
   localparam int unsigned SEQ_CNT_W = 16;
   localparam int unsigned STRIDE_W = 17;
   localparam int unsigned OFFSET_W = 17;
+  localparam int unsigned GROUP_CNT_W = 5;
+  localparam int unsigned TILE_CNT_W = 6;
   localparam logic [WQ_CNT_W-1:0] WQ_BURST = WQ_CNT_W'(BURST_BEATS);
   localparam logic [BEAT_LEN_W-1:0] LAST_BEAT = BEAT_LEN_W'(BURST_BEATS - 1);
 
@@ -61,83 +64,84 @@ module tdbs_cube_wr_out
   // ===========================================================================
   // Write-out engine
   // ===========================================================================
-  state_e                          state_r;
-  state_e                          state_nxt;
-  job_t                            cur_r;
-  job_t                            cur_nxt;
-  logic   [        AXI_ADDR_W-1:0] addr_r;
-  logic   [        AXI_ADDR_W-1:0] addr_nxt;
-  logic   [          STRIDE_W-1:0] stride_r;
-  logic   [          STRIDE_W-1:0] stride_nxt;
-  logic   [             COL_W-1:0] col_r;
-  logic   [             COL_W-1:0] col_nxt;
-  logic   [             COL_W-1:0] col_last_r;
-  logic   [             COL_W-1:0] col_last_nxt;
-  logic   [        BEAT_LEN_W-1:0] beat_r;
-  logic   [        BEAT_LEN_W-1:0] beat_nxt;
-  logic   [         SEQ_CNT_W-1:0] burst_seq_r;
-  logic   [         SEQ_CNT_W-1:0] burst_seq_nxt;
-  logic   [         SEQ_CNT_W-1:0] marker_seq_r;
-  logic   [         SEQ_CNT_W-1:0] marker_seq_nxt;
-  logic   [          WQ_CNT_W-1:0] wq_space_r;
-  logic   [          WQ_CNT_W-1:0] wq_space_nxt;
-  logic                            stage_stall;
-  logic   [           LOG2N_W-1:0] log2_nr_r;
-  logic   [           LOG2N_W-1:0] log2_nr_nxt;
-  logic                            stale_run_r;
-  logic                            stale_run_nxt;
+  state_e                   state_r;
+  state_e                   state_nxt;
+  job_t                     cur_r;
+  job_t                     cur_nxt;
+  logic   [ AXI_ADDR_W-1:0] addr_r;
+  logic   [ AXI_ADDR_W-1:0] addr_nxt;
+  logic   [   STRIDE_W-1:0] stride_r;
+  logic   [   STRIDE_W-1:0] stride_nxt;
+  logic   [      COL_W-1:0] col_r;
+  logic   [      COL_W-1:0] col_nxt;
+  logic   [      COL_W-1:0] col_last_r;
+  logic   [      COL_W-1:0] col_last_nxt;
+  logic   [ BEAT_LEN_W-1:0] beat_r;
+  logic   [ BEAT_LEN_W-1:0] beat_nxt;
+  logic   [  SEQ_CNT_W-1:0] burst_seq_r;
+  logic   [  SEQ_CNT_W-1:0] burst_seq_nxt;
+  logic   [  SEQ_CNT_W-1:0] marker_seq_r;
+  logic   [  SEQ_CNT_W-1:0] marker_seq_nxt;
+  logic   [   WQ_CNT_W-1:0] wq_space_r;
+  logic   [   WQ_CNT_W-1:0] wq_space_nxt;
+  logic                     stage_stall;
+  logic   [    LOG2N_W-1:0] log2_nr_r;
+  logic   [    LOG2N_W-1:0] log2_nr_nxt;
+  logic                     stale_run_r;
+  logic                     stale_run_nxt;
 
   // setup arithmetic
-  logic   [              NL_W-1:0] job_loops;
-  logic   [             NTX_W-1:0] job_ntx;
-  logic   [           LOG2N_W-1:0] job_log2_nr;
-  logic   [        AXI_ADDR_W-1:0] job_base;
-  logic   [                   4:0] groups;
-  logic   [                   5:0] tiles;
-  logic   [                   4:0] tile_group;
-  logic   [                   5:0] tile_pair;
-  logic   [          OFFSET_W-1:0] pair_offset;
+  logic   [       NL_W-1:0] job_loops;
+  logic   [      NTX_W-1:0] job_ntx;
+  logic   [    LOG2N_W-1:0] job_log2_nr;
+  logic   [ AXI_ADDR_W-1:0] job_base;
+  logic   [GROUP_CNT_W-1:0] groups;
+  logic   [ TILE_CNT_W-1:0] tiles;
+  logic   [GROUP_CNT_W-1:0] tile_group;
+  logic   [ TILE_CNT_W-1:0] tile_pair;
+  logic   [   OFFSET_W-1:0] pair_offset;
 
   // issue
-  logic                            burst_start;
-  logic                            issue;
-  logic                            issue_zero;
-  logic                            issue_last;
-  logic                            rd_valid_r;
-  logic                            rd_zero_r;
-  logic                            rd_last_r;
+  logic                     burst_start;
+  logic                     issue;
+  logic                     issue_zero;
+  logic                     issue_last;
+  logic                     rd_valid_r;
+  logic                     rd_zero_r;
+  logic                     rd_last_r;
 
   // done queue
-  logic                            done_push;
-  logic                            done_in_ready;
-  done_t                           done_in;
-  logic                            done_valid;
-  logic                            done_pop;
-  done_t                           done_out;
+  logic                     done_push;
+  logic                     done_in_ready;
+  done_t                    done_in;
+  logic                     done_valid;
+  logic                     done_pop;
+  done_t                    done_out;
 
   // address queue
-  logic   [$clog2(AQ_DEPTH+1)-1:0] aq_count;
-  logic   [$clog2(WQ_DEPTH+1)-1:0] wq_count;
-  logic   [          DQ_CNT_W-1:0] dq_count;
-  logic                            aq_push;
-  logic                            aq_in_ready;
-  logic                            aq_valid;
-  logic                            aq_pop;
-  logic   [        AXI_ADDR_W-1:0] aq_out;
+  logic   [   AQ_CNT_W-1:0] aq_count;
+  logic   [   WQ_CNT_W-1:0] wq_count;
+  logic   [   DQ_CNT_W-1:0] dq_count;
+  logic                     aq_push;
+  logic                     aq_in_ready;
+  logic                     aq_valid;
+  logic                     aq_pop;
+  logic   [ AXI_ADDR_W-1:0] aq_out;
 
   // write queue
-  logic                            wq_pop;
-  logic                            wq_valid;
-  logic                            wq_in_ready;
-  logic   [        AXI_DATA_W-1:0] wq_in;
-  logic   [        AXI_DATA_W-1:0] wq_out;
+  logic                     wq_pop;
+  logic                     wq_valid;
+  logic                     wq_in_ready;
+  logic   [ AXI_DATA_W-1:0] wq_in;
+  logic   [ AXI_DATA_W-1:0] wq_out;
 
-  function automatic logic [5:0] times_ntx(input logic [4:0] value, input logic [NTX_W-1:0] n_tx);
-    logic [5:0] result;
+  function automatic logic [TILE_CNT_W-1:0] times_ntx(input logic [GROUP_CNT_W-1:0] value,
+                                                      input logic [NTX_W-1:0] n_tx);
+    logic [TILE_CNT_W-1:0] result;
     case (n_tx)
       2'd2:    result = {value, 1'b0};
-      2'd3:    result = {value, 1'b0} + 6'(value);
-      default: result = 6'(value);
+      2'd3:    result = {value, 1'b0} + TILE_CNT_W'(value);
+      default: result = TILE_CNT_W'(value);
     endcase
     return result;
   endfunction
@@ -148,10 +152,10 @@ module tdbs_cube_wr_out
     job_log2_nr = i_ctx[cur_r.tag].log2_nr;
     job_base    = i_ctx[cur_r.tag].cube_buf ? i_ctx[cur_r.tag].cfg.cube_base1 :
         i_ctx[cur_r.tag].cfg.cube_base0;
-    groups = 5'((job_loops + NL_W'(15)) >> 4);
+    groups = GROUP_CNT_W'((job_loops + NL_W'(15)) >> 4);
     tiles = times_ntx(groups, job_ntx);
-    tile_group = 5'(cur_r.pair >> 3);
-    tile_pair = times_ntx(tile_group, job_ntx) + 6'(cur_r.tx);
+    tile_group = GROUP_CNT_W'(cur_r.pair >> 3);
+    tile_pair = times_ntx(tile_group, job_ntx) + TILE_CNT_W'(cur_r.tx);
     pair_offset = OFFSET_W'({tile_pair, cur_r.pair[2:0], 8'h00});
   end
 
@@ -491,7 +495,6 @@ module tdbs_cube_wr_out
       done_err_r <= done_err_nxt;
     end
   end
-
 
   // Queue counts are covered by the space and credit checks below
   logic unused_counts;

@@ -64,10 +64,12 @@ module tdbs_grid_out
   logic [        4:0] as_word_r;
   logic [ WORD_W-1:0] as_data_r;
 
+  // A read issued in an abort cycle is dropped behind the RAM, so the abort
+  // does not gate the issue and no input port reaches the RAM address
   always_comb begin
     room = COUNT_W'(fifo_count) + COUNT_W'(rd_valid_r) + COUNT_W'(as_valid_r)
         < COUNT_W'(FIFO_DEPTH);
-    issue = (active_r || tail_r) && room && !i_abort;
+    issue = (active_r || tail_r) && room;
 
     active_nxt = active_r;
     tail_nxt = tail_r;

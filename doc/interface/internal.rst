@@ -202,6 +202,12 @@ cube ``o_wr_w`` (strobes)              A beat first offered in cycle 0 keeps its
 cube ``o_col_valid``                   Follows the pair queue in cycle 0, where a sample may be
                                        taken. Low from cycle 1 until the cycle after the flush
                                        falls, while the queued pairs are dropped.
+cube ``o_cube_done_valid``             From a register. A done decided before a soft reset can
+                                       still show in cycle 0. None is decided in a soft-reset
+                                       cycle, and none follows for a frame that it abandons.
+cube ``o_rd_done_valid``               From a register. A done decided before a pass-1 flush or
+                                       soft reset can still show in cycle 0. None is decided in
+                                       a cycle of either, and none follows for the stopped frame.
 grid ``o_grid_valid``                  Follows the beat queue in cycle 0, where a beat may be
                                        taken. Low from cycle 1 until the cycle after the grid's
                                        abort ends (the abort lasts until its units are idle),
@@ -211,6 +217,8 @@ grid ``o_pt_ready``                    From a register. Follows the grid's state
                                        these cycles is discarded. dbsm ``o_pt_valid`` is low
                                        from cycle 1 to cycle n, so the next frame's first cell
                                        is offered from cycle n + 1 on.
+grid ``o_grid_done_valid``             From a register. A done decided before the flush can still
+                                       show in cycle 0. None is decided in a flush cycle.
 dbsm stream valids                     ``o_pt_valid``, ``o_list_valid`` and ``o_img_valid`` behave
                                        as grid ``o_grid_valid``, with the flush in place of the
                                        abort.

@@ -49,7 +49,7 @@ class CubeFrame:
     """One frame of range spectra and its cube as the specification defines it."""
 
     def __init__(self, rng, tag, buf, n_samples, n_loops, n_tx, bases, p_missing=0.0,
-                 missing=(), received_only=None, drop=False):
+                 missing=(), received_only=None, drop=False, cut=None):
         self.tag = tag
         self.buf = buf
         self.n_samples = n_samples
@@ -72,12 +72,22 @@ class CubeFrame:
         if received_only is not None:
             for key in self.received:
                 self.received[key] = key in received_only
+        # A frame cut short sends its first `cut` positions and then FRAME_END, so the
+        # positions after the cut are neither received nor reported missing
+        self.cut = cut
+        if cut is not None:
+            for index, key in enumerate(self.positions()):
+                if index >= cut:
+                    self.received[key] = False
         # samples[l, t][rx][bin]
         self.samples = {}
         for (l, t), got in self.received.items():
             if got:
                 self.samples[l, t] = [[rng.getrandbits(32) for _ in range(self.n_r)]
                                       for _ in range(NUM_RX)]
+
+    def positions(self):
+        return [(l, t) for l in range(self.n_loops) for t in range(self.n_tx)]
 
     # -------------------------------------------------------------------------
     # Section 6.2 layout
@@ -119,16 +129,17 @@ class CubeFrame:
     # rfft -> cube stream
     # -------------------------------------------------------------------------
     def bin_stream(self):
-        for l in range(self.n_loops):
-            for t in range(self.n_tx):
-                if not self.received[l, t]:
-                    yield bin_word(KIND_MISSING, self.tag, l, t)
-                    continue
-                for rx in range(NUM_RX):
-                    for p in range(self.n_r):
-                        k = bit_reverse(p, self.log2_nr)
-                        yield bin_word(KIND_DATA, self.tag, l, t, rx, k, int(p == self.n_r - 1),
-                                       0, self.samples[l, t][rx][k])
+        for index, (l, t) in enumerate(self.positions()):
+            if self.cut is not None and index >= self.cut:
+                break
+            if not self.received[l, t]:
+                yield bin_word(KIND_MISSING, self.tag, l, t)
+                continue
+            for rx in range(NUM_RX):
+                for p in range(self.n_r):
+                    k = bit_reverse(p, self.log2_nr)
+                    yield bin_word(KIND_DATA, self.tag, l, t, rx, k, int(p == self.n_r - 1), 0,
+                                   self.samples[l, t][rx][k])
         yield bin_word(KIND_FRAME_END, self.tag, drop=int(self.drop))
 
     # -------------------------------------------------------------------------

@@ -608,6 +608,46 @@ async def test_empty_frame_done(dut):
     check_image(bench, third)
 
 
+@cocotb.test()
+async def test_cut_frames(dut):
+    """Frames dropped during acquisition end with FRAME_END after any position: even chirps
+    still waiting for their partners at every TX count are written as half-received pairs,
+    and the frames after them are written and read whole."""
+    bench = Bench(dut, 22)
+    await bench.start()
+    rng = bench.rng
+    # (N_s, N_l, N_tx, positions sent before FRAME_END, p_missing)
+    plans = [(128, 33, 3, 33, 0.0), (128, 33, 3, 34, 0.0), (256, 40, 2, 23, 0.2),
+             (128, 33, 3, 97, 0.0), (128, 32, 1, 0, 0.0), (200, 35, 3, 104, 0.1),
+             (128, 32, 3, 95, 0.0), (128, 34, 2, 67, 0.0)]
+    frames = []
+    for index, (n_samples, n_loops, n_tx, cut, p_missing) in enumerate(plans):
+        frames.append(CubeFrame(rng, index % NUM_CTX, index % 2, n_samples, n_loops, n_tx,
+                                BASES, p_missing=p_missing, drop=True, cut=cut))
+        frames.append(CubeFrame(rng, (index + 1) % NUM_CTX, (index + 1) % 2, 128, 33, 3,
+                                BASES, p_missing=0.05))
+    # a frame and its successor go through together, each in its own buffer
+    for i in range(0, len(frames), 2):
+        await write_and_read(bench, frames[i:i + 2])
+
+
+@cocotb.test()
+async def test_largest_size(dut):
+    """512 x 256 x 3 with a few chirps, among them the last position, so the addresses of
+    the far end of the cube are written and read."""
+    bench = Bench(dut, 23, p_col_ready=1.0)
+    await bench.start()
+    rng = bench.rng
+    got = {(0, 0), (17, 2), (128, 1), (129, 1), (254, 0), (255, 2)}
+    frame = CubeFrame(rng, 3, 1, 512, 256, 3, (0xFF_FF00_0000, 0xFF_FFA0_0000),
+                      received_only=got)
+    bench.use_frame(frame)
+    await write_frames(bench, [frame])
+    bench.check_clean()
+    check_image(bench, frame)
+    await read_frame(bench, frame)
+
+
 async def soft_reset_as_ctl(bench, least=5):
     """Hold the soft reset as ctl does while the rest of the block is idle: at least five
     cycles, and until no AW is raised and no W beat or B response is owed."""
