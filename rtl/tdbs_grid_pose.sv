@@ -53,6 +53,7 @@ module tdbs_grid_pose
 
   typedef enum logic [2:0] {
     ST_IDLE,
+    ST_FIRST,
     ST_DIFF,
     ST_ISSUE,
     ST_WAIT,
@@ -80,8 +81,9 @@ module tdbs_grid_pose
 
   logic        [ TIME_W-1:0] time_prev_r;
   logic        [ TIME_W-1:0] time_prev_nxt;
-  logic        [   TIME_W:0] diff_r;
-  logic        [   TIME_W:0] diff_nxt;
+  logic        [ TIME_W-1:0] time_now_r;
+  logic        [ TIME_W-1:0] time_now_nxt;
+  logic        [   TIME_W:0] diff;
   logic        [   DT_W-1:0] dt_r;
   logic        [   DT_W-1:0] dt_nxt;
   logic        [  TAU_W-1:0] tau_r;
@@ -92,12 +94,19 @@ module tdbs_grid_pose
   logic signed [MUL_A_W-1:0] yaw_tau_nxt;
   logic        [       23:0] turn_r;
   logic        [       23:0] turn_nxt;
-  logic        [       26:0] speed5_r;
-  logic        [       26:0] speed5_nxt;
+  logic        [       23:0] speed_r;
+  logic        [       23:0] speed_nxt;
+  logic        [       26:0] speed5;
   logic        [       15:0] heading_r;
   logic        [       15:0] heading_nxt;
   logic signed [       23:0] yaw_r;
   logic signed [       23:0] yaw_nxt;
+  logic signed [       15:0] mount_x_r;
+  logic signed [       15:0] mount_x_nxt;
+  logic signed [       15:0] mount_y_r;
+  logic signed [       15:0] mount_y_nxt;
+  logic        [       15:0] mount_yaw_r;
+  logic        [       15:0] mount_yaw_nxt;
   logic signed [  ROT_W-1:0] delta_x_r;
   logic signed [  ROT_W-1:0] delta_x_nxt;
   logic signed [  ROT_W-1:0] delta_y_r;
@@ -154,13 +163,14 @@ module tdbs_grid_pose
 
   always_comb begin
     mul_start = state_r == ST_ISSUE;
+    speed5    = {3'd0, speed_r} + {1'b0, speed_r, 2'd0};
     unique case (step_r)
       STEP_TAU: begin
         mul_a = MUL_A_W'(dt_r);
         mul_b = NS_TO_TAU;
       end
       STEP_DIST: begin
-        mul_a = MUL_A_W'(speed5_r);
+        mul_a = MUL_A_W'(speed5);
         mul_b = tau_r;
       end
       STEP_YAW: begin
@@ -191,15 +201,18 @@ module tdbs_grid_pose
     step_nxt         = step_r;
     done_nxt         = 1'b0;
     time_prev_nxt    = time_prev_r;
-    diff_nxt         = diff_r;
+    time_now_nxt     = time_now_r;
     dt_nxt           = dt_r;
     tau_nxt          = tau_r;
     dist_nxt         = dist_r;
     yaw_tau_nxt      = yaw_tau_r;
     turn_nxt         = turn_r;
-    speed5_nxt       = speed5_r;
+    speed_nxt        = speed_r;
     heading_nxt      = heading_r;
     yaw_nxt          = yaw_r;
+    mount_x_nxt      = mount_x_r;
+    mount_y_nxt      = mount_y_r;
+    mount_yaw_nxt    = mount_yaw_r;
     delta_x_nxt      = delta_x_r;
     delta_y_nxt      = delta_y_r;
     pos_x_nxt        = pos_x_r;
@@ -215,36 +228,44 @@ module tdbs_grid_pose
     frac_sum_y       = (ROT_W + 1)'($signed({1'b0, pos_y_r[15:0]})) + (ROT_W + 1)'(delta_y_r);
     cells_x          = (ROT_W - 15)'(frac_sum_x >>> 16);
     cells_y          = (ROT_W - 15)'(frac_sum_y >>> 16);
+    diff             = {1'b0, time_now_r} - {1'b0, time_prev_r};
 
     unique case (state_r)
+      // The inputs are only loaded here, so that no input port reaches the
+      // pose arithmetic
       ST_IDLE: begin
         if (i_start) begin
-          time_prev_nxt = i_time;
-          speed5_nxt    = {3'd0, i_speed} + {1'b0, i_speed, 2'd0};
+          time_now_nxt  = i_time;
+          speed_nxt     = i_speed;
           heading_nxt   = i_heading;
           yaw_nxt       = i_yaw;
-          diff_nxt      = {1'b0, i_time} - {1'b0, time_prev_r};
-          if (i_first) begin
-            // grid start: P = 1280 * mount, phi = 256 * yaw, every cell cleared
-            pos_x_nxt = 24'({i_mount_x, 10'd0}) + 24'({i_mount_x, 8'd0});
-            pos_y_nxt = 24'({i_mount_y, 10'd0}) + 24'({i_mount_y, 8'd0});
-            phi_nxt   = {i_mount_yaw, 8'd0};
-            clear_nxt = 1'b1;
-            done_nxt  = 1'b1;
-          end else begin
-            state_nxt = ST_DIFF;
-          end
+          mount_x_nxt   = i_mount_x;
+          mount_y_nxt   = i_mount_y;
+          mount_yaw_nxt = i_mount_yaw;
+          state_nxt     = i_first ? ST_FIRST : ST_DIFF;
         end
+      end
+
+      // grid start: P = 1280 * mount, phi = 256 * yaw, every cell cleared
+      ST_FIRST: begin
+        time_prev_nxt = time_now_r;
+        pos_x_nxt     = 24'({mount_x_r, 10'd0}) + 24'({mount_x_r, 8'd0});
+        pos_y_nxt     = 24'({mount_y_r, 10'd0}) + 24'({mount_y_r, 8'd0});
+        phi_nxt       = {mount_yaw_r, 8'd0};
+        clear_nxt     = 1'b1;
+        done_nxt      = 1'b1;
+        state_nxt     = ST_IDLE;
       end
 
       // Delta t = min(T - T_prev, 2^30 - 1), 0 when T_prev > T
       ST_DIFF: begin
-        if (diff_r[TIME_W]) begin
+        time_prev_nxt = time_now_r;
+        if (diff[TIME_W]) begin
           dt_nxt = '0;
-        end else if (|diff_r[TIME_W-1:DT_W]) begin
+        end else if (|diff[TIME_W-1:DT_W]) begin
           dt_nxt = '1;
         end else begin
-          dt_nxt = diff_r[DT_W-1:0];
+          dt_nxt = diff[DT_W-1:0];
         end
         step_nxt  = STEP_TAU;
         state_nxt = ST_ISSUE;
@@ -341,15 +362,18 @@ module tdbs_grid_pose
   // Pose and frame values are written before they are read in every frame
   always_ff @(posedge i_clk) begin
     time_prev_r    <= time_prev_nxt;
-    diff_r         <= diff_nxt;
+    time_now_r     <= time_now_nxt;
     dt_r           <= dt_nxt;
     tau_r          <= tau_nxt;
     dist_r         <= dist_nxt;
     yaw_tau_r      <= yaw_tau_nxt;
     turn_r         <= turn_nxt;
-    speed5_r       <= speed5_nxt;
+    speed_r        <= speed_nxt;
     heading_r      <= heading_nxt;
     yaw_r          <= yaw_nxt;
+    mount_x_r      <= mount_x_nxt;
+    mount_y_r      <= mount_y_nxt;
+    mount_yaw_r    <= mount_yaw_nxt;
     delta_x_r      <= delta_x_nxt;
     delta_y_r      <= delta_y_nxt;
     pos_x_r        <= pos_x_nxt;
