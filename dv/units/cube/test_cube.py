@@ -648,6 +648,20 @@ async def test_largest_size(dut):
     await read_frame(bench, frame)
 
 
+@cocotb.test()
+async def test_memory_extremes(dut):
+    """Memory that answers in the next cycles with every ready high, then a memory that
+    takes a beat in seven cycles with a slow consumer, so staging slots, the job queue
+    and the reorder buffer run both empty and full."""
+    bench = Bench(dut, 24, latency=(0, 3), p_ready=1.0, p_gap=0.0, p_col_ready=1.0)
+    await bench.start()
+    rng = bench.rng
+    await write_and_read(bench, frame_list(rng, [(128, 33, 3), (256, 32, 2)]))
+    bench.mem.p_ready = 0.15
+    bench.p_col_ready = 0.3
+    await write_and_read(bench, frame_list(rng, [(128, 35, 3), (128, 32, 1)]))
+
+
 async def soft_reset_as_ctl(bench, least=5):
     """Hold the soft reset as ctl does while the rest of the block is idle: at least five
     cycles, and until no AW is raised and no W beat or B response is owed."""

@@ -555,6 +555,45 @@ async def test_short_stop_first_cycle(dut):
             assert bench.start_cycle == first, "start not in the first cycle after the stop"
 
 
+@cocotb.test()
+async def test_field_extremes(dut):
+    """Every field at its largest and smallest value: mount at the corners of its range,
+    GRID_DECAY and RANGE_BIN at 0 and 0xFFFF, the largest speed and yaw rates of both
+    signs over the clamped time step and over one nanosecond, and cells of the largest
+    range and power."""
+    bench = Bench(dut, 51)
+    await bench.start()
+    rng = random.Random(52)
+    model = Grid()
+    top = 65535 / 65536
+
+    def cells(count):
+        out = make_cells(rng, count)
+        out += [(511, rng.randrange(65536), 0xFFFF), (0, 0, 0xFFFF), (511, 0x8000, 0),
+                (1, 0x4000, 0xFFFF)]
+        return out
+
+    corner = (32767 / 256, -128.0, -180.0)
+    t = (1 << 63) + 12_345
+    plan = [
+        dict(speed=0.0, restart=1, mount=corner, decay=0xFFFF, range_bin=top),
+        dict(speed=256.0, heading=-180.0, yaw=127.99, mount=corner, decay=0, range_bin=0.0,
+             step=1 << 31),
+        dict(speed=256.0, heading=179.99, yaw=-128.0, mount=corner, decay=0xFFFF,
+             range_bin=top, step=1),
+        dict(speed=256.0, heading=90.0, yaw=-128.0, mount=corner, decay=1, range_bin=top,
+             step=(1 << 30) - 1),
+        dict(speed=0.01, heading=-90.0, yaw=0.0, mount=corner, decay=0x40, range_bin=0.05,
+             step=50 * MS),
+    ]
+    for index, step in enumerate(plan):
+        t += step.pop("step", 50 * MS)
+        frame = frame_spec(index % 4, t, cells(600), **step)
+        await run_frame(bench, model, frame, dut._log)
+    await bench.idle(5)
+    assert int(dut.o_idle.value), "o_idle low after the frames"
+
+
 # =============================================================================
 # Runner
 # =============================================================================
