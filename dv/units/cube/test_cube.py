@@ -652,7 +652,7 @@ async def test_largest_size(dut):
 async def test_memory_extremes(dut):
     """Memory that answers in the next cycles with every ready high, then a memory that
     takes a beat in seven cycles with a slow consumer, so staging slots, the job queue
-    and the reorder buffer run both empty and full."""
+    and the reorder buffer run both empty and full, also for a frame cut short."""
     bench = Bench(dut, 24, latency=(0, 3), p_ready=1.0, p_gap=0.0, p_col_ready=1.0)
     await bench.start()
     rng = bench.rng
@@ -660,6 +660,9 @@ async def test_memory_extremes(dut):
     bench.mem.p_ready = 0.15
     bench.p_col_ready = 0.3
     await write_and_read(bench, frame_list(rng, [(128, 35, 3), (128, 32, 1)]))
+    # a frame cut with the even chirps of two TX waiting, in the slow memory
+    cut = CubeFrame(rng, 2, 0, 128, 40, 3, BASES, p_missing=0.05, drop=True, cut=3 * 21 + 1)
+    await write_and_read(bench, [cut, CubeFrame(rng, 3, 1, 256, 33, 2, BASES)])
 
 
 async def soft_reset_as_ctl(bench, least=5):
