@@ -58,6 +58,7 @@ module tdbs_cube_wr_out
   typedef enum logic [1:0] {
     ST_IDLE,
     ST_SETUP,
+    ST_ADDR,
     ST_RUN
   } state_e;
 
@@ -70,6 +71,8 @@ module tdbs_cube_wr_out
   job_t                     cur_nxt;
   logic   [ AXI_ADDR_W-1:0] addr_r;
   logic   [ AXI_ADDR_W-1:0] addr_nxt;
+  logic   [ AXI_ADDR_W-1:0] base_r;
+  logic   [ AXI_ADDR_W-1:0] base_nxt;
   logic   [   STRIDE_W-1:0] stride_r;
   logic   [   STRIDE_W-1:0] stride_nxt;
   logic   [      COL_W-1:0] col_r;
@@ -170,6 +173,7 @@ module tdbs_cube_wr_out
     state_nxt      = state_r;
     cur_nxt        = cur_r;
     addr_nxt       = addr_r;
+    base_nxt       = base_r;
     stride_nxt     = stride_r;
     col_nxt        = col_r;
     col_last_nxt   = col_last_r;
@@ -208,14 +212,22 @@ module tdbs_cube_wr_out
         end
       end
 
+      // The context is only looked up here, and the base is added a cycle
+      // later, so that no input port reaches the address adder
       ST_SETUP: begin
-        addr_nxt     = job_base + AXI_ADDR_W'(pair_offset);
+        base_nxt     = job_base;
+        addr_nxt     = AXI_ADDR_W'(pair_offset);
         stride_nxt   = STRIDE_W'({tiles, 11'h000});
         col_last_nxt = COL_W'((MAX_NR >> 3) - 1) >> (LOG2N_W'(RFFT_STAGES) - job_log2_nr);
         col_nxt      = '0;
         beat_nxt     = '0;
         log2_nr_nxt  = job_log2_nr;
-        state_nxt    = ST_RUN;
+        state_nxt    = ST_ADDR;
+      end
+
+      ST_ADDR: begin
+        addr_nxt  = base_r + addr_r;
+        state_nxt = ST_RUN;
       end
 
       default: begin
@@ -280,6 +292,7 @@ module tdbs_cube_wr_out
   always_ff @(posedge i_clk) begin
     cur_r      <= cur_nxt;
     addr_r     <= addr_nxt;
+    base_r     <= base_nxt;
     stride_r   <= stride_nxt;
     col_r      <= col_nxt;
     col_last_r <= col_last_nxt;
