@@ -521,6 +521,39 @@ async def test_flush(dut):
 
 
 @cocotb.test()
+async def test_flush_full_queues(dut):
+    """Flushes while the reorder buffer and the pair queue are full behind a slow consumer
+    and while beats trickle in from a slow memory, then a clean read of the same cube."""
+    bench = Bench(dut, 25)
+    await bench.start()
+    frame = CubeFrame(bench.rng, 2, 0, 128, 48, 3, BASES, p_missing=0.05)
+    bench.use_frame(frame)
+    await write_frames(bench, [frame])
+    check_image(bench, frame)
+    for p_ready, p_col_ready, stop_at in ((1.0, 0.05, 200), (0.1, 1.0, 600), (0.1, 0.05, 40)):
+        bench.mem.p_ready = p_ready
+        bench.p_col_ready = p_col_ready
+        bench.start_read(frame)
+        await bench.run_until(lambda: bench.col_count >= stop_at, 200_000, "partial column")
+        rob = dut.u_dut.u_rd.u_rob
+        busy = bin(int(rob.busy_r.value)).count("1")
+        dut._log.info(f"flush with {busy} reorder slots busy, "
+                      f"{bench.mem.outstanding_reads} reads outstanding")
+        assert busy >= 12, f"only {busy} reorder slots busy at the flush"
+        bench.flush = 1
+        bench.col_expect = None
+        await bench.run_until(lambda: bench.idle and not bench.mem.r_bursts, 50_000,
+                              "idle after flush")
+        bench.flush = 0
+        await bench.tick()
+        assert len(bench.rd_done) == 0, "rd_done after a flush"
+        bench.check_clean()
+    bench.mem.p_ready = 0.7
+    bench.p_col_ready = 0.85
+    await read_frame(bench, frame)
+
+
+@cocotb.test()
 async def test_read_rate(dut):
     """Two samples a cycle with 200-cycle latency and 30% stalls, and a writer that takes
     one bin a cycle without stalling the range FFT."""
