@@ -38,11 +38,14 @@ module tdbs_cube_wr_out
   localparam int unsigned WQ_DEPTH = 32;
   localparam int unsigned WQ_CNT_W = $clog2(WQ_DEPTH + 1);
   localparam int unsigned AQ_DEPTH = 4;
+  localparam int unsigned AQ_CNT_W = $clog2(AQ_DEPTH + 1);
   localparam int unsigned DQ_DEPTH = 4;
   localparam int unsigned DQ_CNT_W = $clog2(DQ_DEPTH + 1);
   localparam int unsigned SEQ_CNT_W = 16;
   localparam int unsigned STRIDE_W = 17;
   localparam int unsigned OFFSET_W = 17;
+  localparam int unsigned GROUP_CNT_W = 5;
+  localparam int unsigned TILE_CNT_W = 6;
   localparam logic [WQ_CNT_W-1:0] WQ_BURST = WQ_CNT_W'(BURST_BEATS);
   localparam logic [BEAT_LEN_W-1:0] LAST_BEAT = BEAT_LEN_W'(BURST_BEATS - 1);
 
@@ -55,89 +58,93 @@ module tdbs_cube_wr_out
   typedef enum logic [1:0] {
     ST_IDLE,
     ST_SETUP,
+    ST_ADDR,
     ST_RUN
   } state_e;
 
   // ===========================================================================
   // Write-out engine
   // ===========================================================================
-  state_e                          state_r;
-  state_e                          state_nxt;
-  job_t                            cur_r;
-  job_t                            cur_nxt;
-  logic   [        AXI_ADDR_W-1:0] addr_r;
-  logic   [        AXI_ADDR_W-1:0] addr_nxt;
-  logic   [          STRIDE_W-1:0] stride_r;
-  logic   [          STRIDE_W-1:0] stride_nxt;
-  logic   [             COL_W-1:0] col_r;
-  logic   [             COL_W-1:0] col_nxt;
-  logic   [             COL_W-1:0] col_last_r;
-  logic   [             COL_W-1:0] col_last_nxt;
-  logic   [        BEAT_LEN_W-1:0] beat_r;
-  logic   [        BEAT_LEN_W-1:0] beat_nxt;
-  logic   [         SEQ_CNT_W-1:0] burst_seq_r;
-  logic   [         SEQ_CNT_W-1:0] burst_seq_nxt;
-  logic   [         SEQ_CNT_W-1:0] marker_seq_r;
-  logic   [         SEQ_CNT_W-1:0] marker_seq_nxt;
-  logic   [          WQ_CNT_W-1:0] wq_space_r;
-  logic   [          WQ_CNT_W-1:0] wq_space_nxt;
-  logic                            stage_stall;
-  logic   [           LOG2N_W-1:0] log2_nr_r;
-  logic   [           LOG2N_W-1:0] log2_nr_nxt;
-  logic                            stale_run_r;
-  logic                            stale_run_nxt;
+  state_e                   state_r;
+  state_e                   state_nxt;
+  job_t                     cur_r;
+  job_t                     cur_nxt;
+  logic   [ AXI_ADDR_W-1:0] addr_r;
+  logic   [ AXI_ADDR_W-1:0] addr_nxt;
+  logic   [ AXI_ADDR_W-1:0] base_r;
+  logic   [ AXI_ADDR_W-1:0] base_nxt;
+  logic   [   STRIDE_W-1:0] stride_r;
+  logic   [   STRIDE_W-1:0] stride_nxt;
+  logic   [      COL_W-1:0] col_r;
+  logic   [      COL_W-1:0] col_nxt;
+  logic   [      COL_W-1:0] col_last_r;
+  logic   [      COL_W-1:0] col_last_nxt;
+  logic   [ BEAT_LEN_W-1:0] beat_r;
+  logic   [ BEAT_LEN_W-1:0] beat_nxt;
+  logic   [  SEQ_CNT_W-1:0] burst_seq_r;
+  logic   [  SEQ_CNT_W-1:0] burst_seq_nxt;
+  logic   [  SEQ_CNT_W-1:0] marker_seq_r;
+  logic   [  SEQ_CNT_W-1:0] marker_seq_nxt;
+  logic   [   WQ_CNT_W-1:0] wq_space_r;
+  logic   [   WQ_CNT_W-1:0] wq_space_nxt;
+  logic                     stage_stall;
+  logic   [    LOG2N_W-1:0] log2_nr_r;
+  logic   [    LOG2N_W-1:0] log2_nr_nxt;
+  logic                     stale_run_r;
+  logic                     stale_run_nxt;
 
   // setup arithmetic
-  logic   [              NL_W-1:0] job_loops;
-  logic   [             NTX_W-1:0] job_ntx;
-  logic   [           LOG2N_W-1:0] job_log2_nr;
-  logic   [        AXI_ADDR_W-1:0] job_base;
-  logic   [                   4:0] groups;
-  logic   [                   5:0] tiles;
-  logic   [                   4:0] tile_group;
-  logic   [                   5:0] tile_pair;
-  logic   [          OFFSET_W-1:0] pair_offset;
+  logic   [       NL_W-1:0] job_loops;
+  logic   [      NTX_W-1:0] job_ntx;
+  logic   [    LOG2N_W-1:0] job_log2_nr;
+  logic   [ AXI_ADDR_W-1:0] job_base;
+  logic   [GROUP_CNT_W-1:0] groups;
+  logic   [ TILE_CNT_W-1:0] tiles;
+  logic   [GROUP_CNT_W-1:0] tile_group;
+  logic   [ TILE_CNT_W-1:0] tile_pair;
+  logic   [   OFFSET_W-1:0] pair_offset;
 
   // issue
-  logic                            burst_start;
-  logic                            issue;
-  logic                            issue_zero;
-  logic                            issue_last;
-  logic                            rd_valid_r;
-  logic                            rd_zero_r;
-  logic                            rd_last_r;
+  logic                     burst_start;
+  logic                     issue;
+  logic                     issue_zero;
+  logic                     issue_last;
+  logic                     rd_valid_r;
+  logic                     rd_zero_r;
+  logic                     rd_last_r;
 
   // done queue
-  logic                            done_push;
-  logic                            done_in_ready;
-  done_t                           done_in;
-  logic                            done_valid;
-  logic                            done_pop;
-  done_t                           done_out;
+  logic                     done_push;
+  logic                     done_in_ready;
+  done_t                    done_in;
+  logic                     done_valid;
+  logic                     done_pop;
+  done_t                    done_out;
 
   // address queue
-  logic   [$clog2(AQ_DEPTH+1)-1:0] aq_count;
-  logic   [$clog2(WQ_DEPTH+1)-1:0] wq_count;
-  logic   [          DQ_CNT_W-1:0] dq_count;
-  logic                            aq_push;
-  logic                            aq_in_ready;
-  logic                            aq_valid;
-  logic                            aq_pop;
-  logic   [        AXI_ADDR_W-1:0] aq_out;
+  logic   [   AQ_CNT_W-1:0] aq_count;
+  logic   [   WQ_CNT_W-1:0] wq_count;
+  logic   [   DQ_CNT_W-1:0] dq_count;
+  logic                     aq_push;
+  logic                     aq_in_ready;
+  logic                     aq_valid;
+  logic                     aq_pop;
+  logic   [ AXI_ADDR_W-1:0] aq_out;
 
   // write queue
-  logic                            wq_pop;
-  logic                            wq_valid;
-  logic                            wq_in_ready;
-  logic   [        AXI_DATA_W-1:0] wq_in;
-  logic   [        AXI_DATA_W-1:0] wq_out;
+  logic                     wq_pop;
+  logic                     wq_valid;
+  logic                     wq_in_ready;
+  logic   [ AXI_DATA_W-1:0] wq_in;
+  logic   [ AXI_DATA_W-1:0] wq_out;
 
-  function automatic logic [5:0] times_ntx(input logic [4:0] value, input logic [NTX_W-1:0] n_tx);
-    logic [5:0] result;
+  function automatic logic [TILE_CNT_W-1:0] times_ntx(input logic [GROUP_CNT_W-1:0] value,
+                                                      input logic [NTX_W-1:0] n_tx);
+    logic [TILE_CNT_W-1:0] result;
     case (n_tx)
       2'd2:    result = {value, 1'b0};
-      2'd3:    result = {value, 1'b0} + 6'(value);
-      default: result = 6'(value);
+      2'd3:    result = {value, 1'b0} + TILE_CNT_W'(value);
+      default: result = TILE_CNT_W'(value);
     endcase
     return result;
   endfunction
@@ -148,10 +155,10 @@ module tdbs_cube_wr_out
     job_log2_nr = i_ctx[cur_r.tag].log2_nr;
     job_base    = i_ctx[cur_r.tag].cube_buf ? i_ctx[cur_r.tag].cfg.cube_base1 :
         i_ctx[cur_r.tag].cfg.cube_base0;
-    groups = 5'((job_loops + NL_W'(15)) >> 4);
+    groups = GROUP_CNT_W'((job_loops + NL_W'(15)) >> 4);
     tiles = times_ntx(groups, job_ntx);
-    tile_group = 5'(cur_r.pair >> 3);
-    tile_pair = times_ntx(tile_group, job_ntx) + 6'(cur_r.tx);
+    tile_group = GROUP_CNT_W'(cur_r.pair >> 3);
+    tile_pair = times_ntx(tile_group, job_ntx) + TILE_CNT_W'(cur_r.tx);
     pair_offset = OFFSET_W'({tile_pair, cur_r.pair[2:0], 8'h00});
   end
 
@@ -166,6 +173,7 @@ module tdbs_cube_wr_out
     state_nxt      = state_r;
     cur_nxt        = cur_r;
     addr_nxt       = addr_r;
+    base_nxt       = base_r;
     stride_nxt     = stride_r;
     col_nxt        = col_r;
     col_last_nxt   = col_last_r;
@@ -204,14 +212,22 @@ module tdbs_cube_wr_out
         end
       end
 
+      // The context is only looked up here, and the base is added a cycle
+      // later, so that no input port reaches the address adder
       ST_SETUP: begin
-        addr_nxt     = job_base + AXI_ADDR_W'(pair_offset);
+        base_nxt     = job_base;
+        addr_nxt     = AXI_ADDR_W'(pair_offset);
         stride_nxt   = STRIDE_W'({tiles, 11'h000});
         col_last_nxt = COL_W'((MAX_NR >> 3) - 1) >> (LOG2N_W'(RFFT_STAGES) - job_log2_nr);
         col_nxt      = '0;
         beat_nxt     = '0;
         log2_nr_nxt  = job_log2_nr;
-        state_nxt    = ST_RUN;
+        state_nxt    = ST_ADDR;
+      end
+
+      ST_ADDR: begin
+        addr_nxt  = base_r + addr_r;
+        state_nxt = ST_RUN;
       end
 
       default: begin
@@ -276,6 +292,7 @@ module tdbs_cube_wr_out
   always_ff @(posedge i_clk) begin
     cur_r      <= cur_nxt;
     addr_r     <= addr_nxt;
+    base_r     <= base_nxt;
     stride_r   <= stride_nxt;
     col_r      <= col_nxt;
     col_last_r <= col_last_nxt;
@@ -491,7 +508,6 @@ module tdbs_cube_wr_out
       done_err_r <= done_err_nxt;
     end
   end
-
 
   // Queue counts are covered by the space and credit checks below
   logic unused_counts;

@@ -521,6 +521,39 @@ async def test_flush(dut):
 
 
 @cocotb.test()
+async def test_flush_full_queues(dut):
+    """Flushes while the reorder buffer and the pair queue are full behind a slow consumer
+    and while beats trickle in from a slow memory, then a clean read of the same cube."""
+    bench = Bench(dut, 25)
+    await bench.start()
+    frame = CubeFrame(bench.rng, 2, 0, 128, 48, 3, BASES, p_missing=0.05)
+    bench.use_frame(frame)
+    await write_frames(bench, [frame])
+    check_image(bench, frame)
+    for p_ready, p_col_ready, stop_at in ((1.0, 0.05, 200), (0.1, 1.0, 600), (0.1, 0.05, 40)):
+        bench.mem.p_ready = p_ready
+        bench.p_col_ready = p_col_ready
+        bench.start_read(frame)
+        await bench.run_until(lambda: bench.col_count >= stop_at, 200_000, "partial column")
+        rob = dut.u_dut.u_rd.u_rob
+        busy = bin(int(rob.busy_r.value)).count("1")
+        dut._log.info(f"flush with {busy} reorder slots busy, "
+                      f"{bench.mem.outstanding_reads} reads outstanding")
+        assert busy >= 12, f"only {busy} reorder slots busy at the flush"
+        bench.flush = 1
+        bench.col_expect = None
+        await bench.run_until(lambda: bench.idle and not bench.mem.r_bursts, 50_000,
+                              "idle after flush")
+        bench.flush = 0
+        await bench.tick()
+        assert len(bench.rd_done) == 0, "rd_done after a flush"
+        bench.check_clean()
+    bench.mem.p_ready = 0.7
+    bench.p_col_ready = 0.85
+    await read_frame(bench, frame)
+
+
+@cocotb.test()
 async def test_read_rate(dut):
     """Two samples a cycle with 200-cycle latency and 30% stalls, and a writer that takes
     one bin a cycle without stalling the range FFT."""
@@ -606,6 +639,63 @@ async def test_empty_frame_done(dut):
     bench.check_clean()
     check_image(bench, first)
     check_image(bench, third)
+
+
+@cocotb.test()
+async def test_cut_frames(dut):
+    """Frames dropped during acquisition end with FRAME_END after any position: even chirps
+    still waiting for their partners at every TX count are written as half-received pairs,
+    and the frames after them are written and read whole."""
+    bench = Bench(dut, 22)
+    await bench.start()
+    rng = bench.rng
+    # (N_s, N_l, N_tx, positions sent before FRAME_END, p_missing)
+    plans = [(128, 33, 3, 33, 0.0), (128, 33, 3, 34, 0.0), (256, 40, 2, 23, 0.2),
+             (128, 33, 3, 97, 0.0), (128, 32, 1, 0, 0.0), (200, 35, 3, 104, 0.1),
+             (128, 32, 3, 95, 0.0), (128, 34, 2, 67, 0.0)]
+    frames = []
+    for index, (n_samples, n_loops, n_tx, cut, p_missing) in enumerate(plans):
+        frames.append(CubeFrame(rng, index % NUM_CTX, index % 2, n_samples, n_loops, n_tx,
+                                BASES, p_missing=p_missing, drop=True, cut=cut))
+        frames.append(CubeFrame(rng, (index + 1) % NUM_CTX, (index + 1) % 2, 128, 33, 3,
+                                BASES, p_missing=0.05))
+    # a frame and its successor go through together, each in its own buffer
+    for i in range(0, len(frames), 2):
+        await write_and_read(bench, frames[i:i + 2])
+
+
+@cocotb.test()
+async def test_largest_size(dut):
+    """512 x 256 x 3 with a few chirps, among them the last position, so the addresses of
+    the far end of the cube are written and read."""
+    bench = Bench(dut, 23, p_col_ready=1.0)
+    await bench.start()
+    rng = bench.rng
+    got = {(0, 0), (17, 2), (128, 1), (129, 1), (254, 0), (255, 2)}
+    frame = CubeFrame(rng, 3, 1, 512, 256, 3, (0xFF_FF00_0000, 0xFF_FFA0_0000),
+                      received_only=got)
+    bench.use_frame(frame)
+    await write_frames(bench, [frame])
+    bench.check_clean()
+    check_image(bench, frame)
+    await read_frame(bench, frame)
+
+
+@cocotb.test()
+async def test_memory_extremes(dut):
+    """Memory that answers in the next cycles with every ready high, then a memory that
+    takes a beat in seven cycles with a slow consumer, so staging slots, the job queue
+    and the reorder buffer run both empty and full, also for a frame cut short."""
+    bench = Bench(dut, 24, latency=(0, 3), p_ready=1.0, p_gap=0.0, p_col_ready=1.0)
+    await bench.start()
+    rng = bench.rng
+    await write_and_read(bench, frame_list(rng, [(128, 33, 3), (256, 32, 2)]))
+    bench.mem.p_ready = 0.15
+    bench.p_col_ready = 0.3
+    await write_and_read(bench, frame_list(rng, [(128, 35, 3), (128, 32, 1)]))
+    # a frame cut with the even chirps of two TX waiting, in the slow memory
+    cut = CubeFrame(rng, 2, 0, 128, 40, 3, BASES, p_missing=0.05, drop=True, cut=3 * 21 + 1)
+    await write_and_read(bench, [cut, CubeFrame(rng, 3, 1, 256, 33, 2, BASES)])
 
 
 async def soft_reset_as_ctl(bench, least=5):
