@@ -774,3 +774,34 @@ these.
      - ``test_ports_ring_256_queued``; model tests of contexts held by
        frames dropped in acquisition and of counting until the records are
        written.
+   * - RR-31
+     - tdbs_grid synthesized alone with the unit budget had its worst path
+       from ``i_soft_reset`` and ``i_flush`` through the write-out read issue
+       to the address and enable pins of all 16 grid RAM macros (+241 ps
+       before placement, with long unbuffered fanout across the unit).
+     - minor
+     - The write-out issues its read whatever the abort, and a read issued
+       in an abort cycle is dropped behind the RAM, so no port reaches the
+       RAM pins.
+     - ``make synth sta DESIGN_NAME=tdbs_grid``; grid flush and reset cases.
+   * - RR-32
+     - With RR-31 fixed, the worst grid paths ran from ``i_p2_start_tag``
+       through the context select and the mount adds into the pose
+       registers (+302 ps), and from ``i_frame_time`` through the 65-bit
+       time difference (+565 ps).
+     - minor
+     - The pose loads its inputs into registers at the start and computes
+       the first-frame pose and the time step a cycle later. The first
+       frame's pose takes one more cycle, which the specification does not
+       fix.
+     - ``make synth sta DESIGN_NAME=tdbs_grid`` (+726 ps); every grid case
+       compares the pose and the grid with the model bit for bit;
+       top-level pose cases.
+   * - RR-33
+     - tdbs_cube synthesized alone had its worst path from ``i_ctx``
+       through the context select and the 40-bit base and pair-offset adder
+       into the writer's address register (+457 ps).
+     - minor
+     - The writer looks the context up in its setup state and adds the base
+       a cycle later, one cycle a pair job, well inside its input rate.
+     - ``make synth sta DESIGN_NAME=tdbs_cube`` (+510 ps); every cube case.

@@ -229,9 +229,9 @@ Unit           Cells        Cells        Area (µm²)  Worst slack   Flop-to-flo
 tdbs_ingest         23,762       24,035       3,108         +172        +1,245
 tdbs_itfm           78,330       66,753      14,237         +640        +1,448
 tdbs_rfft          135,866      102,544      14,973         +496        +1,399
-tdbs_cube           48,010       49,248      29,661         +457        +1,871
+tdbs_cube           48,010       48,651      29,654         +510        +1,871
 tdbs_dfft          124,732      125,653      76,376         +439        +1,276
-tdbs_grid           53,313       53,326      50,445         +241        +1,442
+tdbs_grid           53,313       53,111      50,437         +726        +1,417
 tdbs_dbsm          111,157      119,189      21,437         +201        +1,329
 tdbs_ego            79,430       79,458      15,837         +546        +1,562
 tdbs_dbf           331,899      326,683      46,235         +509        +1,193
@@ -260,9 +260,11 @@ widened to 26 bits and its cell-map read was kept raised through a flush
 (+379 ps, from ``i_flush`` to the reader's FIFO count), and before and after
 its mover test took the stationary band, which adds an unwrap stage with
 three multiplies. Its worst path now runs from ``i_p2_start_tag`` to the
-reader's burst count under the unit budget. The tdbs_cube row is before and
-after the writer's soft-reset and frame-end fixes (design review, RR-14 to
-RR-16); its worst path runs from ``i_ctx`` to the writer's address register. The tdbs_dbf row
+reader's burst count under the unit budget. The tdbs_cube row is before the
+writer's soft-reset and frame-end fixes (design review, RR-14 to RR-16) and
+after them and the context look-up a cycle ahead of the base add (RR-33);
+its worst path now runs from ``i_rd_r`` to the reorder buffer's arrival
+counters. The tdbs_dbf row
 is the RTL before the shared √3/2 products of the beam stage and after them;
 the beam module has since been split into stage modules without a change of
 logic and the detection queue is emptied by the held flush, and tdbs_dbf was
@@ -280,8 +282,11 @@ path went from +70 ps (``i_frame_start`` to the start reason) to +319 ps
 the port delays, and slack on these paths moved by about 50 ps between runs
 of nearly the same RTL, so the late selects are kept nets. The whole-block
 figures above are of the ctl RTL before this change. tdbs_dma has the descriptor
-ring changes of design review RR-19 and RR-20, and tdbs_grid an assertion
-only.
+ring changes of design review RR-19 and RR-20. tdbs_grid has its write-out
+read issued whatever the abort and its pose inputs registered at the start
+(RR-31 and RR-32), and its worst path runs from ``i_soft_reset`` to the
+write-out queue. The whole-block figures above are of the cube and grid RTL
+before these changes.
 
 2.2 Code coverage
 -----------------
@@ -626,8 +631,10 @@ built and weaknesses found by tests, probes or reasoning.
    * - Parallel unit-test builds
      - One run of the dma and cube benches with two workers ended with a
        missing precompiled header and then a link error from objects left
-       in its build folder. Deleting the folder fixed it. The cause was
-       not found; memory was short on the machine at the time.
+       in its build folder. Deleting the folder fixed it. It happened again
+       on a fresh clone with 17 GB free (a missing precompiled header on
+       the first build of the cube and dma bench), so memory was not the
+       cause, and the cause was not found.
    * - Datapath registers that keep a reset
      - The ego result (``ego_r``) and the frame-context payload keep their
        reset because dbsm, grid and the units that read a context by tag
