@@ -1,0 +1,707 @@
+# =============================================================================
+# test_top_stress.py : random sizes, memory timing and resets together
+# =============================================================================
+
+import os
+import random
+
+import cocotb
+from cocotb.triggers import RisingEdge
+
+from dv.model import ingest as ing
+from dv.model.config import TABLES
+from dv.model.records import DONE, OWN
+from dv.model.top import IRQ_DROP, IRQ_FRAME
+from dv.scene.stream import chirp_period
+from dv.tb import harness
+from dv.tb.checks import WID_RECORD, Report, check_all, drop_name
+from dv.tb.clock import cycles
+from dv.tb.env import CheckFailure, TopEnv
+from dv.tb.regs import CTRL_ENABLE, CTRL_SOFT_RESET, IRQ_ALL, REG, RESET, STAGED_MASK
+from dv.tb.scenario import BASES, make_config, make_samples, make_stream
+from dv.tb.test_top_probe import pause_host, poll_host
+from dv.tb.units import FULL, needs
+
+RID_DESCRIPTOR = 17
+RID_CMAP = 16
+WID_CMAP = 1
+WID_IMAGE = 2
+
+STATUS_TABLE_BUSY = 1 << 4
+STATUS_ACQUIRING = 1 << 5
+STATUS_PROCESSING = 1 << 6
+STATUS_LIVE = 0x7 << 8
+STATUS_ERRORS = 0x1 | 0x2 | 0x80
+
+
+def outcomes(model):
+    return [(f.seq, drop_name(f.drop) if f.drop else "kept") for f in model.started()]
+
+
+def finish(env, report):
+    env.check()
+    if not report.ok():
+        raise CheckFailure("\n".join(report.lines[:40]))
+
+
+async def settle_records(env, limit=900_000):
+    model = env.build_model()
+    await env.wait_records(len(model.started()), limit)
+    return env.build_model()
+
+
+# =============================================================================
+# Memory timing that changes while frames run
+# =============================================================================
+async def jitter(env, rng, state):
+    """Every few thousand cycles pick a new DRAM latency and a new stall rate
+    for every AXI channel. Responses stay in order within an ID, because the
+    memory answers each ID from its own queue."""
+    while True:
+        await cycles(env.dut.clk, rng.randrange(300, 4_000))
+        if state.get("frozen"):
+            continue
+        env.dram.latency = rng.randrange(*state["latency"])
+        env.dut.stall_percent.value = rng.randrange(*state["stall"])
+
+
+# =============================================================================
+# Register reads while frames run
+# =============================================================================
+# registers whose value follows from the host's own writes alone
+HELD = ["ID", "VERSION", "IRQ_ENABLE", "FATAL_TIMEOUT", "RING_BASE_LO", "RING_BASE_HI", "RING_SIZE",
+        "RING_DOORBELL", "CAN_SPEED", "CAN_SPEED_TS_LO", "CAN_SPEED_TS_HI", "CAN_YAW", "CAN_YAW_TS_LO",
+        "CAN_YAW_TS_HI"] + list(STAGED_MASK)
+# registers that move with the frames
+MOVING = ["FRAME_COUNT", "DROP_COUNT", "RING_STATUS", "STATUS", "CTRL", "IRQ_STATUS", "NO_RING_COUNT",
+          "RING_ERROR_INFO"]
+# unmapped words and table words, which read 0
+ZERO = [0x07C, 0x0B8, 0x0FC, 0x118, 0x800, 0x0FFC, TABLES["RANGE_WINDOW"][0], TABLES["RANGE_WINDOW"][0] + 0x7FC,
+        TABLES["DOPPLER_WINDOW"][0] + 0x104, TABLES["CALIBRATION"][0] + 0x2C, 0x1C30, 0xFFFC]
+
+
+async def reader(env, rng, log, state):
+    """Read a random register every few tens of cycles."""
+    names = HELD + MOVING
+    while True:
+        await cycles(env.dut.clk, rng.randrange(20, 400))
+        if state.get("paused"):
+            continue
+        if rng.random() < 0.2:
+            addr = rng.choice(ZERO)
+        else:
+            addr = REG[rng.choice(names)]
+        issued = env.cycle()
+        value, resp = await env.read(addr)
+        log.append((issued, env.cycle(), addr, value, resp))
+
+
+def held_value(env, addr, cycle, since):
+    """A register's value at `cycle` from the accepted host writes after the
+    hardware reset at `since` (interface specification, sections 4.1 to 4.4)."""
+    name = next((n for n, a in REG.items() if a == addr), None)
+    if name in ("ID", "VERSION"):
+        return RESET[name]
+    if name == "RING_DOORBELL":
+        return 0
+    writes = [(c, a, d) for c, a, d, r in env.reg_log if since < c <= cycle and r == 0]
+    if name in ("CAN_SPEED", "CAN_YAW", "CAN_SPEED_TS_LO", "CAN_SPEED_TS_HI", "CAN_YAW_TS_LO", "CAN_YAW_TS_HI"):
+        # a timestamp becomes visible with the next write of its value
+        value_name = name[:-6] if name.endswith(("_TS_LO", "_TS_HI")) else name
+        shadow = RESET[name]
+        visible = RESET[name]
+        for c, a, d in writes:
+            if a == REG[name] and name != value_name:
+                shadow = d
+            elif a == REG[name]:
+                visible = d
+            if a == REG[value_name] and name != value_name:
+                visible = shadow
+        return visible
+    value = RESET[name]
+    for c, a, d in writes:
+        if a == addr:
+            value = d
+    if name in STAGED_MASK:
+        value &= STAGED_MASK[name]
+    if name == "IRQ_ENABLE":
+        value &= IRQ_ALL
+    if name == "FATAL_TIMEOUT":
+        value &= 0xFF_FFFF
+    return value
+
+
+def check_reads(env, report, log, model, since, ring_size, soft_ends=()):
+    """Every read answered OKAY, with the value the host's writes and the
+    model's frame starts allow at some cycle between its issue and its answer."""
+    starts = sorted(f.start_cycle for f in model.started())
+    last = {}
+    bad = 0
+    for issued, answered, addr, value, resp in log:
+        name = next((n for n, a in REG.items() if a == addr), None)
+        text = None
+        epoch = sum(1 for s in soft_ends if s <= issued)
+        if resp != 0:
+            text = f"resp {resp}"
+        elif name is None:
+            if value:
+                text = f"{value:#x}, expected 0 from an unmapped or table word"
+        elif name in HELD:
+            allowed = {held_value(env, addr, issued, since), held_value(env, addr, answered, since)}
+            if value not in allowed:
+                text = f"{value:#x}, expected {' or '.join(hex(v) for v in sorted(allowed))}"
+        elif name == "FRAME_COUNT":
+            # a frame start follows its chirp-start beat within a few cycles
+            low = sum(1 for s in starts if s <= issued - 64)
+            high = sum(1 for s in starts if s <= answered)
+            if not low <= value <= high:
+                text = f"{value}, expected {low} to {high} from the model's frame starts"
+        elif name in ("DROP_COUNT", "NO_RING_COUNT"):
+            if (epoch, name) in last and value < last[(epoch, name)]:
+                text = f"{value}, fell from {last[(epoch, name)]}"
+            last[(epoch, name)] = value
+        elif name == "RING_STATUS":
+            head, tail, count = value & 0xFF, (value >> 8) & 0xFF, value >> 16
+            if head >= ring_size or tail >= ring_size or count > ring_size or value >> 25:
+                text = f"{value:#x}, outside a ring of {ring_size}"
+        elif name == "STATUS":
+            live = (value & STATUS_LIVE) >> 8
+            if value & STATUS_ERRORS or live > 4 or value >> 12:
+                text = f"{value:#x}: error bit set or LIVE {live}"
+        elif name == "CTRL":
+            enable = {held_value(env, REG["CTRL"], c, since) & CTRL_ENABLE for c in (issued, answered)}
+            if value & CTRL_ENABLE not in enable or value & ~0x7:
+                text = f"{value:#x}, ENABLE expected {enable}"
+        elif name == "IRQ_STATUS":
+            if value & ~(IRQ_FRAME | IRQ_DROP):
+                text = f"{value:#x}: a cause other than FRAME or DROP"
+        elif name == "RING_ERROR_INFO":
+            if value:
+                text = f"{value:#x} without a ring error"
+        if text:
+            bad += 1
+            if bad <= 8:
+                report.fail(f"read of {name or hex(addr)} issued at cycle {issued}, answered {answered}: {text}")
+    if bad > 8:
+        report.fail(f"{bad} register reads wrong in all")
+    env.note(f"{len(log)} register reads during the frames, {bad} wrong")
+
+
+# =============================================================================
+# Random sizes and features, several frames back to back
+# =============================================================================
+def random_case(rng, index, budget=70_000):
+    """A small legal set with random sizes and features, and a scene for it."""
+    while True:
+        n_s = rng.choice([128, 144, 200, 256])
+        n_l = rng.choice([32, 33, 40, 48])
+        n_tx = rng.choice([1, 2, 3])
+        if n_l * n_tx * chirp_period(n_s) <= budget:
+            break
+    case = {"name": f"stress_{index}", "n_s": n_s, "n_l": n_l, "n_tx": n_tx, "seed": rng.randrange(1, 1 << 16),
+            "speed": round(rng.uniform(5.0, 14.0), 2), "field": rng.random() < 0.5,
+            "dc_shift": rng.choice([0, 0, 6, 10]), "sat_thresh": rng.choice([0, 4, 16]),
+            "sat_weight": rng.choice([0, 0x4000, 0x8000]),
+            "itfm_ctrl": rng.choice([0x0008_6020, 0x000B_7021, 0x0008_6031]),
+            "rfft_scale": rng.choice([0x1FF, 0x1FF, 0x0FF]), "max_missing": 16}
+    chirps = [(l, t) for l in range(n_l) for t in range(n_tx)]
+    case["clip"] = [[*rng.choice(chirps), rng.randrange(4)] for _ in range(rng.randrange(3))]
+    if case["itfm_ctrl"] & 1 and rng.random() < 0.7:
+        l, t = rng.choice(chirps)
+        case["interference"] = [[l, t, rng.randrange(4), rng.randrange(n_s - 40), rng.randrange(8, 40)]]
+    case["crc"] = [[*rng.choice(chirps[1:]), rng.randrange(n_s)]]
+    if rng.random() < 0.5:
+        case["missing"] = [list(rng.choice(chirps[1:-1]))]
+    if rng.random() < 0.4:
+        case["duplicate"] = [list(rng.choice(chirps[1:-1]))]
+    return case
+
+
+async def enable_blip(env, rng, start, length):
+    """Clear ENABLE for `length` cycles from `start` cycles on. A frame that is
+    acquiring goes on; a (0, 0) while ENABLE is 0 ends it and begins nothing
+    (interface specification, section 5.1)."""
+    await cycles(env.dut.clk, start)
+    await env.write(REG["CTRL"], 0)
+    await cycles(env.dut.clk, length)
+    await env.write(REG["CTRL"], CTRL_ENABLE)
+
+
+@cocotb.test()
+async def random_configs(dut):
+    """Four segments, each of two radar frames back to back with a random
+    legal set (N_s, N_l, N_tx, DC removal, clipping weight, mitigation, range
+    scaling) and random chirp faults on its first frame. The DRAM latency and
+    the stall rate of every AXI channel change every few thousand cycles,
+    a random register is read every few hundred cycles, and in some segments
+    ENABLE is cleared for a while at a random cycle. Every record, cube, cell
+    map, image, grid and list must match the model, and every read value must
+    be one the specification allows."""
+    seed = int(os.environ.get("TDBS_CASE", "501"))
+    rng = random.Random(seed)
+    env = TopEnv(dut, seed=seed, latency=200, stall=0.3, ring_size=2)
+    env.watchdog(2_500_000, "random configurations")
+    report = Report(env)
+    timing = {"latency": (20, 700), "stall": (0, 50)}
+    reads = []
+    await env.reset()
+    since = env.reset_log[-1]
+    await env.write(REG["IRQ_ENABLE"], IRQ_ALL)
+    env.host.start()
+    await env.host.setup()
+    cocotb.start_soon(jitter(env, random.Random(seed + 1), timing))
+    cocotb.start_soon(reader(env, random.Random(seed + 2), reads, {}))
+
+    plan = []
+    for index in range(4):
+        case = random_case(rng, index)
+        cfg = make_config(case)
+        samples, scene = make_samples(case, cfg)
+        plan.append((case, cfg, samples, scene))
+        env.note(f"segment {index}: {cfg.n_s} x {cfg.n_l} x {cfg.n_tx}, itfm {case['itfm_ctrl']:#x}, "
+                 f"dc {case['dc_shift']}, weight {case['sat_weight']:#x}, field {case['field']}")
+    for index, (case, cfg, samples, scene) in enumerate(plan):
+        await env.configure(cfg)
+        await env.can(scene.can(0)["speed"], scene.can(0)["yaw"])
+        stream = make_stream(case, cfg, samples, 2, gap=chirp_period(cfg.n_s))
+        frame_cycles = cfg.n_l * cfg.n_tx * chirp_period(cfg.n_s)
+        blip = None
+        if index % 2 == 1:
+            blip = cocotb.start_soon(enable_blip(env, rng, rng.randrange(frame_cycles // 4, 3 * frame_cycles // 2),
+                                                 rng.randrange(200, frame_cycles // 2)))
+        await env.send(stream)
+        if blip is not None:
+            await blip
+        model = await settle_records(env, 900_000)
+        env.note(f"segment {index}: {outcomes(model)}")
+        if not model.kept():
+            report.fail(f"segment {index}: no frame kept so far")
+
+    model = await settle_records(env, 900_000)
+    check_all(env, model, report, BASES)
+    kept = len(model.kept())
+    if kept < 5:
+        report.fail(f"only {kept} of {len(model.started())} frames kept: {outcomes(model)}")
+    for name in ("FRAME_COUNT", "DROP_COUNT"):
+        got, _ = await env.read(REG[name])
+        model.set_quiet()
+        want = model.reg_read(REG[name])
+        if want is not None and got != want:
+            report.fail(f"{name} = {got}, model {want}")
+    check_reads(env, report, reads, model, since, env.host.ring_size)
+    finish(env, report)
+
+
+@needs(FULL)
+def test_stress_random_configs():
+    harness.run("dv.tb.test_top_stress", "random_configs", name="stress_random_501", extra_env={"TDBS_CASE": "501"})
+
+
+# =============================================================================
+# Soft reset at a random cycle of each stage under heavy back-pressure
+# =============================================================================
+RESET_CASE = {"name": "stress_reset", "n_s": 128, "n_l": 32, "n_tx": 2, "seed": 511, "speed": 9.5,
+              "field": True, "max_missing": 63, "dc_shift": 8, "itfm_ctrl": 0x000B_7021,
+              "clip": [[4, 1, 2]], "interference": [[9, 0, 1, 30, 24]]}
+TARGETS = {
+    "early": ["acquisition", "descriptor", "pass 1", "ego"],
+    "late": ["pass 2", "record body", "record word 0", "acquisition"],
+}
+
+
+def since(log, mark, stamp):
+    return [b for b in log if getattr(b, stamp) >= mark]
+
+
+def reached(target, env, mark, frame_cycles, cellmap_bytes):
+    """Whether the traffic since `mark` shows the first frame in `target`.
+    Returns the descriptor index of an unanswered record burst for the
+    record targets, True or False otherwise."""
+    writes = since(env.dram.write_log, mark, "aw_cycle")
+    reads = since(env.dram.read_log, mark, "ar_cycle")
+    if target == "descriptor":
+        # the second frame's claim, while the first one is processed
+        return any(b.arid == RID_DESCRIPTOR and not b.done_cycle and b.ar_cycle > mark + frame_cycles
+                   for b in reads)
+    if target == "pass 1":
+        return any(b.arid < RID_CMAP for b in reads)
+    if target == "ego":
+        cmap = [b for b in writes if b.awid == WID_CMAP]
+        written = sum(16 * len(b.beats) for b in cmap)
+        if written < cellmap_bytes or not all(b.b_cycle for b in cmap):
+            return False
+        last = max(b.b_cycle for b in cmap)
+        return not any(b.arid == RID_CMAP and b.ar_cycle >= last for b in reads)
+    if target == "pass 2":
+        return any(b.awid == WID_IMAGE for b in writes)
+    records = [b for b in writes if b.awid == WID_RECORD]
+    open_word0 = [b for b in records if not b.addr & 0x7F and not b.b_cycle]
+    if target == "record body":
+        bodies = [b for b in records if b.addr & 0x7F and not b.b_cycle]
+        if bodies and not open_word0:
+            return (bodies[0].addr - env.host.ring_base) // 128
+    if target == "record word 0" and len(open_word0) == 1:
+        return (open_word0[0].addr - env.host.ring_base) // 128
+    return False
+
+
+async def soft_reset_at(env, report, when, keep_enable):
+    """Write SOFT_RESET (with ENABLE kept or cleared) and wait for the drain,
+    bounded in cycles. Returns the cycle at which o_s_axis_tready rose again,
+    from which the model restarts."""
+    dut = env.dut
+    seen = {}
+
+    async def ready_watch():
+        while True:
+            await RisingEdge(dut.clk)
+            if not int(dut.s_axis_tready.value):
+                seen.setdefault("low", int(dut.cycle.value))
+            elif "low" in seen:
+                seen["high"] = int(dut.cycle.value)
+                return
+
+    watcher = cocotb.start_soon(ready_watch())
+    enable = CTRL_ENABLE if keep_enable else 0
+    await env.write(REG["CTRL"], enable | CTRL_SOFT_RESET)
+    written = env.reg_log[-1][0]
+    waited = 0
+    while "high" not in seen and waited < 200_000:
+        await cycles(dut.clk, 10)
+        waited += 10
+    if "high" not in seen:
+        watcher.cancel()
+        report.fail(f"{when}: o_s_axis_tready did not fall and rise again within 200,000 cycles ({seen})")
+        finish(env, report)
+    end = seen["high"]
+    env.note(f"{when}: soft reset drained in {end - written} cycles, ENABLE {'kept' if keep_enable else 'cleared'}")
+    ctrl, _ = await env.read(REG["CTRL"])
+    if ctrl != enable:
+        report.fail(f"{when}: CTRL = {ctrl:#x} after the drain, expected {enable:#x}")
+    # frame state is cleared (interface specification, section 3.2)
+    for name in ("FRAME_COUNT", "DROP_COUNT", "RING_STATUS"):
+        got, _ = await env.read(REG[name])
+        if got:
+            report.fail(f"{when}: {name} = {got:#x} after the soft reset, expected 0")
+    status, _ = await env.read(REG["STATUS"])
+    if status & ~STATUS_TABLE_BUSY:
+        report.fail(f"{when}: STATUS = {status:#x} after the soft reset, expected 0 but TABLE_BUSY")
+    if env.dram.outstanding_writes or env.dram.outstanding_reads:
+        report.fail(f"{when}: soft reset ended with {env.dram.outstanding_writes} writes and "
+                    f"{env.dram.outstanding_reads} reads outstanding")
+    env.reset_log.append(end - 1)
+    env.reg_log.append((end, REG["CTRL"], enable, 0))
+    env.dram.write_log = [b for b in env.dram.write_log if b.aw_cycle >= end]
+    env.dram.read_log = [b for b in env.dram.read_log if b.ar_cycle >= end]
+    return written, end
+
+
+def check_cut_record(env, report, when, index, cleared, end):
+    """A record write cut by a soft reset either completes, with OWN = 0, DONE
+    = 1 and its interrupt, or leaves word 0 as the host wrote it and raises
+    no interrupt (interface specification, section 10)."""
+    word0 = int.from_bytes(env.dram.read(env.host.ring_base + 128 * index, 4), "little")
+    raised = [c for c in env.irq_log if cleared < c <= end]
+    env.note(f"{when}: descriptor {index} word 0 {word0:#x}, interrupt rises {raised}")
+    if word0 & DONE:
+        if word0 & OWN:
+            report.fail(f"{when}: descriptor {index} word 0 {word0:#x} has DONE with OWN")
+        if not raised:
+            report.fail(f"{when}: descriptor {index} word 0 {word0:#x} written with DONE, but o_irq did not "
+                        f"rise between the IRQ_STATUS clear at cycle {cleared} and the drain's end at {end}")
+    else:
+        if word0 != OWN:
+            report.fail(f"{when}: descriptor {index} word 0 {word0:#x}, expected the host's {OWN:#x} or DONE")
+        if raised:
+            report.fail(f"{when}: o_irq rose at cycle {raised[0]} with descriptor {index} word 0 left "
+                        f"without DONE")
+
+
+@cocotb.test()
+async def soft_reset_stress(dut):
+    """Rounds of three 128 x 32 x 2 radar frames back to back, with DC removal
+    and mitigation on, under 200 to 1,200 cycles of DRAM latency and 30 to
+    60 % stalls. In each round a soft reset is written at a random cycle of a
+    chosen stage of the first frame, with ENABLE kept or cleared at random.
+    The drain must end within a bound, the frame state must read cleared,
+    a cut record must be whole with its interrupt or untouched, and every
+    frame after the ring is set up again must match the model. A radar
+    frame follows when the round's stream ends before the ring is set up
+    again."""
+    which = os.environ.get("TDBS_CASE", "early")
+    seed = 511 if which == "early" else 512
+    rng = random.Random(seed)
+    env = TopEnv(dut, seed=seed, latency=600, stall=0.5, ring_size=4)
+    case = dict(RESET_CASE, seed=seed)
+    cfg = make_config(case)
+    samples, scene = make_samples(case, cfg)
+    period = chirp_period(cfg.n_s)
+    frame_cycles = cfg.n_l * cfg.n_tx * period
+    cellmap_bytes = cfg.n_r * cfg.n_d * 4
+    env.watchdog(3_000_000, f"soft reset stress ({which})")
+    report = Report(env)
+    timing = {"latency": (200, 1_200), "stall": (30, 60)}
+    host = {}
+
+    await env.reset()
+    await env.write(REG["IRQ_ENABLE"], IRQ_FRAME | IRQ_DROP)
+    await env.host.setup()
+    await env.configure(cfg)
+    await env.can(scene.can(0)["speed"], scene.can(0)["yaw"])
+    cocotb.start_soon(poll_host(env, host))
+    cocotb.start_soon(jitter(env, random.Random(seed + 1), timing))
+
+    for number, target in enumerate(TARGETS[which]):
+        when = f"round {number} ({target})"
+        keep = rng.random() < 0.5
+        mark = env.cycle()
+        sender = cocotb.start_soon(env.send(make_stream(case, cfg, samples, 3, gap=period)))
+        if target == "acquisition":
+            await cycles(dut.clk, rng.randrange(period, frame_cycles - period))
+            found = True
+        else:
+            found = False
+            for _ in range(100_000):
+                found = reached(target, env, mark, frame_cycles, cellmap_bytes)
+                if found is not False:
+                    break
+                await cycles(dut.clk, 4)
+        if found is False:
+            report.fail(f"{when}: the first frame never reached {target}")
+            finish(env, report)
+        if target in ("pass 1", "pass 2"):
+            await cycles(dut.clk, rng.randrange(0, 3_000))
+        status, _ = await env.read(REG["STATUS"])
+        env.note(f"{when}: soft reset with STATUS {status:#x}")
+        await pause_host(env, host)
+        cleared = None
+        if target.startswith("record"):
+            await env.write(REG["IRQ_STATUS"], IRQ_ALL)
+            cleared = env.reg_log[-1][0] + 1
+        _, end = await soft_reset_at(env, report, when, keep)
+        if target.startswith("record"):
+            check_cut_record(env, report, when, found, cleared, end)
+
+        # the ring again, with the set and the tables staged anew
+        await env.configure(cfg)
+        await env.can(scene.can(0)["speed"], scene.can(0)["yaw"])
+        await env.host.setup()
+        ready = env.cycle()
+        host["paused"] = False
+        await sender
+        # a whole radar frame after the ring is set up again
+        if sum(1 for c, u, _ in env.beat_log if c > ready and u & 1) < cfg.n_l * cfg.n_tx:
+            await env.send(make_stream(case, cfg, samples, 1, gap=period))
+        model = await settle_records(env)
+        env.note(f"{when}: after the soft reset {outcomes(model)}")
+        if not model.kept():
+            report.fail(f"{when}: no frame kept after the soft reset: {outcomes(model)}")
+        check_all(env, model, report, BASES)
+        got, _ = await env.read(REG["NO_RING_COUNT"])
+        if got != model.no_ring_count:
+            report.fail(f"{when}: NO_RING_COUNT = {got}, model {model.no_ring_count}")
+        if not report.ok():
+            break
+    finish(env, report)
+
+
+@needs(FULL)
+def test_stress_soft_reset_early():
+    harness.run("dv.tb.test_top_stress", "soft_reset_stress", name="stress_soft_reset_early",
+                extra_env={"TDBS_CASE": "early"})
+
+
+@needs(FULL)
+def test_stress_soft_reset_late():
+    harness.run("dv.tb.test_top_stress", "soft_reset_stress", name="stress_soft_reset_late",
+                extra_env={"TDBS_CASE": "late"})
+
+
+# =============================================================================
+# Ring of two: descriptor returned at the cycle of a frame start
+# =============================================================================
+@cocotb.test()
+async def doorbell_edge(dut):
+    """A ring of two descriptors, both held by the host. A one-descriptor
+    doorbell is written at one cycle after another around the (0, 0) chirp
+    start of a two-chirp radar frame, so the frame start meets COUNT = 0 or 1.
+    A frame that finds the descriptor acquires and is dropped with MISSING at
+    its end; one that does not is dropped at its start with NO_DESCRIPTOR and
+    takes the descriptor when it lands (interface specification, sections 5.2
+    and 10). The boundary must be the one of a CTRL write: a chirp start in
+    the cycle before BVALID rises for the doorbell, or later, sees it. Every
+    record must match the model, which applies the doorbell at that cycle,
+    and HEAD must wrap the ring of two on every other trial."""
+    env = TopEnv(dut, seed=521, ring_size=2)
+    case = {"name": "stress_doorbell", "n_s": 128, "n_l": 32, "n_tx": 1, "seed": 521, "road": False}
+    cfg = make_config(case)
+    samples, scene = make_samples(case, cfg)
+    period = chirp_period(cfg.n_s)
+    env.watchdog(600_000, "doorbell at a chirp start")
+    report = Report(env)
+    await env.reset()
+    await env.write(REG["IRQ_ENABLE"], IRQ_ALL)
+    await env.host.setup(count=0)
+    await env.configure(cfg)
+    await env.can(scene.can(0)["speed"], scene.can(0)["yaw"])
+
+    trials = []
+    for lead in range(-7, 4):
+        stream = make_stream(dict(case, lose_last=cfg.n_l - 2), cfg, samples, 1, gap=2 * period)
+        planned = env.cycle() + 100
+        sender = cocotb.start_soon(env.send(stream, offset=planned))
+        await cycles(dut.clk, planned + lead - env.cycle())
+        await env.host.give(1)
+        door = next(c for c, a, _, r in reversed(env.reg_log) if a == REG["RING_DOORBELL"] and r == 0)
+        await sender
+        beat = next(c for c, u, _ in env.beat_log if c >= planned - 10 and u & 1)
+        await cycles(dut.clk, cfg.chirp_gap + period)
+        got = 0
+        for _ in range(200):
+            env.host.poll()
+            if len(env.host.captures) > len(trials):
+                break
+            await cycles(dut.clk, 200)
+        record = env.host.captures[-1].record if len(env.host.captures) > len(trials) else None
+        reason = drop_name(record["reason"]) if record else None
+        trials.append((beat - door, reason))
+        if record is None:
+            report.fail(f"doorbell {door - beat} cycles from the chirp start: no record")
+            break
+        want = "DROP_MISSING" if beat >= door else "DROP_NO_DESCRIPTOR"
+        if reason != want:
+            report.fail(f"chirp start at cycle {beat}, doorbell logged at cycle {door}: record {reason}, "
+                        f"expected {want}")
+        got, _ = await env.read(REG["RING_STATUS"])
+        if got != ((len(trials) % 2) << 8 | (len(trials) % 2)):
+            report.fail(f"after trial {len(trials)}: RING_STATUS {got:#x}, expected HEAD and TAIL "
+                        f"{len(trials) % 2} and COUNT 0")
+    env.note(f"(chirp start - doorbell cycle, record) {trials}")
+    model = env.build_model()
+    seen = {offset for offset, _ in trials}
+    if not {-1, 0, 1} <= seen:
+        report.fail(f"chirp starts at {sorted(seen)} cycles from the doorbell miss the boundary")
+    check_all(env, model, report, BASES, cube=False, cellmap=False, outputs=False)
+    finish(env, report)
+
+
+@needs(FULL)
+def test_stress_doorbell_edge():
+    harness.run("dv.tb.test_top_stress", "doorbell_edge", name="stress_doorbell_edge")
+
+
+# =============================================================================
+# Ring of two returned late, under changing memory timing
+# =============================================================================
+async def late_random_returns(env, rng, state):
+    """Collect records by polling and hand each descriptor back after a random
+    delay, one doorbell per descriptor, in ring order."""
+    host = env.host
+    while True:
+        await cycles(env.dut.clk, 150)
+        found = host.poll()
+        for cap in found:
+            await cycles(env.dut.clk, rng.choice([0, 40, 900, 4_000, 15_000]))
+            host.put_descriptor(cap.index, host.slot_descriptor(cap.index))
+            await host.give(1)
+            state["returned"] += 1
+
+
+async def irq_mask_toggles(env, rng, log):
+    """Switch IRQ_ENABLE between all causes and none at random, and check o_irq
+    against IRQ_STATUS and IRQ_ENABLE once both are read back."""
+    dut = env.dut
+    while True:
+        await cycles(dut.clk, rng.randrange(500, 6_000))
+        mask = rng.choice([0, IRQ_ALL, IRQ_FRAME, IRQ_DROP])
+        await env.write(REG["IRQ_ENABLE"], mask)
+        await cycles(dut.clk, 2)
+        status, _ = await env.read(REG["IRQ_STATUS"])
+        irq = int(dut.irq.value)
+        sampled = env.cycle()
+        again, _ = await env.read(REG["IRQ_STATUS"])
+        # a cause between the two reads changes the second one
+        if status == again:
+            log.append((sampled, mask, status, irq))
+        if rng.random() < 0.5:
+            await env.write(REG["IRQ_STATUS"], status)
+
+
+@cocotb.test()
+async def ring_two_late(dut):
+    """A ring of two descriptors wrapped many times by a random mixture of
+    128 x 32 x 1 radar frames and runs of two-chirp frames, sent back to back,
+    while the host hands each descriptor back 0 to 15,000 cycles after it
+    collects its record, the DRAM latency and stalls change at random and
+    IRQ_ENABLE is switched at random. Every frame start must yield exactly
+    one record in the model's descriptor, the kept frames must match the
+    model, o_irq must follow IRQ_STATUS and IRQ_ENABLE, and the ring must be
+    full and refuse one more descriptor at the end."""
+    seed = 531
+    rng = random.Random(seed)
+    env = TopEnv(dut, seed=seed, ring_size=2)
+    case = {"name": "stress_ring_two", "n_s": 128, "n_l": 32, "n_tx": 1, "seed": seed, "speed": 10.0,
+            "field": True}
+    cfg = make_config(case)
+    samples, scene = make_samples(case, cfg)
+    period = chirp_period(cfg.n_s)
+    env.watchdog(2_500_000, "ring of two returned late")
+    report = Report(env)
+    env.host.auto_return = False
+    timing = {"latency": (50, 900), "stall": (0, 60)}
+    state = {"returned": 0}
+    irq_checks = []
+    await env.reset()
+    await env.host.setup()
+    await env.configure(cfg)
+    await env.can(scene.can(0)["speed"], scene.can(0)["yaw"])
+    cocotb.start_soon(jitter(env, random.Random(seed + 1), timing))
+    cocotb.start_soon(late_random_returns(env, random.Random(seed + 2), state))
+    cocotb.start_soon(irq_mask_toggles(env, random.Random(seed + 3), irq_checks))
+
+    full = 0
+    while full < 5:
+        if rng.random() < 0.5:
+            stream = make_stream(case, cfg, samples, 1, gap=rng.choice([period, 3 * period, 20_000]))
+            full += 1
+        else:
+            stream = make_stream(dict(case, lose_last=cfg.n_l - 2), cfg, samples, rng.randrange(1, 4),
+                                 gap=rng.choice([2 * period, 4 * period]))
+        await env.send(stream)
+    model = env.build_model()
+    await env.wait_records(len(model.started()), 900_000)
+    for _ in range(400):
+        if state["returned"] == len(env.host.history) == len(model.started()):
+            break
+        await cycles(dut.clk, 500)
+    await cycles(dut.clk, 2_000)
+    model = env.build_model()
+    env.note(f"outcomes {outcomes(model)}")
+    frames = len(model.started())
+    if len(env.host.history) != frames:
+        report.fail(f"{len(env.host.history)} records collected for {frames} frame starts")
+    if len(model.kept()) < 3:
+        report.fail(f"only {len(model.kept())} frames kept")
+    if frames < 8:
+        report.fail(f"{frames} frame starts: the ring of two did not wrap four times")
+    await env.write(REG["RING_DOORBELL"], 1, expect=None)
+    refused = env.reg_log[-1][3]
+    if refused != 2:
+        report.fail(f"a doorbell beyond the ring of two answered {refused}, expected SLVERR")
+    for name in ("RING_STATUS", "FRAME_COUNT", "DROP_COUNT"):
+        got, _ = await env.read(REG[name])
+        model.set_quiet()
+        want = model.reg_read(REG[name])
+        if want is not None and got != want:
+            report.fail(f"{name} = {got:#x}, model {want:#x}")
+    wrong = [(c, m, s, i) for c, m, s, i in irq_checks if i != int(bool(s & m))]
+    env.note(f"{len(irq_checks)} o_irq checks, {len(wrong)} wrong")
+    for cycle, mask, status, irq in wrong[:4]:
+        report.fail(f"cycle {cycle}: o_irq {irq} with IRQ_STATUS {status:#x} and IRQ_ENABLE {mask:#x}")
+    check_all(env, model, report, BASES)
+    finish(env, report)
+
+
+@needs(FULL)
+def test_stress_ring_two_late():
+    harness.run("dv.tb.test_top_stress", "ring_two_late", name="stress_ring_two_late")
