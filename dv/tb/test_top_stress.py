@@ -11,13 +11,13 @@ from cocotb.triggers import RisingEdge
 from dv.model import ingest as ing
 from dv.model.config import TABLES
 from dv.model.records import DONE, OWN
-from dv.model.top import IRQ_DROP, IRQ_FRAME
+from dv.model.top import IRQ_DROP, IRQ_FRAME, staged_writes
 from dv.scene.stream import chirp_period
 from dv.tb import harness
 from dv.tb.checks import WID_RECORD, Report, check_all, drop_name
 from dv.tb.clock import cycles
 from dv.tb.env import CheckFailure, TopEnv
-from dv.tb.regs import CTRL_ENABLE, CTRL_SOFT_RESET, IRQ_ALL, REG, RESET, STAGED_MASK
+from dv.tb.regs import CTRL_COMMIT, CTRL_ENABLE, CTRL_SOFT_RESET, IRQ_ALL, REG, RESET, SLVERR, STAGED_MASK
 from dv.tb.scenario import BASES, make_config, make_samples, make_stream
 from dv.tb.test_top_probe import pause_host, poll_host
 from dv.tb.units import FULL, needs
@@ -27,6 +27,7 @@ RID_CMAP = 16
 WID_CMAP = 1
 WID_IMAGE = 2
 
+STATUS_COMMIT_PEND = 1 << 2
 STATUS_TABLE_BUSY = 1 << 4
 STATUS_ACQUIRING = 1 << 5
 STATUS_PROCESSING = 1 << 6
@@ -345,7 +346,7 @@ def reached(target, env, mark, frame_cycles, cellmap_bytes):
     return False
 
 
-async def soft_reset_at(env, report, when, keep_enable):
+async def soft_reset_at(env, report, when, keep_enable, pending=False):
     """Write SOFT_RESET (with ENABLE kept or cleared) and wait for the drain,
     bounded in cycles. Returns the cycle at which o_s_axis_tready rose again,
     from which the model restarts."""
@@ -364,6 +365,8 @@ async def soft_reset_at(env, report, when, keep_enable):
     watcher = cocotb.start_soon(ready_watch())
     enable = CTRL_ENABLE if keep_enable else 0
     await env.write(REG["CTRL"], enable | CTRL_SOFT_RESET)
+    # a pending COMMIT is kept (interface specification, section 3.2)
+    want_ctrl = enable | (CTRL_COMMIT if pending else 0)
     written = env.reg_log[-1][0]
     waited = 0
     while "high" not in seen and waited < 200_000:
@@ -376,16 +379,17 @@ async def soft_reset_at(env, report, when, keep_enable):
     end = seen["high"]
     env.note(f"{when}: soft reset drained in {end - written} cycles, ENABLE {'kept' if keep_enable else 'cleared'}")
     ctrl, _ = await env.read(REG["CTRL"])
-    if ctrl != enable:
-        report.fail(f"{when}: CTRL = {ctrl:#x} after the drain, expected {enable:#x}")
+    if ctrl != want_ctrl:
+        report.fail(f"{when}: CTRL = {ctrl:#x} after the drain, expected {want_ctrl:#x}")
     # frame state is cleared (interface specification, section 3.2)
     for name in ("FRAME_COUNT", "DROP_COUNT", "RING_STATUS"):
         got, _ = await env.read(REG[name])
         if got:
             report.fail(f"{when}: {name} = {got:#x} after the soft reset, expected 0")
     status, _ = await env.read(REG["STATUS"])
-    if status & ~STATUS_TABLE_BUSY:
-        report.fail(f"{when}: STATUS = {status:#x} after the soft reset, expected 0 but TABLE_BUSY")
+    if status & ~(STATUS_TABLE_BUSY | (STATUS_COMMIT_PEND if pending else 0)):
+        report.fail(f"{when}: STATUS = {status:#x} after the soft reset, expected 0 but TABLE_BUSY"
+                    f"{' and COMMIT_PEND' if pending else ''}")
     if env.dram.outstanding_writes or env.dram.outstanding_reads:
         report.fail(f"{when}: soft reset ended with {env.dram.outstanding_writes} writes and "
                     f"{env.dram.outstanding_reads} reads outstanding")
@@ -637,7 +641,7 @@ async def ring_two_late(dut):
     one record in the model's descriptor, the kept frames must match the
     model, o_irq must follow IRQ_STATUS and IRQ_ENABLE, and the ring must be
     full and refuse one more descriptor at the end."""
-    seed = 531
+    seed = int(os.environ.get("TDBS_CASE", "531"))
     rng = random.Random(seed)
     env = TopEnv(dut, seed=seed, ring_size=2)
     case = {"name": "stress_ring_two", "n_s": 128, "n_l": 32, "n_tx": 1, "seed": seed, "speed": 10.0,
@@ -705,3 +709,170 @@ async def ring_two_late(dut):
 @needs(FULL)
 def test_stress_ring_two_late():
     harness.run("dv.tb.test_top_stress", "ring_two_late", name="stress_ring_two_late")
+
+
+# =============================================================================
+# Pending COMMIT and table refresh across a soft reset
+# =============================================================================
+async def table_write(env, addr, value, tries=200):
+    """A table word, written again while its staging bank is refreshed."""
+    for _ in range(tries):
+        if await env.write(addr, value, expect=None) == 0:
+            return True
+        await cycles(env.dut.clk, 300)
+    return False
+
+
+def restart_state(env, end, cfg, commit):
+    """The model restarts at the end of a soft reset from reset values, while
+    the block keeps its staged registers, its table banks and a pending COMMIT
+    (interface specification, section 3.2), CAN values included. Give the
+    model the same state as host writes in the cycle the drain ended."""
+    since = env.reset_log[0]
+    for addr, value in staged_writes(cfg):
+        env.reg_log.append((end, addr, value, 0))
+    for pair in ("CAN_SPEED", "CAN_YAW"):
+        for name in (f"{pair}_TS_LO", f"{pair}_TS_HI", pair):
+            env.reg_log.append((end, REG[name], held_value(env, REG[name], end - 1, since), 0))
+    if commit:
+        env.reg_log.append((end, REG["CTRL"], CTRL_ENABLE | CTRL_COMMIT, 0))
+
+
+def drop_refused_tables(env, first):
+    """Table writes refused during a refresh change nothing, and the model
+    cannot time the refresh, so they leave its log."""
+    base = TABLES["RANGE_WINDOW"][0]
+    env.reg_log = [e for e in env.reg_log if not (e[0] >= first and e[1] >= base and e[3] != 0)]
+
+
+async def wait_chirp_start(env, after, limit=200_000):
+    for _ in range(limit // 2):
+        if any(c > after and u & 1 for c, u, _ in env.beat_log[-4:]):
+            return True
+        await cycles(env.dut.clk, 2)
+    return False
+
+
+@cocotb.test()
+async def commit_soft_reset(dut):
+    """Set B and new tables are staged and committed while frame 0 of set A
+    is in pass 1, and a soft reset follows at once. After the drain COMMIT
+    must still read pending, table and staged writes must be refused, and the
+    next frame must run with set B and its tables. Set C is then committed
+    and a soft reset written right after the chirp start of the frame that
+    takes it, while the staging bank is refreshed from the new active bank.
+    Range-window words written once the block takes them again and committed
+    must give a frame with set C and those words, so the refresh must have
+    run to its end through the soft reset. Every frame after each soft reset
+    must match the model."""
+    env = TopEnv(dut, seed=541, latency=120, stall=0.2)
+    case = {"name": "stress_commit", "n_s": 128, "n_l": 32, "n_tx": 1, "seed": 541, "speed": 10.0, "field": True}
+    set_a = make_config(case)
+    samples, scene = make_samples(case, set_a)
+    period = chirp_period(set_a.n_s)
+    set_b = set_a.copy(cfar_os_alpha=0x280, cfar_ca_alpha=0x2C0, dbs_vtol=0xA0, itfm_ctrl=0x000B_7021)
+    set_b.range_window = [int(w * 0.9) for w in set_a.range_window]
+    set_b.doppler_window = [int(w * 0.8) for w in set_a.doppler_window]
+    set_b.calibration = [(c, -s) for c, s in set_a.calibration]
+    set_c = set_b.copy(cfar_os_alpha=0x300, dc_shift=7)
+    set_c.range_window = [int(w * 0.75) for w in set_a.range_window]
+    words_d = {i: 12_000 + 150 * i for i in range(64)}
+    env.watchdog(1_500_000, "commit across soft reset")
+    report = Report(env)
+    host = {}
+    await env.reset()
+    await env.write(REG["IRQ_ENABLE"], IRQ_FRAME | IRQ_DROP)
+    await env.host.setup()
+    await env.configure(set_a)
+    await env.can(scene.can(0)["speed"], scene.can(0)["yaw"])
+    cocotb.start_soon(poll_host(env, host))
+
+    # part 1: COMMIT pending at the soft reset
+    mark = env.cycle()
+    sender = cocotb.start_soon(env.send(make_stream(case, set_a, samples, 1)))
+    for _ in range(100_000):
+        if any(b.arid < RID_CMAP for b in since(env.dram.read_log, mark, "ar_cycle")):
+            break
+        await cycles(dut.clk, 10)
+    for addr, value in staged_writes(set_b):
+        if addr < TABLES["RANGE_WINDOW"][0]:
+            await env.write(addr, value)
+        elif not await table_write(env, addr, value):
+            report.fail(f"table word {addr:#x} refused 200 times while frame 0 was processed")
+            finish(env, report)
+    await env.write(REG["CTRL"], CTRL_ENABLE | CTRL_COMMIT)
+    await pause_host(env, host)
+    status, _ = await env.read(REG["STATUS"])
+    env.note(f"soft reset with COMMIT pending, STATUS {status:#x}")
+    if not status & STATUS_PROCESSING:
+        report.fail(f"STATUS {status:#x}: frame 0 no longer processed at the soft reset")
+    _, end = await soft_reset_at(env, report, "COMMIT pending", True, pending=True)
+    restart_state(env, end, set_b, commit=True)
+    await sender
+    ctrl, _ = await env.read(REG["CTRL"])
+    if ctrl != CTRL_ENABLE | CTRL_COMMIT:
+        report.fail(f"CTRL = {ctrl:#x} after the soft reset, expected ENABLE and COMMIT pending")
+    await env.write(TABLES["DOPPLER_WINDOW"][0] + 8, 1_000, expect=SLVERR)
+    await env.write(REG["ALIAS_MARGIN"], 0x40, expect=SLVERR)
+    await env.host.setup()
+    await env.can(scene.can(0)["speed"], scene.can(0)["yaw"])
+    host["paused"] = False
+    await env.send(make_stream(case, set_a, samples, 1))
+    model = await settle_records(env)
+    env.note(f"after the soft reset with COMMIT pending: {outcomes(model)}")
+    if [f.kept for f in model.started()] != [True]:
+        report.fail(f"after the first soft reset: {outcomes(model)}, expected one kept frame")
+    elif model.started()[0].cfg.cfar_os_alpha != 0x280:
+        report.fail("the model's frame did not take set B, so the case missed its point")
+    check_all(env, model, report, BASES)
+    if not report.ok():
+        finish(env, report)
+
+    # part 2: refresh of the staging bank at the soft reset
+    for addr, value in staged_writes(set_c):
+        if addr < TABLES["RANGE_WINDOW"][0]:
+            await env.write(addr, value)
+        elif not await table_write(env, addr, value):
+            report.fail(f"table word {addr:#x} refused 200 times")
+            finish(env, report)
+    await env.write(REG["CTRL"], CTRL_ENABLE | CTRL_COMMIT)
+    mark = env.cycle()
+    sender = cocotb.start_soon(env.send(make_stream(dict(case, lose_last=set_a.n_l - 2), set_a, samples, 1)))
+    if not await wait_chirp_start(env, mark):
+        report.fail("no chirp start for the frame that takes set C")
+        finish(env, report)
+    await pause_host(env, host)
+    _, end = await soft_reset_at(env, report, "refresh", True)
+    restart_state(env, end, set_c, commit=False)
+    first = env.cycle()
+    status, _ = await env.read(REG["STATUS"])
+    env.note(f"after the soft reset in the refresh: STATUS {status:#x}")
+    refused = 0
+    for i, value in words_d.items():
+        for _ in range(200):
+            if await env.write(TABLES["RANGE_WINDOW"][0] + 4 * i, value, expect=None) == 0:
+                break
+            refused += 1
+            await cycles(dut.clk, 20)
+    env.note(f"{refused} range-window writes refused after the soft reset")
+    drop_refused_tables(env, first)
+    await env.write(REG["CTRL"], CTRL_ENABLE | CTRL_COMMIT)
+    await sender
+    await env.host.setup()
+    host["paused"] = False
+    await env.send(make_stream(case, set_a, samples, 1))
+    model = await settle_records(env)
+    env.note(f"after the soft reset in the refresh: {outcomes(model)}")
+    if [f.kept for f in model.started()] != [True]:
+        report.fail(f"after the second soft reset: {outcomes(model)}, expected one kept frame")
+    else:
+        window = model.started()[0].cfg.range_window
+        if window[:64] != [words_d[i] for i in range(64)] or window[64:128] != set_c.range_window[64:128]:
+            report.fail("the model's range window is not set C with the new words, so the case missed its point")
+    check_all(env, model, report, BASES)
+    finish(env, report)
+
+
+@needs(FULL)
+def test_stress_commit_soft_reset():
+    harness.run("dv.tb.test_top_stress", "commit_soft_reset", name="stress_commit_soft_reset")
