@@ -876,3 +876,138 @@ async def commit_soft_reset(dut):
 @needs(FULL)
 def test_stress_commit_soft_reset():
     harness.run("dv.tb.test_top_stress", "commit_soft_reset", name="stress_commit_soft_reset")
+
+
+# =============================================================================
+# Input overflow from memory back-pressure
+# =============================================================================
+@cocotb.test()
+async def overflow_backpressure(dut):
+    """Frame 0 arrives while every AXI channel stalls 95 % of the cycles with
+    1,500 cycles of latency, so its cube writes fall far behind the ADC and
+    the chirp store must overflow: o_s_axis_tready stays high and the frame
+    is dropped with INPUT_OVERFLOW (interface specification, sections 2 and
+    5.4). The memory then returns to 20 % stalls and 200 cycles, and the next
+    two frames must be kept and match the model, with the dropped frame's
+    cube writes ahead of theirs."""
+    env = TopEnv(dut, seed=551, latency=1_500, stall=0.95)
+    case = {"name": "stress_overflow", "n_s": 128, "n_l": 32, "n_tx": 1, "seed": 551, "speed": 10.0,
+            "field": True}
+    cfg = make_config(case)
+    samples, scene = make_samples(case, cfg)
+    period = chirp_period(cfg.n_s)
+    env.watchdog(1_500_000, "overflow under back-pressure")
+    report = Report(env)
+    low = []
+
+    async def ready_watch():
+        while True:
+            await RisingEdge(dut.clk)
+            if not int(dut.s_axis_tready.value):
+                low.append(env.cycle())
+
+    await env.reset()
+    await env.write(REG["IRQ_ENABLE"], IRQ_ALL)
+    env.host.start()
+    await env.host.setup()
+    await env.configure(cfg)
+    await env.can(scene.can(0)["speed"], scene.can(0)["yaw"])
+    watcher = cocotb.start_soon(ready_watch())
+    await env.send(make_stream(case, cfg, samples, 1, gap=4 * period))
+    watcher.cancel()
+    if low:
+        report.fail(f"o_s_axis_tready low in {len(low)} cycles of the frame, first {low[0]}")
+    env.dram.latency = 200
+    dut.stall_percent.value = 20
+    await cycles(dut.clk, 20_000)
+    await env.send(make_stream(case, cfg, samples, 2, gap=period))
+    model = await settle_records(env)
+    got = outcomes(model)
+    env.note(f"outcomes {got}")
+    want = [(0, "DROP_INPUT_OVERFLOW"), (1, "kept"), (2, "kept")]
+    if got != want:
+        report.fail(f"outcomes {got}, expected {want}")
+    check_all(env, model, report, BASES)
+    finish(env, report)
+
+
+@needs(FULL)
+def test_stress_overflow_backpressure():
+    harness.run("dv.tb.test_top_stress", "overflow_backpressure", name="stress_overflow_backpressure")
+
+
+# =============================================================================
+# Soft reset at the cycle of a frame start
+# =============================================================================
+@cocotb.test()
+async def soft_reset_edge(dut):
+    """A soft reset with ENABLE kept is written at one cycle after another
+    around the (0, 0) chirp start of a two-chirp radar frame, so the frame
+    starts just before, in or just after the cycle in which the soft reset
+    takes effect. Whichever it is, the frame is abandoned without a record:
+    FRAME_COUNT, DROP_COUNT and RING_STATUS must read 0 and STATUS show no
+    live frame after the drain, every chirp start accepted after the soft
+    reset took effect must be counted in NO_RING_COUNT as the model counts
+    it, and a RING_SETUP must then be accepted. After the last
+    trial a radar frame must be kept and match the model."""
+    env = TopEnv(dut, seed=561, latency=150, stall=0.3)
+    case = {"name": "stress_reset_edge", "n_s": 128, "n_l": 32, "n_tx": 1, "seed": 561, "speed": 10.0,
+            "field": True}
+    cfg = make_config(case)
+    samples, scene = make_samples(case, cfg)
+    period = chirp_period(cfg.n_s)
+    env.watchdog(900_000, "soft reset at a frame start")
+    report = Report(env)
+    await env.reset()
+    await env.write(REG["IRQ_ENABLE"], IRQ_ALL)
+    env.host.start()
+    await env.host.setup()
+    await env.configure(cfg)
+    await env.can(scene.can(0)["speed"], scene.can(0)["yaw"])
+    # a first two-chirp frame takes the COMMIT, which a soft reset would keep
+    await env.send(make_stream(dict(case, lose_last=cfg.n_l - 2), cfg, samples, 1, gap=2 * period))
+    await env.wait_records(1, 100_000)
+
+    trials = []
+    for lead in range(-14, 6):
+        when = f"soft reset {lead:+d} cycles from the planned chirp start"
+        # the second chirp comes well after the drain
+        stream = make_stream(dict(case, lose_last=cfg.n_l - 2, period=4_000), cfg, samples, 1, gap=2 * period)
+        planned = env.cycle() + 100
+        sender = cocotb.start_soon(env.send(stream, offset=planned))
+        await cycles(dut.clk, planned + lead - env.cycle())
+        written, end = await soft_reset_at(env, report, when, True)
+        beat = next((c for c, u, _ in env.beat_log if c >= planned - 10 and u & 1), None)
+        trials.append((beat - written if beat else None, end - written))
+        await sender
+        await cycles(dut.clk, 2 * period)
+        got, _ = await env.read(REG["NO_RING_COUNT"])
+        model = env.build_model()
+        if got != model.no_ring_count or got not in (1, 2):
+            report.fail(f"{when}: NO_RING_COUNT = {got} after the second chirp, model {model.no_ring_count}")
+        for name in ("FRAME_COUNT", "DROP_COUNT"):
+            got, _ = await env.read(REG[name])
+            if got:
+                report.fail(f"{when}: {name} = {got} with no ring set up since the soft reset")
+        await env.host.setup()
+        if not report.ok():
+            break
+    env.note(f"(chirp start - soft reset write, drain cycles) {trials}")
+    offsets = {t for t, _ in trials if t is not None}
+    if not {-1, 0, 1} <= offsets:
+        report.fail(f"chirp starts at {sorted(offsets)} cycles from the soft reset miss the frame start")
+    # the model restarts from reset values, so the set is committed again
+    await env.configure(cfg)
+    await env.can(scene.can(0)["speed"], scene.can(0)["yaw"])
+    await env.send(make_stream(case, cfg, samples, 1))
+    model = await settle_records(env)
+    env.note(f"outcomes {outcomes(model)}")
+    if [f.kept for f in model.started()] != [True]:
+        report.fail(f"outcomes {outcomes(model)}, expected one kept frame")
+    check_all(env, model, report, BASES)
+    finish(env, report)
+
+
+@needs(FULL)
+def test_stress_soft_reset_edge():
+    harness.run("dv.tb.test_top_stress", "soft_reset_edge", name="stress_soft_reset_edge")
