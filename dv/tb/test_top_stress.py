@@ -20,7 +20,7 @@ from dv.tb.env import CheckFailure, TopEnv
 from dv.tb.regs import CTRL_COMMIT, CTRL_ENABLE, CTRL_SOFT_RESET, IRQ_ALL, REG, RESET, SLVERR, STAGED_MASK
 from dv.tb.scenario import BASES, make_config, make_samples, make_stream
 from dv.tb.test_top_probe import pause_host, poll_host
-from dv.tb.units import FULL, needs
+from dv.tb.units import FULL, known, needs
 
 RID_DESCRIPTOR = 17
 RID_CMAP = 16
@@ -1011,3 +1011,208 @@ async def soft_reset_edge(dut):
 @needs(FULL)
 def test_stress_soft_reset_edge():
     harness.run("dv.tb.test_top_stress", "soft_reset_edge", name="stress_soft_reset_edge")
+
+
+# =============================================================================
+# Hardware reset at a random cycle of each stage
+# =============================================================================
+HARD_TARGETS = {
+    "early": ["pass 1", "ego", "descriptor"],
+    "late": ["pass 2", "record word 0"],
+}
+
+
+async def hard_reset(env, report, when):
+    """Hold i_rst_n low for 2 to 6 cycles together with the memory and both
+    bus masters; no port may accept a transfer or drive a valid meanwhile
+    (interface specification, section 3.1)."""
+    from dv.tb.test_top_reset import reset_with_checks
+    errors = len(env.errors)
+    await reset_with_checks(env, cycles=2 + env.rng.randrange(5))
+    if len(env.errors) > errors:
+        report.fail(f"{when}: {env.errors[-1]}")
+    end = env.reset_log[-1]
+    env.dram.write_log = [b for b in env.dram.write_log if b.aw_cycle > end]
+    env.dram.read_log = [b for b in env.dram.read_log if b.ar_cycle > end]
+    return end
+
+
+@cocotb.test()
+async def hard_reset_stress(dut):
+    """Radar frames back to back under changing memory timing. In each round a
+    hardware reset comes at a random cycle of a chosen stage of the first
+    frame (cube reads of pass 1, the ego stage, pass 2, the write of a
+    record's word 0, the next frame's descriptor read), with the ADC stream
+    cut. The registers must read their reset values, and after the block is
+    set up again from scratch the next two frames must match the model."""
+    which = os.environ.get("TDBS_CASE", "early")
+    seed = 571 if which == "early" else 572
+    rng = random.Random(seed)
+    env = TopEnv(dut, seed=seed, latency=300, stall=0.4, ring_size=3)
+    case = {"name": "stress_hard_reset", "n_s": 128, "n_l": 32, "n_tx": 1, "seed": seed, "speed": 11.0,
+            "field": True, "dc_shift": 9, "itfm_ctrl": 0x000B_7021, "interference": [[5, 0, 2, 40, 20]]}
+    cfg = make_config(case)
+    samples, scene = make_samples(case, cfg)
+    period = chirp_period(cfg.n_s)
+    frame_cycles = cfg.n_l * cfg.n_tx * period
+    cellmap_bytes = cfg.n_r * cfg.n_d * 4
+    env.watchdog(2_500_000, "hardware reset stress")
+    report = Report(env)
+    timing = {"latency": (100, 700), "stall": (20, 55)}
+    host = {}
+    cocotb.start_soon(jitter(env, random.Random(seed + 1), timing))
+
+    async def bring_up():
+        await env.write(REG["IRQ_ENABLE"], IRQ_ALL)
+        await env.host.setup()
+        await env.configure(cfg)
+        await env.can(scene.can(0)["speed"], scene.can(0)["yaw"])
+        host["paused"] = False
+
+    await env.reset()
+    await bring_up()
+    cocotb.start_soon(poll_host(env, host))
+
+    for number, target in enumerate(HARD_TARGETS[which]):
+        when = f"round {number} ({target})"
+        mark = env.cycle()
+        sender = cocotb.start_soon(env.send(make_stream(case, cfg, samples, 3, gap=period)))
+        found = False
+        for _ in range(150_000):
+            found = reached(target, env, mark, frame_cycles, cellmap_bytes)
+            if found is not False:
+                break
+            await cycles(dut.clk, 4)
+        if found is False:
+            report.fail(f"{when}: the first frame never reached {target}")
+            finish(env, report)
+        if target in ("pass 1", "pass 2"):
+            await cycles(dut.clk, rng.randrange(0, 3_000))
+        await pause_host(env, host)
+        env.note(f"{when}: hardware reset")
+        sender.cancel()
+        env.source.clear()
+        await hard_reset(env, report, when)
+        for name in ("CTRL", "STATUS", "IRQ_STATUS", "RING_STATUS", "FRAME_COUNT", "DROP_COUNT", "NO_RING_COUNT",
+                     "FRAME_SIZE", "IRQ_ENABLE"):
+            got, resp = await env.read(REG[name])
+            if got != RESET[name] or resp:
+                report.fail(f"{when}: {name} = {got:#x} resp {resp} after the hardware reset, "
+                            f"expected {RESET[name]:#x}")
+        if int(dut.irq.value):
+            report.fail(f"{when}: o_irq high after the hardware reset")
+        await bring_up()
+        await env.send(make_stream(case, cfg, samples, 2, gap=period))
+        model = await settle_records(env)
+        env.note(f"{when}: after the hardware reset {outcomes(model)}")
+        if [f.kept for f in model.started()] != [True, True]:
+            report.fail(f"{when}: {outcomes(model)}, expected two kept frames")
+        check_all(env, model, report, BASES)
+        if not report.ok():
+            break
+    finish(env, report)
+
+
+@needs(FULL)
+def test_stress_hard_reset_early():
+    harness.run("dv.tb.test_top_stress", "hard_reset_stress", name="stress_hard_reset_early",
+                extra_env={"TDBS_CASE": "early"})
+
+
+@needs(FULL)
+def test_stress_hard_reset_late():
+    harness.run("dv.tb.test_top_stress", "hard_reset_stress", name="stress_hard_reset_late",
+                extra_env={"TDBS_CASE": "late"})
+
+
+# =============================================================================
+# COMMIT written at the cycle of a frame start
+# =============================================================================
+@cocotb.test()
+async def commit_edge(dut):
+    """An out-of-range N_S is staged and COMMIT written at one cycle after
+    another around the (0, 0) chirp start of a two-chirp radar frame. The
+    frame takes the staged set, and is dropped with BAD_CONFIG, exactly when
+    the model has the COMMIT before its frame start; otherwise it is dropped
+    with MISSING and the next frame start takes the set. Each trial then
+    commits the legal set again. Every record must match the model, and the
+    boundary is reported as the cycle of the chirp start against the cycle
+    before BVALID of the CTRL write."""
+    env = TopEnv(dut, seed=581)
+    case = {"name": "stress_commit_edge", "n_s": 128, "n_l": 32, "n_tx": 1, "seed": 581, "road": False}
+    cfg = make_config(case)
+    bad = cfg.to_regs()["FRAME_SIZE"] & ~0x3FF | 100
+    samples, scene = make_samples(case, cfg)
+    period = chirp_period(cfg.n_s)
+    env.watchdog(900_000, "COMMIT at a frame start")
+    report = Report(env)
+    await env.reset()
+    await env.write(REG["IRQ_ENABLE"], IRQ_ALL)
+    env.host.start()
+    await env.host.setup()
+    await env.configure(cfg)
+    await env.can(scene.can(0)["speed"], scene.can(0)["yaw"])
+    one = make_stream(dict(case, lose_last=cfg.n_l - 1), cfg, samples, 1, gap=2 * period)
+    rises = []
+
+    async def bvalid_watch():
+        while True:
+            await RisingEdge(dut.clk)
+            if int(dut.s_axil_bvalid.value) and (not rises or rises[-1] != env.cycle() - 1):
+                rises.append(env.cycle())
+    cocotb.start_soon(bvalid_watch())
+
+    async def frames_done(count):
+        return await env.wait_records(count, 100_000)
+
+    await env.send(one)
+    trials = []
+    for lead in range(-8, 4):
+        await frames_done(len(env.build_model().started()))
+        await env.write(REG["FRAME_SIZE"], bad)
+        stream = make_stream(dict(case, lose_last=cfg.n_l - 2), cfg, samples, 1, gap=2 * period)
+        planned = env.cycle() + 100
+        sender = cocotb.start_soon(env.send(stream, offset=planned))
+        await cycles(dut.clk, planned + lead - env.cycle())
+        await env.write(REG["CTRL"], CTRL_ENABLE | CTRL_COMMIT)
+        logged = env.reg_log[-1][0]
+        rise = next((r for r in reversed(rises) if r <= logged + 1), None)
+        if rise != logged + 1:
+            report.fail(f"COMMIT write logged at cycle {logged}, BVALID rose at {rise}")
+        await sender
+        beat = next(c for c, u, _ in env.beat_log if c >= planned - 10 and u & 1)
+        ctrl, _ = await env.read(REG["CTRL"])
+        if ctrl & CTRL_COMMIT:
+            # the frame did not take it: the next frame start does
+            await env.send(one)
+        trials.append((beat - logged, not ctrl & CTRL_COMMIT))
+        env.note(f"chirp start at cycle {beat}, BVALID of the COMMIT write at {rise}: "
+                 f"{'taken' if trials[-1][1] else 'not taken'}")
+        await env.write(REG["FRAME_SIZE"], cfg.to_regs()["FRAME_SIZE"])
+        await env.write(REG["CTRL"], CTRL_ENABLE | CTRL_COMMIT)
+        await env.send(one)
+    model = env.build_model()
+    await frames_done(len(model.started()))
+    model = env.build_model()
+    env.note(f"(chirp start - CTRL write cycle, taken by the two-chirp frame) {trials}")
+    taken = sorted({offset for offset, took in trials if took})
+    missed = sorted({offset for offset, took in trials if not took})
+    env.note(f"taken at offsets {taken}, not taken at {missed}")
+    if not taken or not missed or max(missed) >= min(taken):
+        report.fail(f"COMMIT taken at chirp-start offsets {taken} and not at {missed}: no single boundary")
+    if not {-1, 0} <= set(taken + missed):
+        report.fail(f"chirp starts at offsets {sorted(taken + missed)} miss the boundary")
+    # a chirp start before the write's cycle sees the old CTRL (section 5.1)
+    for offset, took in trials:
+        if took != (offset >= 0):
+            report.fail(f"chirp start {offset:+d} cycles from the cycle before BVALID of the COMMIT write: "
+                        f"COMMIT {'taken' if took else 'not taken'} by its frame, expected "
+                        f"{'taken' if offset >= 0 else 'not taken'}")
+    check_all(env, model, report, BASES, cube=False, cellmap=False, outputs=False)
+    finish(env, report)
+
+
+@needs(FULL)
+@known("commit_edge")
+def test_stress_commit_edge():
+    harness.run("dv.tb.test_top_stress", "commit_edge", name="stress_commit_edge")

@@ -20,6 +20,9 @@ KNOWN = {
                     "frames 20 to 60 at their start with NO_DESCRIPTOR and counts them, where the model, "
                     "which counts the unwritten records of frames dropped at their start, lets them "
                     "acquire and drop with MISSING (interface specification, section 5.6)",
+    "commit_edge": "a chirp start one cycle before the cycle in which a COMMIT write takes effect "
+                   "(the cycle before BVALID) begins a frame that takes the staged set, where section 5.1 "
+                   "gives that chirp start the old CTRL and ENABLE is sampled on that boundary",
 }
 
 REGISTERS = ("ctl",)
