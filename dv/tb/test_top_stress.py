@@ -17,7 +17,7 @@ from dv.tb import harness
 from dv.tb.checks import WID_RECORD, Report, check_all, drop_name
 from dv.tb.clock import cycles
 from dv.tb.env import CheckFailure, TopEnv
-from dv.tb.regs import CTRL_COMMIT, CTRL_ENABLE, CTRL_SOFT_RESET, IRQ_ALL, REG, RESET, SLVERR, STAGED_MASK
+from dv.tb.regs import CTRL_COMMIT, CTRL_ENABLE, CTRL_RING_SETUP, CTRL_SOFT_RESET, IRQ_ALL, REG, RESET, SLVERR, STAGED_MASK
 from dv.tb.scenario import BASES, make_config, make_samples, make_stream
 from dv.tb.test_top_probe import pause_host, poll_host
 from dv.tb.units import FULL, known, needs
@@ -1216,3 +1216,143 @@ async def commit_edge(dut):
 @known("commit_edge")
 def test_stress_commit_edge():
     harness.run("dv.tb.test_top_stress", "commit_edge", name="stress_commit_edge")
+
+
+# =============================================================================
+# Staged write and RING_SETUP at the cycle of a frame start
+# =============================================================================
+@cocotb.test()
+async def staged_edge(dut):
+    """With COMMIT pending, a staged-register write is made at one cycle after
+    another around the (0, 0) chirp start that takes the commit. A write that
+    takes effect before the frame start, or in its cycle, must be refused
+    with SLVERR, and a later one must land (interface specification, section
+    10). Every response and record must match the model."""
+    env = TopEnv(dut, seed=591)
+    case = {"name": "stress_staged_edge", "n_s": 128, "n_l": 32, "n_tx": 1, "seed": 591, "road": False}
+    cfg = make_config(case)
+    samples, scene = make_samples(case, cfg)
+    period = chirp_period(cfg.n_s)
+    env.watchdog(600_000, "staged write at a frame start")
+    report = Report(env)
+    await env.reset()
+    await env.write(REG["IRQ_ENABLE"], IRQ_ALL)
+    env.host.start()
+    await env.host.setup()
+    await env.configure(cfg)
+    await env.can(scene.can(0)["speed"], scene.can(0)["yaw"])
+    two = make_stream(dict(case, lose_last=cfg.n_l - 2), cfg, samples, 1, gap=2 * period)
+    await env.send(two)
+    trials = []
+    for lead in range(-6, 6):
+        await env.wait_records(len(env.build_model().started()), 100_000)
+        await env.write(REG["ALIAS_MARGIN"], 0x100 + lead + 6)
+        await env.write(REG["CTRL"], CTRL_ENABLE | CTRL_COMMIT)
+        planned = env.cycle() + 100
+        sender = cocotb.start_soon(env.send(two, offset=planned))
+        await cycles(dut.clk, planned + lead - env.cycle())
+        resp = await env.write(REG["ALIAS_MARGIN"], 0x200 + lead + 6, expect=None)
+        logged = env.reg_log[-1][0]
+        await sender
+        beat = next(c for c, u, _ in env.beat_log if c >= planned - 10 and u & 1)
+        trials.append((beat - logged, resp))
+    model = env.build_model()
+    await env.wait_records(len(model.started()), 100_000)
+    model = env.build_model()
+    env.note(f"(chirp start - write cycle, response) {trials}")
+    refused = sorted({offset for offset, resp in trials if resp == SLVERR})
+    landed = sorted({offset for offset, resp in trials if resp == 0})
+    env.note(f"refused at offsets {refused}, landed at {landed}")
+    if not refused or not landed or min(refused) <= max(landed):
+        report.fail(f"staged write refused at chirp-start offsets {refused} and landed at {landed}: "
+                    f"no single boundary")
+    for offset, resp in trials:
+        if (resp == SLVERR) != (offset >= 0):
+            report.fail(f"staged write {-offset:+d} cycles from the chirp start that takes the COMMIT: resp "
+                        f"{resp}, expected {'SLVERR' if offset >= 0 else 'OKAY'}")
+    check_all(env, model, report, BASES, cube=False, cellmap=False, outputs=False)
+    finish(env, report)
+
+
+@needs(FULL)
+@known("commit_edge")
+def test_stress_staged_edge():
+    harness.run("dv.tb.test_top_stress", "staged_edge", name="stress_staged_edge")
+
+
+@cocotb.test()
+async def ring_setup_edge(dut):
+    """After a soft reset with ENABLE kept, RING_SETUP is written at one cycle
+    after another around the (0, 0) chirp start of a two-chirp radar frame.
+    A chirp start in the cycle before BVALID rises, or later, sees the new
+    ring with COUNT 0, so its frame is dropped with NO_DESCRIPTOR and waits
+    for a descriptor; an earlier one is counted in NO_RING_COUNT and the frame
+    begins at (1, 0) (interface specification, section 10). Every record must
+    match the model."""
+    env = TopEnv(dut, seed=592)
+    case = {"name": "stress_ring_edge", "n_s": 128, "n_l": 32, "n_tx": 1, "seed": 592, "road": False}
+    cfg = make_config(case)
+    samples, scene = make_samples(case, cfg)
+    period = chirp_period(cfg.n_s)
+    env.watchdog(900_000, "RING_SETUP at a frame start")
+    report = Report(env)
+    await env.reset()
+    await env.write(REG["IRQ_ENABLE"], IRQ_ALL)
+    await env.host.setup()
+    await env.configure(cfg)
+    await env.can(scene.can(0)["speed"], scene.can(0)["yaw"])
+    two = make_stream(dict(case, lose_last=cfg.n_l - 2), cfg, samples, 1, gap=2 * period)
+    # one frame takes the COMMIT, which a soft reset would keep
+    await env.send(two)
+    for _ in range(100):
+        if env.host.poll():
+            break
+        await cycles(dut.clk, 200)
+    trials = []
+    for lead in range(-6, 5):
+        _, end = await soft_reset_at(env, report, f"trial {lead:+d}", True)
+        # the model restarts from reset values: commit the set again
+        await env.configure(cfg)
+        ring = env.host
+        await env.write(REG["RING_BASE_LO"], ring.ring_base & 0xFFFF_FFFF)
+        await env.write(REG["RING_BASE_HI"], ring.ring_base >> 32)
+        await env.write(REG["RING_SIZE"], ring.ring_size)
+        planned = env.cycle() + 100
+        sender = cocotb.start_soon(env.send(two, offset=planned))
+        await cycles(dut.clk, planned + lead - env.cycle())
+        await env.write(REG["CTRL"], CTRL_RING_SETUP | CTRL_ENABLE)
+        logged = env.reg_log[-1][0]
+        await sender
+        beat = next(c for c, u, _ in env.beat_log if c >= planned - 10 and u & 1)
+        no_ring, _ = await env.read(REG["NO_RING_COUNT"])
+        ring.tail = ring.given = ring.collected = 0
+        ring.captures = []
+        for i in range(ring.ring_size):
+            ring.put_descriptor(i, ring.slot_descriptor(i))
+        await ring.give(1)
+        for _ in range(100):
+            ring.poll()
+            if ring.captures:
+                break
+            await cycles(dut.clk, 200)
+        record = ring.captures[0].record if ring.captures else None
+        seen = (drop_name(record["reason"]), record["t_start"] == env.time_of(beat)) if record else None
+        trials.append((beat - logged, no_ring, seen))
+        want = (0, ("DROP_NO_DESCRIPTOR", True)) if beat >= logged else (1, ("DROP_NO_DESCRIPTOR", False))
+        if (no_ring, seen) != want:
+            report.fail(f"chirp start {beat - logged:+d} cycles from the RING_SETUP write's cycle: NO_RING_COUNT "
+                        f"{no_ring} and record (reason, begun at (0, 0)) {seen}, expected {want}")
+        model = env.build_model()
+        check_all(env, model, report, BASES, cube=False, cellmap=False, outputs=False)
+        if not report.ok():
+            break
+    env.note(f"(chirp start - RING_SETUP cycle, NO_RING_COUNT, record) {trials}")
+    offsets = {t for t, _, _ in trials}
+    if not {-1, 0} <= offsets:
+        report.fail(f"chirp starts at {sorted(offsets)} cycles from RING_SETUP miss the boundary")
+    finish(env, report)
+
+
+@needs(FULL)
+def test_stress_ring_setup_edge():
+    harness.run("dv.tb.test_top_stress", "ring_setup_edge", name="stress_ring_setup_edge")

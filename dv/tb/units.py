@@ -20,9 +20,10 @@ KNOWN = {
                     "frames 20 to 60 at their start with NO_DESCRIPTOR and counts them, where the model, "
                     "which counts the unwritten records of frames dropped at their start, lets them "
                     "acquire and drop with MISSING (interface specification, section 5.6)",
-    "commit_edge": "a chirp start one cycle before the cycle in which a COMMIT write takes effect "
-                   "(the cycle before BVALID) begins a frame that takes the staged set, where section 5.1 "
-                   "gives that chirp start the old CTRL and ENABLE is sampled on that boundary",
+    "commit_edge": "the frame start of a chirp start in cycle b takes a COMMIT that takes effect (the cycle "
+                   "before BVALID) in cycle b + 1 and refuses staged writes that take effect in cycles b + 1 and "
+                   "b + 2, where section 5.1 gives a chirp start before a CTRL write's cycle the old CTRL, as it "
+                   "does for ENABLE, and the model frames at cycle b (sections 5.1, 5.2 and 10)",
 }
 
 REGISTERS = ("ctl",)
