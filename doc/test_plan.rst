@@ -557,3 +557,79 @@ that the model cannot decide, because frames are live, is applied to the
 staging bank when the block accepts it. The host collects only descriptors
 that it has given to the block and not yet collected, so a descriptor whose
 record it holds is never read again when the ring wraps.
+
+10. Stress cases
+================
+
+``test_top_stress.py`` combines events that the cases above take one at a
+time. The DRAM latency and the stall rate of every AXI channel change at
+random every few hundred to few thousand cycles where a case says so, and
+every kept frame is checked against the model as in section 9. Each case
+runs in ``make test`` on the seed written in it. The table names each case
+with what it must show.
+
+.. list-table:: Stress cases
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Case
+   * - ``test_stress_random_configs``
+     - Seed 501: four segments of two radar frames back to back, each with
+       a random legal set (N_s of 128, 144, 200 or 256, N_l of 32, 33, 40 or
+       48, N_tx of 1 to 3, DC removal, clipping weight, mitigation and range
+       scaling) and random chirp faults, on a ring of two. Latency 20 to
+       700 cycles, stalls 0 to 50 %. A random register is read every 20 to
+       400 cycles and must read what the host's writes and the model's frame
+       starts allow between its issue and its answer, and ENABLE is cleared
+       for a while at a random cycle of every other segment.
+   * - ``test_stress_soft_reset_early``, ``_late``
+     - Rounds of two or three 128 × 32 × 2 frames with DC removal and
+       mitigation on, latency 200 to 1,000 cycles and stalls 30 to 55 %. A soft reset
+       with ENABLE kept or cleared at random is written in the acquisition,
+       the next frame's descriptor read, pass 1, ego, pass 2, a record body
+       write or a record word-0 write of the first frame. The drain must end
+       within 200,000 cycles with every response received, the frame state
+       must read cleared, a cut record must be whole with its interrupt or
+       leave word 0 untouched without one (section 10 of the interface
+       specification), and every later frame must match the model.
+   * - ``test_stress_hard_reset_early``, ``_late``
+     - The same rounds of 128 × 32 × 1 frames with a hardware reset of 2 to
+       6 cycles in pass 1, ego, the next frame's descriptor read, pass 2 or
+       a record word-0 write. No port may accept a transfer in reset, every
+       register must read its reset value after it, and the two frames after
+       the block is set up again must match the model.
+   * - ``test_stress_commit_soft_reset``
+     - A set and new tables committed during frame 0's pass 1 and a soft
+       reset at once: COMMIT must still be pending after the drain and the
+       next frame must take the new set. A soft reset right after the chirp
+       start that swaps the tables: the refresh of the staging bank must run
+       to its end, so that a frame with a later partial range-window write
+       matches the model.
+   * - ``test_stress_overflow_backpressure``
+     - A frame under 95 % stalls and 1,500 cycles of latency must be dropped
+       with INPUT_OVERFLOW with ``o_s_axis_tready`` high throughout, and the
+       next two frames under 20 % stalls must be kept.
+   * - ``test_stress_ring_two_late``
+     - Seed 531: a ring of two wrapped by full and two-chirp frames while the
+       host returns each descriptor 0 to 15,000 cycles late and switches
+       IRQ_ENABLE at random. ``o_irq`` must equal the OR of IRQ_STATUS and
+       IRQ_ENABLE whenever IRQ_STATUS reads the same twice, and a doorbell
+       beyond the ring must be refused at the end.
+   * - ``test_stress_fatal_live``
+     - A cube write burst left unanswered while ``FATAL_TIMEOUT`` is 4,000,
+       which is lowered to 1,000, raised to 20,000 or set to 0 3,000 cycles
+       after the burst's handshake (section 5.9 of the interface
+       specification). FATAL must follow within 64 cycles of the lower value
+       taking effect, 20,001 to 20,064 cycles after the handshake with the
+       higher one, never while the time-out is off and within 64 cycles of
+       4,000 being written again.
+   * - ``test_stress_doorbell_edge``, ``test_stress_commit_edge``,
+       ``test_stress_staged_edge``, ``test_stress_ring_setup_edge``,
+       ``test_stress_soft_reset_edge``
+     - A one-descriptor doorbell, a COMMIT, a staged-register write with
+       COMMIT pending, a RING_SETUP or a soft reset written at one cycle
+       after another around the (0, 0) chirp start of a two-chirp frame. A
+       chirp start in the cycle in which the write takes effect (the cycle
+       before BVALID) or later must see it, as for ENABLE (section 5.1 of the
+       interface specification), and every record must match the model.

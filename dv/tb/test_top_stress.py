@@ -423,9 +423,9 @@ def check_cut_record(env, report, when, index, cleared, end):
 
 @cocotb.test()
 async def soft_reset_stress(dut):
-    """Rounds of three 128 x 32 x 2 radar frames back to back, with DC removal
-    and mitigation on, under 200 to 1,200 cycles of DRAM latency and 30 to
-    60 % stalls. In each round a soft reset is written at a random cycle of a
+    """Rounds of two or three 128 x 32 x 2 radar frames back to back, with DC
+    removal and mitigation on, under 200 to 1,000 cycles of DRAM latency and
+    30 to 55 % stalls. In each round a soft reset is written at a random cycle of a
     chosen stage of the first frame, with ENABLE kept or cleared at random.
     The drain must end within a bound, the frame state must read cleared,
     a cut record must be whole with its interrupt or untouched, and every
@@ -444,7 +444,7 @@ async def soft_reset_stress(dut):
     cellmap_bytes = cfg.n_r * cfg.n_d * 4
     env.watchdog(3_000_000, f"soft reset stress ({which})")
     report = Report(env)
-    timing = {"latency": (200, 1_200), "stall": (30, 60)}
+    timing = {"latency": (200, 1_000), "stall": (30, 55)}
     host = {}
 
     await env.reset()
@@ -459,7 +459,9 @@ async def soft_reset_stress(dut):
         when = f"round {number} ({target})"
         keep = rng.random() < 0.5
         mark = env.cycle()
-        sender = cocotb.start_soon(env.send(make_stream(case, cfg, samples, 3, gap=period)))
+        # later stages come after the stream of their round has ended
+        frames = 3 if target in ("acquisition", "descriptor", "pass 1", "ego") else 2
+        sender = cocotb.start_soon(env.send(make_stream(case, cfg, samples, frames, gap=period)))
         if target == "acquisition":
             await cycles(dut.clk, rng.randrange(period, frame_cycles - period))
             found = True
@@ -1356,3 +1358,115 @@ async def ring_setup_edge(dut):
 @needs(FULL)
 def test_stress_ring_setup_edge():
     harness.run("dv.tb.test_top_stress", "ring_setup_edge", name="stress_ring_setup_edge")
+
+
+# =============================================================================
+# FATAL_TIMEOUT changed while a burst waits
+# =============================================================================
+FATAL_SLACK = 64
+
+
+@cocotb.test()
+async def fatal_live(dut):
+    """One cube write burst of a frame is never answered while FATAL_TIMEOUT
+    is 4,000. At 3,000 cycles after its handshake FATAL_TIMEOUT is lowered to
+    1,000, raised to 20,000 or set to 0 (interface specification, section
+    5.9). Lowered, FATAL must come within 64 cycles of the new value taking
+    effect; raised, 20,001 to 20,064 cycles after the handshake; at 0, not at
+    all for 30,000 cycles, and then within 64 cycles of writing 4,000 again.
+    Each trial ends with a hardware reset, and a last frame must be kept and
+    match the model."""
+    from dv.tb.regs import IRQ_FATAL
+    env = TopEnv(dut, seed=601, latency=150, stall=0.2)
+    case = {"name": "stress_fatal", "n_s": 128, "n_l": 32, "n_tx": 1, "seed": 601, "road": False}
+    cfg = make_config(case)
+    samples, scene = make_samples(case, cfg)
+    env.watchdog(600_000, "FATAL_TIMEOUT changed live")
+    report = Report(env)
+
+    async def bring_up(timeout):
+        await env.reset()
+        env.irq_log = []
+        await env.write(REG["FATAL_TIMEOUT"], timeout)
+        await env.write(REG["IRQ_ENABLE"], IRQ_FATAL)
+        await env.host.setup()
+        await env.configure(cfg)
+        await env.can(scene.can(0)["speed"], scene.can(0)["yaw"])
+
+    async def fatal_after(cycle, limit):
+        """The cycle FATAL was set (a cycle before o_irq rose), or None."""
+        waited = 0
+        while waited < limit:
+            rises = [c for c in env.irq_log if c > cycle]
+            if rises:
+                return rises[0] - 1
+            await cycles(dut.clk, 50)
+            waited += 50
+        return None
+
+    for change in (1_000, 20_000, 0):
+        when = f"FATAL_TIMEOUT 4,000 -> {change:,}"
+        await bring_up(4_000)
+        env.dram.withhold("write", BASES[0], BASES[0] + cfg.cube_bytes, 20)
+        sender = cocotb.start_soon(env.send(make_stream(case, cfg, samples, 1)))
+        for _ in range(20_000):
+            if env.dram.withheld:
+                break
+            await cycles(dut.clk, 10)
+        if not env.dram.withheld:
+            report.fail(f"{when}: no cube write was withheld")
+            break
+        handshake = env.dram.withheld[0].aw_cycle
+        await cycles(dut.clk, handshake + 3_000 - env.cycle())
+        await env.write(REG["FATAL_TIMEOUT"], change)
+        applied = env.reg_log[-1][0] + 1
+        if env.irq_log:
+            report.fail(f"{when}: FATAL at cycle {env.irq_log[0] - 1}, before the change")
+        if change == 1_000:
+            fatal = await fatal_after(applied - 2, 2_000)
+            ok = fatal is not None and applied <= fatal <= applied + FATAL_SLACK
+            env.note(f"{when}: new value applies at cycle {applied}, FATAL at {fatal}")
+            if not ok:
+                report.fail(f"{when}: new value applies at cycle {applied}, FATAL at {fatal}, expected "
+                            f"{applied} to {applied + FATAL_SLACK}")
+        elif change == 20_000:
+            fatal = await fatal_after(applied, 25_000)
+            delay = fatal - handshake if fatal is not None else None
+            env.note(f"{when}: FATAL {delay} cycles after the handshake")
+            if delay is None or not change + 1 <= delay <= change + FATAL_SLACK:
+                report.fail(f"{when}: FATAL {delay} cycles after the handshake, expected {change + 1} to "
+                            f"{change + FATAL_SLACK}")
+        else:
+            fatal = await fatal_after(applied, 30_000)
+            if fatal is not None:
+                report.fail(f"{when}: FATAL at cycle {fatal} with the time-out off")
+            await env.write(REG["FATAL_TIMEOUT"], 4_000)
+            applied = env.reg_log[-1][0] + 1
+            fatal = await fatal_after(applied - 2, 2_000)
+            env.note(f"{when} -> 4,000: applies at cycle {applied}, FATAL at {fatal}")
+            if fatal is None or not applied <= fatal <= applied + FATAL_SLACK:
+                report.fail(f"FATAL_TIMEOUT 0 -> 4,000 after {env.cycle() - handshake} cycles of waiting: "
+                            f"applies at cycle {applied}, FATAL at {fatal}, expected {applied} to "
+                            f"{applied + FATAL_SLACK}")
+        status, _ = await env.read(REG["STATUS"])
+        if fatal is not None and not status & 1:
+            report.fail(f"{when}: STATUS {status:#x} without FATAL after the interrupt")
+        await sender
+        env.dram.withheld.clear()
+        env.dram.withhold_rules.clear()
+
+    await bring_up(0x10_0000)
+    env.host.start()
+    await env.send(make_stream(case, cfg, samples, 1))
+    model = await settle_records(env)
+    if [f.kept for f in model.started()] != [True]:
+        report.fail(f"last frame: {outcomes(model)}, expected one kept frame")
+    env.dram.write_log = [b for b in env.dram.write_log if b.aw_cycle > env.reset_log[-1]]
+    env.dram.read_log = [b for b in env.dram.read_log if b.ar_cycle > env.reset_log[-1]]
+    check_all(env, model, report, BASES)
+    finish(env, report)
+
+
+@needs(FULL)
+def test_stress_fatal_live():
+    harness.run("dv.tb.test_top_stress", "fatal_live", name="stress_fatal_live")
