@@ -633,3 +633,8 @@ with what it must show.
        chirp start in the cycle in which the write takes effect (the cycle
        before BVALID) or later must see it, as for ENABLE (section 5.1 of the
        interface specification), and every record must match the model.
+   * - ``test_stress_gap_edge``
+     - The second chirp start of a two-chirp frame 3 cycles before to 3
+       cycles after ``CHIRP_GAP`` (700) from the first. From the boundary on
+       the frame must have ended and the second chirp begin a frame of its
+       own (section 5.1 of the interface specification).

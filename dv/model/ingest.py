@@ -147,8 +147,9 @@ class Ingest:
         if self.last_start is None:
             return
         if self.frame is not None:
+            # a chirp start in cycle c + CHIRP_GAP or later finds the frame ended
             limit = self.last_start + max(16, self.frame.cfg.chirp_gap)
-            if cycle > limit:
+            if cycle >= limit:
                 self._close_chirp()
                 self._end_frame(limit, "gap")
         if self.discard is not None:

@@ -1470,3 +1470,62 @@ async def fatal_live(dut):
 @needs(FULL)
 def test_stress_fatal_live():
     harness.run("dv.tb.test_top_stress", "fatal_live", name="stress_fatal_live")
+
+
+# =============================================================================
+# Chirp start at the CHIRP_GAP boundary
+# =============================================================================
+@cocotb.test()
+async def gap_edge(dut):
+    """CHIRP_GAP is 700 cycles, and the (1, 0) chirp start of a two-chirp radar
+    frame comes 700 + k cycles after the (0, 0) one, k from -3 to 3. Before
+    the boundary both chirps belong to one frame; at it or later the frame
+    has ended by the time-out and the (1, 0) chirp begins a second frame
+    (interface specification, section 5.1). Every record, T_LAST included,
+    must match the model."""
+    from dv.scene.stream import Stream
+    env = TopEnv(dut, seed=611)
+    case = {"name": "stress_gap_edge", "n_s": 128, "n_l": 32, "n_tx": 1, "seed": 611, "road": False,
+            "chirp_gap": 700}
+    cfg = make_config(case)
+    samples, scene = make_samples(case, cfg)
+    env.watchdog(400_000, "chirp start at the gap boundary")
+    report = Report(env)
+    await env.reset()
+    await env.write(REG["IRQ_ENABLE"], IRQ_ALL)
+    env.host.start()
+    await env.host.setup()
+    await env.configure(cfg)
+    await env.can(scene.can(0)["speed"], scene.can(0)["yaw"])
+    trials = []
+    for k in range(-3, 4):
+        stream = Stream(start_cycle=0, seed=611)
+        stream.chirp(0, 0, samples[0, 0], period=cfg.chirp_gap + k)
+        stream.chirp(1, 0, samples[1, 0], period=chirp_period(cfg.n_s))
+        stream.idle(2 * cfg.chirp_gap)
+        before = len(env.host.captures)
+        await env.send(stream)
+        starts = [c for c, u, _ in env.beat_log if u & 1][-2:]
+        # the records the block writes, counted once none has come for 5,000 cycles
+        count = -1
+        while count != len(env.host.captures):
+            count = len(env.host.captures)
+            await cycles(dut.clk, 5_000)
+        frames = count - before
+        trials.append((starts[1] - starts[0] - cfg.chirp_gap, frames))
+        want = 2 if starts[1] - starts[0] >= cfg.chirp_gap else 1
+        if frames != want:
+            report.fail(f"second chirp start {starts[1] - starts[0]} cycles after the first with CHIRP_GAP "
+                        f"{cfg.chirp_gap}: {frames} frames, expected {want}")
+    env.note(f"(second chirp start - first - CHIRP_GAP, frames) {trials}")
+    if not {-1, 0} <= {t for t, _ in trials}:
+        report.fail(f"chirp starts at {sorted(t for t, _ in trials)} cycles from the gap miss the boundary")
+    model = env.build_model()
+    check_all(env, model, report, BASES, cube=False, cellmap=False, outputs=False)
+    finish(env, report)
+
+
+@needs(FULL)
+@known("gap_edge")
+def test_stress_gap_edge():
+    harness.run("dv.tb.test_top_stress", "gap_edge", name="stress_gap_edge")

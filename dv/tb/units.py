@@ -24,6 +24,9 @@ KNOWN = {
                    "before BVALID) in cycle b + 1 and refuses staged writes that take effect in cycles b + 1 and "
                    "b + 2, where section 5.1 gives a chirp start before a CTRL write's cycle the old CTRL, as it "
                    "does for ENABLE, and the model frames at cycle b (sections 5.1, 5.2 and 10)",
+    "gap_edge": "a chirp start exactly CHIRP_GAP cycles after the last one is taken into the acquiring "
+                "frame, where section 5.1 says a chirp start in cycle c + CHIRP_GAP or later finds the frame "
+                "ended",
 }
 
 REGISTERS = ("ctl",)
