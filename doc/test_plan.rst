@@ -638,3 +638,6 @@ with what it must show.
        cycles after ``CHIRP_GAP`` (700) from the first. From the boundary on
        the frame must have ended and the second chirp begin a frame of its
        own (section 5.1 of the interface specification).
+       ``test_stress_gap_last_beat`` sends the last beat of the second chirp
+       3 cycles before to 4 cycles after the same boundary, from which the
+       chirp must be short (section 5.3).

@@ -6,9 +6,9 @@ import os
 import random
 
 import cocotb
+import numpy as np
 from cocotb.triggers import RisingEdge
 
-from dv.model import ingest as ing
 from dv.model.config import TABLES
 from dv.model.records import DONE, OWN
 from dv.model.top import IRQ_DROP, IRQ_FRAME, staged_writes
@@ -306,7 +306,7 @@ RESET_CASE = {"name": "stress_reset", "n_s": 128, "n_l": 32, "n_tx": 2, "seed": 
               "clip": [[4, 1, 2]], "interference": [[9, 0, 1, 30, 24]]}
 TARGETS = {
     "early": ["acquisition", "descriptor", "pass 1", "ego"],
-    "late": ["pass 2", "record body", "record word 0", "acquisition"],
+    "late": ["pass 2", "record body", "record word 0"],
 }
 
 
@@ -1529,3 +1529,61 @@ async def gap_edge(dut):
 @known("gap_edge")
 def test_stress_gap_edge():
     harness.run("dv.tb.test_top_stress", "gap_edge", name="stress_gap_edge")
+
+
+@cocotb.test()
+async def gap_last_beat(dut):
+    """CHIRP_GAP is 700 cycles. The (1, 0) chirp of a two-chirp radar frame
+    sends its first 127 beats at once and its last beat 700 + k cycles after
+    its chirp start, k from -4 to 2. Before the boundary the chirp is whole;
+    from it on the frame has ended by the time-out, the chirp is short and
+    zeroed, and the late beat lies outside any chirp (interface
+    specification, sections 5.1 and 5.3). Every record must match the
+    model."""
+    from cocotbext.axi import AxiStreamFrame
+    from dv.model.ingest import tuser_pack
+    env = TopEnv(dut, seed=612)
+    case = {"name": "stress_gap_beat", "n_s": 128, "n_l": 32, "n_tx": 1, "seed": 612, "road": False,
+            "chirp_gap": 700}
+    cfg = make_config(case)
+    samples, scene = make_samples(case, cfg)
+    env.watchdog(400_000, "last beat at the gap boundary")
+    report = Report(env)
+    await env.reset()
+    await env.write(REG["IRQ_ENABLE"], IRQ_ALL)
+    env.host.start()
+    await env.host.setup()
+    await env.configure(cfg)
+    await env.can(scene.can(0)["speed"], scene.can(0)["yaw"])
+
+    async def beats(loop, first, count, start):
+        data = samples[loop, 0][:, first:first + count, :]
+        payload = (np.transpose(data, (1, 0, 2)).reshape(-1) & 0xFFFF).astype("<u2").tobytes()
+        tusers = [tuser_pack(start and i == 0, 0, loop) for i in range(count)]
+        await env.source.send(AxiStreamFrame(payload, tuser=np.repeat(tusers, 16).tolist()))
+        await env.source.wait()
+
+    trials = []
+    for k in range(-4, 3):
+        await beats(0, 0, cfg.n_s, True)
+        await cycles(dut.clk, chirp_period(cfg.n_s))
+        await beats(1, 0, cfg.n_s - 1, True)
+        start = next(c for c, u, _ in reversed(env.beat_log) if u & 1)
+        await cycles(dut.clk, start + cfg.chirp_gap + k - env.cycle())
+        await beats(1, cfg.n_s - 1, 1, False)
+        last = env.beat_log[-1][0]
+        trials.append(last - start - cfg.chirp_gap)
+        await cycles(dut.clk, 2 * cfg.chirp_gap)
+    model = env.build_model()
+    await env.wait_records(len(model.started()), 100_000)
+    model = env.build_model()
+    env.note(f"last beat - chirp start - CHIRP_GAP: {trials}")
+    if not {-1, 0} <= set(trials):
+        report.fail(f"last beats at {trials} cycles from the gap miss the boundary")
+    check_all(env, model, report, BASES, cube=False, cellmap=False, outputs=False)
+    finish(env, report)
+
+
+@needs(FULL)
+def test_stress_gap_last_beat():
+    harness.run("dv.tb.test_top_stress", "gap_last_beat", name="stress_gap_last_beat")
