@@ -639,5 +639,5 @@ with what it must show.
        the frame must have ended and the second chirp begin a frame of its
        own (section 5.1 of the interface specification).
        ``test_stress_gap_last_beat`` sends the last beat of the second chirp
-       3 cycles before to 4 cycles after the same boundary, from which the
+       2 cycles before to 4 cycles after the same boundary, from which the
        chirp must be short (section 5.3).

@@ -10,6 +10,11 @@ TOP = "dv/tb/"
 LONGEST = (
     "late_first_512x256x3",
     "test_pose_grid_aligned",
+    "test_stress_soft_reset_early",
+    "test_stress_soft_reset_late",
+    "test_stress_random_configs",
+    "test_stress_hard_reset_early",
+    "test_stress_hard_reset_late",
     "test_mode_change",
     "test_pose_fast_yaw_stale",
     "test_ego_queue_yaw_stale",
