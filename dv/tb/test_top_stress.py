@@ -19,7 +19,7 @@ from dv.tb.clock import cycles
 from dv.tb.env import CheckFailure, TopEnv
 from dv.tb.regs import CTRL_COMMIT, CTRL_ENABLE, CTRL_RING_SETUP, CTRL_SOFT_RESET, IRQ_ALL, REG, RESET, SLVERR, STAGED_MASK
 from dv.tb.scenario import BASES, make_config, make_samples, make_stream
-from dv.tb.test_top_probe import pause_host, poll_host
+from dv.tb.test_top_probe import pause_host, poll_host, stage_registers
 from dv.tb.units import FULL, known, needs
 
 RID_DESCRIPTOR = 17
@@ -232,12 +232,15 @@ async def enable_blip(env, rng, start, length):
 async def random_configs(dut):
     """Four segments, each of two radar frames back to back with a random
     legal set (N_s, N_l, N_tx, DC removal, clipping weight, mitigation, range
-    scaling) and random chirp faults on its first frame. The DRAM latency and
-    the stall rate of every AXI channel change every few thousand cycles,
-    a random register is read every few hundred cycles, and in some segments
-    ENABLE is cleared for a while at a random cycle. Every record, cube, cell
-    map, image, grid and list must match the model, and every read value must
-    be one the specification allows."""
+    scaling) and random chirp faults on its first frame. The third set is
+    staged and committed while the second segment is processed, with the
+    second segment's tables and CAN values. The DRAM latency and the stall
+    rate of every AXI channel change every few thousand cycles, a random
+    register is read every few hundred cycles, and in some segments ENABLE
+    is cleared for a while at a random cycle. Each descriptor has a random
+    list capacity from 0 to 300. Every record, cube, cell map, image, grid
+    and list must match the model, and every read value must be one the
+    specification allows."""
     seed = int(os.environ.get("TDBS_CASE", "501"))
     rng = random.Random(seed)
     env = TopEnv(dut, seed=seed, latency=200, stall=0.3, ring_size=2)
@@ -245,6 +248,15 @@ async def random_configs(dut):
     report = Report(env)
     timing = {"latency": (20, 700), "stall": (0, 50)}
     reads = []
+    # every descriptor the host hands over has a random list capacity
+    slot = env.host.slot_descriptor
+    caps = random.Random(seed + 3)
+
+    def random_cap(index, own=True):
+        descriptor = slot(index, own)
+        descriptor.list_cap = caps.choice([0, 1, 3, 17, 64, 300])
+        return descriptor
+    env.host.slot_descriptor = random_cap
     await env.reset()
     since = env.reset_log[-1]
     await env.write(REG["IRQ_ENABLE"], IRQ_ALL)
@@ -262,8 +274,15 @@ async def random_configs(dut):
         env.note(f"segment {index}: {cfg.n_s} x {cfg.n_l} x {cfg.n_tx}, itfm {case['itfm_ctrl']:#x}, "
                  f"dc {case['dc_shift']}, weight {case['sat_weight']:#x}, field {case['field']}")
     for index, (case, cfg, samples, scene) in enumerate(plan):
-        await env.configure(cfg)
-        await env.can(scene.can(0)["speed"], scene.can(0)["yaw"])
+        if index == 2:
+            # staged while segment 1 is processed, with its tables and CAN kept,
+            # after the gap that a fall of N_r needs (section 6.1)
+            previous = plan[index - 1][1]
+            await cycles(dut.clk, 9 * previous.n_r)
+            await stage_registers(env, cfg)
+        else:
+            await env.configure(cfg)
+            await env.can(scene.can(0)["speed"], scene.can(0)["yaw"])
         stream = make_stream(case, cfg, samples, 2, gap=chirp_period(cfg.n_s))
         frame_cycles = cfg.n_l * cfg.n_tx * chirp_period(cfg.n_s)
         blip = None
@@ -273,6 +292,8 @@ async def random_configs(dut):
         await env.send(stream)
         if blip is not None:
             await blip
+        if index == 1:
+            continue
         model = await settle_records(env, 900_000)
         env.note(f"segment {index}: {outcomes(model)}")
         if not model.kept():
