@@ -1236,7 +1236,7 @@ async def commit_edge(dut):
 
 
 @needs(FULL)
-@known("commit_edge")
+@known("frame_start_timing")
 def test_stress_commit_edge():
     harness.run("dv.tb.test_top_stress", "commit_edge", name="stress_commit_edge")
 
@@ -1298,7 +1298,7 @@ async def staged_edge(dut):
 
 
 @needs(FULL)
-@known("commit_edge")
+@known("frame_start_timing")
 def test_stress_staged_edge():
     harness.run("dv.tb.test_top_stress", "staged_edge", name="stress_staged_edge")
 
@@ -1608,3 +1608,83 @@ async def gap_last_beat(dut):
 @needs(FULL)
 def test_stress_gap_last_beat():
     harness.run("dv.tb.test_top_stress", "gap_last_beat", name="stress_gap_last_beat")
+
+
+@cocotb.test()
+async def ring_resetup_edge(dut):
+    """A ring of four is set up with two descriptors, and RING_SETUP is
+    written again at one cycle after another around the (0, 0) chirp start
+    of a two-chirp radar frame. A chirp start before the write's cycle (the
+    cycle before BVALID) makes the frame live, so the write must be refused
+    with SLVERR and change nothing: the frame takes descriptor 0 and is
+    dropped with MISSING. From the write's cycle on the chirp start sees the
+    new ring with COUNT 0, so the write must be accepted and the frame
+    dropped with NO_DESCRIPTOR, its record waiting for the next doorbell
+    (interface specification, sections 4.2 and 10). Either way exactly one
+    record must come, and RING_STATUS must then read HEAD and TAIL 1."""
+    env = TopEnv(dut, seed=593, ring_size=4)
+    case = {"name": "stress_resetup", "n_s": 128, "n_l": 32, "n_tx": 1, "seed": 593, "road": False}
+    cfg = make_config(case)
+    samples, scene = make_samples(case, cfg)
+    period = chirp_period(cfg.n_s)
+    env.watchdog(600_000, "RING_SETUP again at a frame start")
+    report = Report(env)
+    ring = env.host
+    await env.reset()
+    await env.write(REG["IRQ_ENABLE"], IRQ_ALL)
+    await ring.setup(count=2)
+    await env.configure(cfg)
+    await env.can(scene.can(0)["speed"], scene.can(0)["yaw"])
+    two = make_stream(dict(case, lose_last=cfg.n_l - 2), cfg, samples, 1, gap=2 * period)
+    # a first frame takes the COMMIT
+    await env.send(two)
+    trials = []
+    for lead in range(-6, 5):
+        for _ in range(100):
+            ring.poll()
+            status, _ = await env.read(REG["STATUS"])
+            if not status & (STATUS_ACQUIRING | STATUS_PROCESSING | STATUS_LIVE):
+                break
+            await cycles(dut.clk, 200)
+        await ring.setup(count=2)
+        planned = env.cycle() + 100
+        sender = cocotb.start_soon(env.send(two, offset=planned))
+        await cycles(dut.clk, planned + lead - env.cycle())
+        resp = await env.write(REG["CTRL"], CTRL_RING_SETUP | CTRL_ENABLE, expect=None)
+        logged = env.reg_log[-1][0]
+        await sender
+        beat = next(c for c, u, _ in env.beat_log if c >= planned - 10 and u & 1)
+        if resp == 0:
+            # the ring was set up anew: its descriptors are handed over again
+            ring.tail = ring.given = ring.collected = 0
+            for i in range(ring.ring_size):
+                ring.put_descriptor(i, ring.slot_descriptor(i))
+            await ring.give(2)
+        for _ in range(100):
+            ring.poll()
+            if ring.captures:
+                break
+            await cycles(dut.clk, 200)
+        record = ring.captures[0].record if ring.captures else None
+        reason = drop_name(record["reason"]) if record else None
+        index = ring.captures[0].index if ring.captures else None
+        await cycles(dut.clk, 2_000)
+        ring.poll()
+        status, _ = await env.read(REG["RING_STATUS"])
+        offset = beat - logged
+        trials.append((offset, resp, reason, index, f"{status:#x}"))
+        want = (0, "DROP_NO_DESCRIPTOR") if offset >= 0 else (SLVERR, "DROP_MISSING")
+        if (resp, reason) != want or index != 0 or len(ring.captures) != 1 or status & 0xFFFF != 0x0101:
+            report.fail(f"chirp start {offset:+d} cycles from the RING_SETUP write's cycle: resp {resp}, record "
+                        f"{reason} in descriptor {index}, {len(ring.captures)} records, RING_STATUS {status:#x}; "
+                        f"expected resp {want[0]}, {want[1]} in descriptor 0, one record, HEAD and TAIL 1")
+    env.note(f"(chirp start - RING_SETUP cycle, resp, record, descriptor, RING_STATUS) {trials}")
+    if not {-1, 0} <= {t[0] for t in trials}:
+        report.fail(f"chirp starts at {sorted(t[0] for t in trials)} cycles from RING_SETUP miss the boundary")
+    finish(env, report)
+
+
+@needs(FULL)
+@known("frame_start_timing")
+def test_stress_ring_resetup_edge():
+    harness.run("dv.tb.test_top_stress", "ring_resetup_edge", name="stress_ring_resetup_edge")

@@ -20,10 +20,11 @@ KNOWN = {
                     "frames 20 to 60 at their start with NO_DESCRIPTOR and counts them, where the model, "
                     "which counts the unwritten records of frames dropped at their start, lets them "
                     "acquire and drop with MISSING (interface specification, section 5.6)",
-    "commit_edge": "the frame start of a chirp start in cycle b takes a COMMIT that takes effect (the cycle "
-                   "before BVALID) in cycle b + 1 and refuses staged writes that take effect in cycles b + 1 and "
-                   "b + 2, where section 5.1 gives a chirp start before a CTRL write's cycle the old CTRL, as it "
-                   "does for ENABLE, and the model frames at cycle b (sections 5.1, 5.2 and 10)",
+    "frame_start_timing": "the frame start of a chirp start in cycle b takes a COMMIT or a RING_SETUP that "
+                          "takes effect (the cycle before BVALID) in cycle b + 1, and refuses staged writes that "
+                          "take effect in cycles b + 1 and b + 2, where section 5.1 gives a chirp start before a "
+                          "CTRL write's cycle the old CTRL, as the block does for ENABLE (sections 4.2, 5.1, 5.2 "
+                          "and 10)",
     "gap_edge": "a chirp start exactly CHIRP_GAP cycles after the last one is taken into the acquiring "
                 "frame, where section 5.1 says a chirp start in cycle c + CHIRP_GAP or later finds the frame "
                 "ended",
