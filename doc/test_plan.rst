@@ -616,6 +616,12 @@ with what it must show.
        IRQ_ENABLE at random. ``o_irq`` must equal the OR of IRQ_STATUS and
        IRQ_ENABLE whenever IRQ_STATUS reads the same twice, and a doorbell
        beyond the ring must be refused at the end.
+   * - ``test_stress_axil_stalls``
+     - Three 128 × 32 × 2 frames while the AXI4-Lite master holds back AW,
+       W and AR valid and B and R ready on 40 % of the cycles, reads a random
+       register and writes a random staged or ring register every few tens
+       of cycles. Every response must be OKAY and every read value one that
+       the writes allow.
    * - ``test_stress_fatal_live``
      - A cube write burst left unanswered while ``FATAL_TIMEOUT`` is 4,000,
        which is lowered to 1,000, raised to 20,000 or set to 0 3,000 cycles

@@ -61,6 +61,10 @@ TABLE_RANGES = {
 NAME_OF = {offset: name for name, offset in REG.items()}
 
 
+# bits of the ring registers (RING_BASE holds address bits 39:0)
+RING_FIELDS = {"RING_BASE_LO": 0xFFFF_FFFF, "RING_BASE_HI": 0xFF, "RING_SIZE": 0x1FF}
+
+
 def s16(value):
     value &= 0xFFFF
     return value - 0x10000 if value & 0x8000 else value
@@ -293,7 +297,8 @@ class TopModel:
             if data & CTRL_RING_SETUP:
                 if not self.quiet:
                     return None
-                if self.regs["RING_SIZE"] == 0:
+                # size 1 to 256 and a 128-byte aligned base (section 4.2)
+                if not 1 <= self.regs["RING_SIZE"] <= 256 or self.regs["RING_BASE_LO"] & 0x7F:
                     return SLVERR
                 self.ring_base = (self.regs["RING_BASE_HI"] << 32) | self.regs["RING_BASE_LO"]
                 self.ring_size = self.regs["RING_SIZE"]
@@ -330,7 +335,7 @@ class TopModel:
             self.doorbell(cycle, n)
             return OKAY
         if name in ("RING_BASE_LO", "RING_BASE_HI", "RING_SIZE"):
-            self.regs[name] = data
+            self.regs[name] = data & RING_FIELDS[name]
             return OKAY
         if name == "FATAL_TIMEOUT":
             self.regs[name] = data & 0xFF_FFFF

@@ -16,6 +16,7 @@ from dv.scene.stream import chirp_period
 from dv.tb import harness
 from dv.tb.checks import WID_RECORD, Report, check_all, drop_name
 from dv.tb.clock import cycles
+from dv.tb.dram import stall_generator
 from dv.tb.env import CheckFailure, TopEnv
 from dv.tb.regs import CTRL_COMMIT, CTRL_ENABLE, CTRL_RING_SETUP, CTRL_SOFT_RESET, IRQ_ALL, REG, RESET, SLVERR, STAGED_MASK
 from dv.tb.scenario import BASES, make_config, make_samples, make_stream
@@ -97,6 +98,10 @@ async def reader(env, rng, log, state):
         log.append((issued, env.cycle(), addr, value, resp))
 
 
+# fields of the live registers (sections 4.2 and 5.5); other bits read 0
+REGISTER_MASK = {"FATAL_TIMEOUT": 0xFF_FFFF, "RING_SIZE": 0x1FF, "RING_BASE_HI": 0xFF}
+
+
 def held_value(env, addr, cycle, since):
     """A register's value at `cycle` from the accepted host writes after the
     hardware reset at `since` (interface specification, sections 4.1 to 4.4)."""
@@ -127,17 +132,20 @@ def held_value(env, addr, cycle, since):
         value &= STAGED_MASK[name]
     if name == "IRQ_ENABLE":
         value &= IRQ_ALL
-    if name == "FATAL_TIMEOUT":
-        value &= 0xFF_FFFF
+    if name in REGISTER_MASK:
+        value &= REGISTER_MASK[name]
     return value
 
 
-def check_reads(env, report, log, model, since, ring_size, soft_ends=()):
+def check_reads(env, report, log, model, since, ring_size, soft_ends=(), writes=()):
     """Every read answered OKAY, with the value the host's writes and the
-    model's frame starts allow at some cycle between its issue and its answer."""
+    model's frame starts allow at some cycle between its issue and its answer.
+    `writes` holds (issued, logged, addr, value) of writes whose B response
+    may have been held, so that they took effect before the logged cycle."""
     starts = sorted(f.start_cycle for f in model.started())
     last = {}
     bad = 0
+    seen_bad = set()
     for issued, answered, addr, value, resp in log:
         name = next((n for n, a in REG.items() if a == addr), None)
         text = None
@@ -149,6 +157,9 @@ def check_reads(env, report, log, model, since, ring_size, soft_ends=()):
                 text = f"{value:#x}, expected 0 from an unmapped or table word"
         elif name in HELD:
             allowed = {held_value(env, addr, issued, since), held_value(env, addr, answered, since)}
+            mask = STAGED_MASK.get(name, REGISTER_MASK.get(name, 0xFFFF_FFFF))
+            allowed |= {data & mask for first, logged, a, data in writes
+                        if a == addr and first <= answered and logged >= issued}
             if value not in allowed:
                 text = f"{value:#x}, expected {' or '.join(hex(v) for v in sorted(allowed))}"
         elif name == "FRAME_COUNT":
@@ -181,7 +192,8 @@ def check_reads(env, report, log, model, since, ring_size, soft_ends=()):
                 text = f"{value:#x} without a ring error"
         if text:
             bad += 1
-            if bad <= 8:
+            if bad <= 8 or name not in seen_bad:
+                seen_bad.add(name)
                 report.fail(f"read of {name or hex(addr)} issued at cycle {issued}, answered {answered}: {text}")
     if bad > 8:
         report.fail(f"{bad} register reads wrong in all")
@@ -1688,3 +1700,70 @@ async def ring_resetup_edge(dut):
 @known("frame_start_timing")
 def test_stress_ring_resetup_edge():
     harness.run("dv.tb.test_top_stress", "ring_resetup_edge", name="stress_ring_resetup_edge")
+
+
+# =============================================================================
+# AXI4-Lite with stalls on every channel while frames run
+# =============================================================================
+# registers that a write while frames run leaves without effect on them
+HARMLESS = list(STAGED_MASK) + ["FATAL_TIMEOUT", "RING_BASE_LO", "RING_BASE_HI", "RING_SIZE"]
+
+
+async def writer(env, rng, log):
+    """Write a random value to a register that no frame uses until the next
+    COMMIT or RING_SETUP, every few tens of cycles."""
+    while True:
+        await cycles(env.dut.clk, rng.randrange(30, 300))
+        name = rng.choice(HARMLESS)
+        value = rng.getrandbits(32)
+        if name == "FATAL_TIMEOUT":
+            value = 0x10_0000 + rng.randrange(0x10_0000)
+        issued = env.cycle()
+        await env.write(REG[name], value)
+        log.append((issued, env.reg_log[-1][0], REG[name], value))
+
+
+@cocotb.test()
+async def axil_stalls(dut):
+    """Three 128 x 32 x 2 radar frames back to back while the AXI4-Lite master
+    stalls AW, W and AR valid and B and R ready at random on 40 % of the
+    cycles, a random register is read every few tens of cycles and a random
+    staged or ring register, which no frame takes without a COMMIT or a
+    RING_SETUP, is written every few tens of cycles. Every response must be
+    OKAY, every read value one that the writes allow, and every frame must
+    match the model."""
+    seed = 621
+    env = TopEnv(dut, seed=seed, latency=250, stall=0.3, ring_size=4)
+    case = {"name": "stress_axil", "n_s": 128, "n_l": 32, "n_tx": 2, "seed": seed, "speed": 9.0, "field": True}
+    cfg = make_config(case)
+    samples, scene = make_samples(case, cfg)
+    period = chirp_period(cfg.n_s)
+    env.watchdog(1_500_000, "AXI4-Lite stalls")
+    report = Report(env)
+    reads, writes = [], []
+    await env.reset()
+    since = env.reset_log[-1]
+    await env.write(REG["IRQ_ENABLE"], IRQ_ALL)
+    env.host.start()
+    await env.host.setup()
+    await env.configure(cfg)
+    await env.can(scene.can(0)["speed"], scene.can(0)["yaw"])
+    pauses = random.Random(seed + 1)
+    for channel in (env.axil.write_if.aw_channel, env.axil.write_if.w_channel, env.axil.write_if.b_channel,
+                    env.axil.read_if.ar_channel, env.axil.read_if.r_channel):
+        channel.set_pause_generator(stall_generator(random.Random(pauses.random()), 0.4))
+    cocotb.start_soon(reader(env, random.Random(seed + 2), reads, {}))
+    cocotb.start_soon(writer(env, random.Random(seed + 3), writes))
+    await env.send(make_stream(case, cfg, samples, 3, gap=period))
+    model = await settle_records(env)
+    env.note(f"outcomes {outcomes(model)}, {len(writes)} writes")
+    if [f.kept for f in model.started()] != [True] * 3:
+        report.fail(f"outcomes {outcomes(model)}, expected three kept frames")
+    check_all(env, model, report, BASES)
+    check_reads(env, report, reads, model, since, env.host.ring_size, writes=writes)
+    finish(env, report)
+
+
+@needs(FULL)
+def test_stress_axil_stalls():
+    harness.run("dv.tb.test_top_stress", "axil_stalls", name="stress_axil_stalls")
