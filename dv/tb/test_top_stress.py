@@ -18,7 +18,8 @@ from dv.tb.checks import WID_RECORD, Report, check_all, drop_name
 from dv.tb.clock import cycles
 from dv.tb.dram import stall_generator
 from dv.tb.env import CheckFailure, TopEnv
-from dv.tb.regs import CTRL_COMMIT, CTRL_ENABLE, CTRL_RING_SETUP, CTRL_SOFT_RESET, IRQ_ALL, REG, RESET, SLVERR, STAGED_MASK
+from dv.tb.regs import (CTRL_COMMIT, CTRL_ENABLE, CTRL_RING_SETUP, CTRL_SOFT_RESET, IRQ_ALL, REG, RESET, SLVERR,
+                        STAGED_MASK)
 from dv.tb.scenario import BASES, make_config, make_samples, make_stream
 from dv.tb.test_top_probe import pause_host, poll_host, stage_registers
 from dv.tb.units import FULL, known, needs
@@ -595,7 +596,6 @@ async def doorbell_edge(dut):
         await sender
         beat = next(c for c, u, _ in env.beat_log if c >= planned - 10 and u & 1)
         await cycles(dut.clk, cfg.chirp_gap + period)
-        got = 0
         for _ in range(200):
             env.host.poll()
             if len(env.host.captures) > len(trials):
