@@ -582,11 +582,14 @@ with what it must show.
        700 cycles, stalls 0 to 50 %. A random register is read every 20 to
        400 cycles and must read what the host's writes and the model's frame
        starts allow between its issue and its answer, and ENABLE is cleared
-       for a while at a random cycle of every other segment.
+       for a while at a random cycle of every other segment. The third set
+       is staged and committed while the second segment is processed, and
+       every descriptor has a random list capacity from 0 to 300.
    * - ``test_stress_soft_reset_early``, ``_late``
      - Rounds of two or three 128 × 32 × 2 frames with DC removal and
-       mitigation on, latency 200 to 1,000 cycles and stalls 30 to 55 %. A soft reset
-       with ENABLE kept or cleared at random is written in the acquisition,
+       mitigation on, latency 200 to 1,000 cycles and stalls 30 to 55 %. A
+       soft reset with ENABLE kept or cleared at random is written in the
+       acquisition,
        the next frame's descriptor read, pass 1, ego, pass 2, a record body
        write or a record word-0 write of the first frame. The drain must end
        within 200,000 cycles with every response received, the frame state
@@ -636,11 +639,12 @@ with what it must show.
      - A one-descriptor doorbell, a COMMIT, a staged-register write with
        COMMIT pending, a RING_SETUP before or after the ring is ready or a
        soft reset written at one cycle after another around the (0, 0)
-       chirp start of a two-chirp frame. A
-       chirp start in the cycle in which the write takes effect (the cycle
-       before BVALID) or later must see it, as for ENABLE (section 5.1 of the
-       interface specification), and every record must match the model.
-   * - ``test_stress_gap_edge``
+       chirp start of a two-chirp frame. A chirp start in the cycle in which
+       the write takes effect (the cycle before BVALID) or later must see it,
+       as for ENABLE (section 5.1 of the interface specification), and every
+       record must match the model. After a soft reset the frame state must
+       read cleared whichever side of it the chirp start falls.
+   * - ``test_stress_gap_edge``, ``test_stress_gap_last_beat``
      - The second chirp start of a two-chirp frame 3 cycles before to 3
        cycles after ``CHIRP_GAP`` (700) from the first. From the boundary on
        the frame must have ended and the second chirp begin a frame of its
