@@ -613,6 +613,12 @@ with what it must show.
      - A frame under 95 % stalls and 1,500 cycles of latency must be dropped
        with INPUT_OVERFLOW with ``o_s_axis_tready`` high throughout, and the
        next two frames under 20 % stalls must be kept.
+   * - ``test_stress_dc_drop_k``
+     - Four 128 × 32 × 1 frames with an offset of 1,500 LSB on RX 2: kept
+       with ``DC_CTRL.SHIFT`` 4, dropped at its start with NO_DESCRIPTOR
+       after a commit of SHIFT 2, then kept twice with SHIFT 2, so that the
+       third frame starts from a cleared estimate and the fourth carries it
+       (section 7.1 of the interface specification).
    * - ``test_stress_ring_two_late``
      - Seed 531: a ring of two wrapped by full and two-chirp frames while the
        host returns each descriptor 0 to 15,000 cycles late and switches

@@ -1767,3 +1767,71 @@ async def axil_stalls(dut):
 @needs(FULL)
 def test_stress_axil_stalls():
     harness.run("dv.tb.test_top_stress", "axil_stalls", name="stress_axil_stalls")
+
+
+# =============================================================================
+# DC estimate across a frame dropped at its start
+# =============================================================================
+@cocotb.test()
+async def dc_drop_k(dut):
+    """Frame 0 is kept with DC_CTRL.SHIFT 4 on a ring of one descriptor that
+    the host keeps. Frame 1 takes a set with SHIFT 2 and is dropped at its
+    start with NO_DESCRIPTOR, so it clears the estimate and makes 2 the K in
+    use. Frame 2 keeps SHIFT 2 and must start from the cleared estimate;
+    frame 3 must carry frame 2's estimate (interface specification, section
+    7.1). RX 2 carries an offset of 1,500 LSB so that the estimate matters,
+    and every cube and record must match the model."""
+    env = TopEnv(dut, seed=631, ring_size=1)
+    case = {"name": "stress_dc_k", "n_s": 128, "n_l": 32, "n_tx": 1, "seed": 631, "speed": 10.0, "field": True,
+            "dc_shift": 4}
+    cfg = make_config(case)
+    samples, scene = make_samples(case, cfg)
+    samples[:, :, 2, :, :] += 1_500
+    env.watchdog(900_000, "DC estimate across a drop")
+    report = Report(env)
+    ring = env.host
+    ring.auto_return = False
+    await env.reset()
+    await env.write(REG["IRQ_ENABLE"], IRQ_ALL)
+    await ring.setup(count=1)
+    await env.configure(cfg)
+    await env.can(scene.can(0)["speed"], scene.can(0)["yaw"])
+
+    async def collect(count):
+        for _ in range(2_000):
+            ring.poll()
+            if len(ring.captures) >= count:
+                return True
+            await cycles(dut.clk, 200)
+        report.fail(f"{len(ring.captures)} records, expected {count}")
+        return False
+
+    async def hand_back():
+        cap = ring.captures[-1]
+        ring.put_descriptor(cap.index, ring.slot_descriptor(cap.index))
+        await ring.give(1)
+
+    await env.send(make_stream(case, cfg, samples, 1))
+    await collect(1)
+    await stage_registers(env, cfg.copy(dc_shift=2))
+    await env.send(make_stream(case, cfg, samples, 1))
+    await hand_back()
+    await collect(2)
+    await hand_back()
+    await env.send(make_stream(case, cfg, samples, 1))
+    await collect(3)
+    await hand_back()
+    await env.send(make_stream(case, cfg, samples, 1))
+    await collect(4)
+    model = env.build_model()
+    got = outcomes(model)
+    env.note(f"outcomes {got}, K {[f.cfg.dc_shift for f in model.started()]}")
+    if got != [(0, "kept"), (1, "DROP_NO_DESCRIPTOR"), (2, "kept"), (3, "kept")]:
+        report.fail(f"outcomes {got}, expected kept, NO_DESCRIPTOR, kept, kept")
+    check_all(env, model, report, BASES)
+    finish(env, report)
+
+
+@needs(FULL)
+def test_stress_dc_drop_k():
+    harness.run("dv.tb.test_top_stress", "dc_drop_k", name="stress_dc_drop_k")
