@@ -641,11 +641,13 @@ with what it must show.
        4,000 being written again.
    * - ``test_stress_doorbell_edge``, ``test_stress_commit_edge``,
        ``test_stress_staged_edge``, ``test_stress_ring_setup_edge``,
-       ``test_stress_ring_resetup_edge``, ``test_stress_soft_reset_edge``
+       ``test_stress_ring_resetup_edge``, ``test_stress_soft_reset_edge``,
+       ``test_stress_disable_edge``
      - A one-descriptor doorbell, a COMMIT, a staged-register write with
-       COMMIT pending, a RING_SETUP before or after the ring is ready or a
-       soft reset written at one cycle after another around the (0, 0)
-       chirp start of a two-chirp frame. A chirp start in the cycle in which
+       COMMIT pending, a RING_SETUP before or after the ring is ready, a
+       soft reset, or ENABLE cleared while a frame acquires, written at one
+       cycle after another around the (0, 0) chirp start of a two-chirp
+       frame. A chirp start in the cycle in which
        the write takes effect (the cycle before BVALID) or later must see it,
        as for ENABLE (section 5.1 of the interface specification), and every
        record must match the model. After a soft reset the frame state must

@@ -1835,3 +1835,67 @@ async def dc_drop_k(dut):
 @needs(FULL)
 def test_stress_dc_drop_k():
     harness.run("dv.tb.test_top_stress", "dc_drop_k", name="stress_dc_drop_k")
+
+
+@cocotb.test()
+async def disable_edge(dut):
+    """A two-chirp radar frame is acquiring when ENABLE is written to 0 at one
+    cycle after another around the (0, 0) chirp start of the next radar
+    frame. A chirp start in the cycle before BVALID rises, or later, sees
+    ENABLE 0: it ends the acquiring frame, is discarded and begins nothing.
+    An earlier one begins a frame, which then goes on acquiring (interface
+    specification, section 5.1). Every record must match the model."""
+    from dv.scene.stream import Stream
+    env = TopEnv(dut, seed=641)
+    case = {"name": "stress_disable_edge", "n_s": 128, "n_l": 32, "n_tx": 1, "seed": 641, "road": False,
+            "chirp_gap": 3_000}
+    cfg = make_config(case)
+    samples, scene = make_samples(case, cfg)
+    period = chirp_period(cfg.n_s)
+    env.watchdog(600_000, "ENABLE falling at a chirp start")
+    report = Report(env)
+    await env.reset()
+    await env.write(REG["IRQ_ENABLE"], IRQ_ALL)
+    env.host.start()
+    await env.host.setup()
+    await env.configure(cfg)
+    await env.can(scene.can(0)["speed"], scene.can(0)["yaw"])
+    trials = []
+    for lead in range(-6, 4):
+        stream = Stream(start_cycle=0, seed=641)
+        stream.chirp(0, 0, samples[0, 0], period=period)
+        stream.chirp(1, 0, samples[1, 0], period=2 * period)
+        second = stream.cycle
+        stream.chirp(0, 0, samples[0, 0], period=period)
+        stream.chirp(1, 0, samples[1, 0], period=period)
+        stream.idle(cfg.chirp_gap + period)
+        planned = env.cycle() + 100
+        before = len(env.build_model().started())
+        sender = cocotb.start_soon(env.send(stream, offset=planned))
+        await cycles(dut.clk, planned + second + lead - env.cycle())
+        await env.write(REG["CTRL"], 0)
+        logged = env.reg_log[-1][0]
+        await sender
+        beat = [c for c, u, _ in env.beat_log if c >= planned - 10 and u & 1][2]
+        model = env.build_model()
+        begun = len(model.started()) - before
+        trials.append((beat - logged, begun))
+        await env.write(REG["CTRL"], CTRL_ENABLE)
+        await cycles(dut.clk, 2 * period)
+    model = env.build_model()
+    await env.wait_records(len(model.started()), 200_000)
+    model = env.build_model()
+    env.note(f"(chirp start - CTRL write cycle, frames begun in the model) {trials}")
+    if not {-1, 0} <= {t for t, _ in trials}:
+        report.fail(f"chirp starts at {sorted(t for t, _ in trials)} cycles from the write miss the boundary")
+    for offset, begun in trials:
+        if begun != (1 if offset >= 0 else 2):
+            report.fail(f"model begins {begun} frames with the chirp start {offset:+d} cycles from the write, "
+                        f"so the case does not test the boundary")
+    check_all(env, model, report, BASES, cube=False, cellmap=False, outputs=False)
+    finish(env, report)
+
+
+@needs(FULL)
+def test_stress_disable_edge():
+    harness.run("dv.tb.test_top_stress", "disable_edge", name="stress_disable_edge")
