@@ -805,3 +805,21 @@ these.
      - The writer looks the context up in its setup state and adds the base
        a cycle later, one cycle a pair job, well inside its input rate.
      - ``make synth sta DESIGN_NAME=tdbs_cube`` (+510 ps); every cube case.
+   * - RR-34
+     - A COMMIT or a RING_SETUP of a ready ring that takes effect one cycle
+       after a (0,0) chirp start applies to that chirp start's frame, and
+       staged writes up to two cycles later are refused. ENABLE changes on
+       the chirp start's own cycle.
+     - minor
+     - Open. ctl is to take COMMIT, the ring count and the staged-write
+       refusal from the chirp start's cycle.
+     - ``test_stress_commit_edge``, ``test_stress_staged_edge``,
+       ``test_stress_ring_resetup_edge`` (expected failures).
+   * - RR-35
+     - A chirp start exactly CHIRP_GAP cycles after the last one joins the
+       acquiring frame, where the specification ends it. The model had the
+       same fault.
+     - minor
+     - Model corrected. Open in the RTL: the gap time-out is to win over a
+       chirp start in its own cycle.
+     - ``test_stress_gap_edge`` (expected failure).
