@@ -7,7 +7,7 @@ Talavera-DBS Known Issues
 
 Every unit has RTL and its own testbench, and the units run together in the
 top-level testbench. The block is not yet a release: three of the six
-units that fit the machine whole are laid out, and 29 of the 41 sub-unit
+units that fit the machine whole are laid out, and 30 of the 41 sub-unit
 designs of the six larger units. The whole block is synthesized and timed
 on the current RTL before placement. This document
 lists the measured results with the make target that measured them, and every
@@ -376,7 +376,7 @@ setup slack is +642 ps (tdbs_ingest), +1,318 ps (tdbs_cfar) and +1,355 ps
 (tdbs_dma) at WC. Flow times are wall-clock on a machine shared with other
 layouts and tests, tdbs_ingest with two threads.
 
-The second table gives the 29 sub-unit layouts that finished clean, each a
+The second table gives the 30 sub-unit layouts that finished clean, each a
 module of its unit's RTL with the parameters of its instance (README, Physical
 design), taken by ``make pnr DESIGN_NAME=<module> DESIGN_NICKNAME=<design>``
 and read by ``make pnr-report DESIGN_NAME=<design>``. Every net is routed with
@@ -417,6 +417,7 @@ tdbs_dbsm_reader      +443.9      +528.2      +23.4      +38.2      995      43 
 tdbs_dbsm_splat       +410.6      +848.9      +30.0      +43.6      352      42      0         9         1.7
 tdbs_dbsm_classify    +547.1      +912.9      +30.8      +32.2      274      45      0         6         1.4
 tdbs_dbsm_asin_stage  +486.9      +873.7      +49.6      +70.1      344      45      0         7         2.8
+tdbs_itfm_read        +62.1       +350.1      +30.2      +64.6      8,903    41      4         79        10.5
 ====================  ==========  ==========  =========  =========  =======  ======  ========  ========  ========
 
 Detailed routing left the data and address pins of RAM macros short of hold
@@ -436,10 +437,16 @@ gate-level run and gave the same figures as before.
 
 The kernel stopped the detailed routing of Doppler stage 7 for memory beside
 three other routes, and its row is the second run of detailed routing alone.
-The detailed routing of tdbs_itfm_read (9 GB) was stopped the same way and
-not run again. Not laid out: range FFT stage 2,
+The detailed routing of tdbs_itfm_read was stopped the same way at 9 GB,
+and its row is the run resumed from its global route, whose time counts
+detailed routing and the final steps (two threads, beside other layouts).
+Its worst setup path at WC runs from an input to an output port. The
+detailed routing of Doppler stage 1 reached 12 GB with three threads and
+was stopped beside a second route, and Doppler stage 3 was stopped in its
+first minutes of detailed routing for the same reason; both are kept for a
+run from their global routes. Not laid out: range FFT stage 2,
 Doppler stages 1, 3 and 5, tdbs_dbf_front, tdbs_dbf_merge, both beam
-accumulators and tdbs_dbf_beam_power, tdbs_itfm_track, tdbs_itfm_read and
+accumulators and tdbs_dbf_beam_power, tdbs_itfm_track and
 tdbs_dbsm_rowbuf, and the whole units tdbs_ctl, tdbs_cube and tdbs_grid on
 their current RTL.
 

@@ -148,7 +148,7 @@ and the open issues.
 | Line and branch coverage per unit, on its unit testbenches | 90 % | at least 98.5 % of lines and 97.7 % of branches after exclusions | `make coverage-ci` |
 | Functional coverage bins | every bin | 92 of 92 | `make coverage-ci` |
 | Layout of the units below 60,000 cells | no violation | tdbs_ingest, tdbs_cfar and tdbs_dma: all nets routed, 0 DRC, worst setup +245, +210 and +174 ps (WC), worst hold +27, +9 and +13 ps (BC); tdbs_dma on the RTL before its descriptor-ring changes; tdbs_ctl, tdbs_cube and tdbs_grid not laid out | `make pnr pnr-report` |
-| Layout of the sub-unit designs of the six larger units | no violation | 29 of 41 designs clean (doc/known_issues.rst, section 2.4) | `make pnr pnr-report` |
+| Layout of the sub-unit designs of the six larger units | no violation | 30 of 41 designs clean (doc/known_issues.rst, section 2.4) | `make pnr pnr-report` |
 
 ## Status
 
@@ -157,7 +157,7 @@ testbench, and every feature listed above is exercised by a top-level test.
 Three unit layouts (tdbs_ingest, tdbs_cfar and tdbs_dma) have finished clean
 at full size, tdbs_ingest on its current RTL and tdbs_dma on the RTL before
 its descriptor-ring changes. tdbs_ingest and tdbs_dma pass their main
-testbenches on their routed netlists. 29 of the 41 sub-unit designs of the
+testbenches on their routed netlists. 30 of the 41 sub-unit designs of the
 six larger units have finished clean, among them every sub-unit of tdbs_ego.
 tdbs_ctl, tdbs_cube and tdbs_grid have not been laid out on their current
 RTL. The whole block
