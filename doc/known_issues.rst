@@ -538,8 +538,9 @@ built and weaknesses found by tests, probes or reasoning.
        (327,000) are beyond what a 24 GB machine lays out. ``make pnr``
        takes them by sub-unit, each sub-unit a module of the unit's RTL of
        at most 41,000 cells, except tdbs_dbf_front (51,000), with the part
-       of each unit that its sub-units leave out listed in the README. 29
-       sub-unit designs are laid out (section 2.4), and the others are not. The tdbs_dbf beam stages were split
+       of each unit that its sub-units leave out listed in the README. 30
+       sub-unit designs are laid out (section 2.4), and the others are not.
+       The tdbs_dbf beam stages were split
        into modules for this and their cells do not add up to the unit's
        earlier total (README). The sub-unit cell counts of tdbs_dbsm and
        tdbs_dfft in the README were taken before their later changes, and the
