@@ -7,17 +7,22 @@
 Usage: gls.py DESIGN NETLIST (GLS_TESTCASE=a,b for some cases only)
 The gate run starts from X with the ASAP7 cell models and the project's
 macro models. A sub-unit design runs in its unit's bench, the rest of which
-Yosys writes out as Verilog with the design's instances bound to the netlist.
-It fails unless every test case of the RTL run also ran on the netlist and
-both passed.
+Yosys writes out as Verilog with the design's instances bound to the netlist
+and its registers and memories at random start values. Each case runs as its
+own simulation with a wall-clock limit (GLS_CASE_TIMEOUT seconds), and its
+log is run.log in the case's folder. It fails unless every test case of the
+RTL run also ran on the netlist within the limit and both passed.
 """
 
 import fcntl
 import json
 import os
+import random
 import re
+import signal
 import subprocess
 import sys
+import time
 import xml.etree.ElementTree as ElementTree
 import zlib
 from concurrent.futures import ThreadPoolExecutor
@@ -32,6 +37,7 @@ from cocotb_tools.runner import get_runner  # noqa: E402
 CELL_MODELS = Path(os.environ.get("FLOW_HOME", "/opt/orfs/flow")) / "platforms" / "asap7" / "verilog" / "stdcell"
 GLS_BUILD = ROOT / "build" / "gls"
 JOBS = int(os.environ.get("GLS_JOBS", "2"))
+CASE_LIMIT = float(os.environ.get("GLS_CASE_TIMEOUT", "7200"))
 
 
 @dataclass
@@ -228,10 +234,61 @@ def write_unit(bench, module, design, params, build_dir):
     types = [re.sub(r"[][]", "?", f"t:{module}${path}") for path in paths]
     retype = "".join(f"select -assert-min 1 {t}\nchtype -set {design} {t}\n" for t in types)
     unit_file = build_dir / "unit.v"
+
+    # Yosys fills the branches that a later mux never selects with x. With a
+    # select that is X in Icarus, such as a datapath word from the netlist that
+    # does not yet hold a sample, the x reaches counts that the RTL gates off,
+    # so these constants are written as 0. The macro models keep their x.
     yosys(f"read_slang -f rtl/tdbs.f {' '.join(bench.sources)} --top {bench.toplevel} "
           f"--keep-hierarchy --ignore-assertions\n{retype}hierarchy -top {bench.toplevel}\n"
-          f"bwmuxmap\nwrite_verilog -noattr {unit_file}\n", build_dir / "unit.log")
+          f"bwmuxmap\nsetundef -zero fakeram* fakeregfile* %u %n\n"
+          f"write_verilog -noattr {unit_file}\n", build_dir / "unit.log")
+    text, count = random_start(unit_file.read_text(), zlib.crc32(design.encode()))
+    unit_file.write_text(text)
+    print(f"gls: {count} registers and memories of the rest of the unit start at random values")
     return unit_file
+
+
+REG = re.compile(r"^(\s*)reg (?:\[(\d+):(\d+)\] )?(\\\S+ |[A-Za-z_][\w$]*)"
+                 r"(?: \[(\d+):(\d+)\])?;$", re.M)
+
+
+def random_start(text, seed):
+    """Unit Verilog with its registers and memories starting at random values.
+
+    In silicon a register that reset does not write, or a RAM word not yet
+    written, powers up at some value, never at X. The RTL run starts them at
+    random values too, so the rest of the unit must not feed X into the netlist
+    where the RTL did not. Every reg of the Yosys output is a flop or a memory.
+    The netlist under test still starts from X.
+    """
+    rng = random.Random(seed)
+    count = 0
+
+    def swap(match):
+        nonlocal count
+        indent, msb, lsb, name, top, bottom = match.groups()
+        width = abs(int(msb) - int(lsb)) + 1 if msb else 1
+        count += 1
+        if top is None:
+            return f"{match.group(0)[:-1]} = {width}'h{rng.getrandbits(width):x};"
+        words = -(-width // 32)
+        value = ", ".join(["$random(seed)"] * words)
+        low, high = sorted((int(top), int(bottom)))
+        return (f"{match.group(0)}\n"
+                f"{indent}initial begin : gls_random_{count}\n"
+                f"{indent}  integer index;\n"
+                f"{indent}  integer seed;\n"
+                f"{indent}  seed = {rng.getrandbits(31)};\n"
+                f"{indent}  for (index = {low}; index <= {high}; index = index + 1)\n"
+                f"{indent}    {name}[index] = {{{value}}};\n"
+                f"{indent}end")
+
+    left = [line for line in text.splitlines()
+            if re.match(r"\s*reg\b", line) and not REG.fullmatch(line)]
+    if left:
+        fail(f"unparsed register declaration: {left[0].strip()}")
+    return REG.sub(swap, text), count
 
 
 def bind_netlist(netlist, module, design, build_dir):
@@ -304,7 +361,7 @@ def run_rtl(bench, selected):
         return read_results(results)
 
 
-def run_gate(design, bench, netlist, cases, sub):
+def run_gate(design, bench, netlist, cases, sub, times):
     build_dir = GLS_BUILD / design / netlist.stem
     build_dir.mkdir(parents=True, exist_ok=True)
 
@@ -331,11 +388,25 @@ def run_gate(design, bench, netlist, cases, sub):
     def run_case(case):
         results = build_dir / case / "results.xml"
         results.unlink(missing_ok=True)
-        get_runner("icarus").test(hdl_toplevel=bench.toplevel, hdl_toplevel_lang="verilog",
-                                  test_module=bench.test_module,
-                                  test_filter=rf"\.{re.escape(case)}$", build_dir=build_dir,
-                                  test_dir=build_dir / case, seed=bench.seed,
-                                  results_xml=str(results))
+        (build_dir / case).mkdir(exist_ok=True)
+        start = time.monotonic()
+        with open(build_dir / case / "run.log", "w") as log:
+            # own session, so that a time-out ends the simulator with it
+            child = subprocess.Popen([sys.executable, __file__, "--case", bench.toplevel,
+                                      bench.test_module, str(bench.seed), str(build_dir), case],
+                                     cwd=ROOT, stdout=log, stderr=subprocess.STDOUT,
+                                     start_new_session=True)
+            try:
+                child.wait(timeout=CASE_LIMIT)
+            except subprocess.TimeoutExpired:
+                os.killpg(child.pid, signal.SIGKILL)
+                child.wait()
+                return {case: "time-out"}
+            finally:
+                times[case] = time.monotonic() - start
+        if not results.is_file():
+            print(f"gls: {case} left no results, see {log.name}")
+            return {case: "crash"}
         return read_results(results)
 
     outcomes = {}
@@ -348,7 +419,19 @@ def run_gate(design, bench, netlist, cases, sub):
 # =============================================================================
 # Comparison
 # =============================================================================
+def run_one_case(toplevel, test_module, seed, build_dir, case):
+    """One case on a gate build, the child process of run_gate."""
+    build_dir = Path(build_dir)
+    get_runner("icarus").test(hdl_toplevel=toplevel, hdl_toplevel_lang="verilog",
+                              test_module=test_module, test_filter=rf"\.{re.escape(case)}$",
+                              build_dir=build_dir, test_dir=build_dir / case, seed=int(seed),
+                              results_xml=str(build_dir / case / "results.xml"))
+
+
 def main():
+    if len(sys.argv) == 7 and sys.argv[1] == "--case":
+        run_one_case(*sys.argv[2:])
+        return
     if len(sys.argv) != 3:
         fail("usage: gls.py DESIGN NETLIST")
     design, netlist = sys.argv[1], Path(sys.argv[2]).resolve()
@@ -367,13 +450,15 @@ def main():
         if missing:
             fail(f"no such test case: {', '.join(missing)}")
         rtl = {name: rtl[name] for name in names}
-    gate = run_gate(design, bench, netlist, rtl, sub)
+    times = {}
+    gate = run_gate(design, bench, netlist, rtl, sub, times)
 
     width = max(len(name) for name in rtl | gate)
-    print(f"\n{design} on {netlist.name}")
-    print(f"{'Test':<{width}}  {'RTL':<5} {'Gate':<5}")
+    print(f"\n{design} on {netlist.name}, {CASE_LIMIT:.0f} s limit a case")
+    print(f"{'Test':<{width}}  {'RTL':<5} {'Gate':<8} {'Gate time (s)':>13}")
     for name in sorted(rtl | gate):
-        print(f"{name:<{width}}  {rtl.get(name, '-'):<5} {gate.get(name, '-'):<5}")
+        took = f"{times[name]:.0f}" if name in times else "-"
+        print(f"{name:<{width}}  {rtl.get(name, '-'):<5} {gate.get(name, '-'):<8} {took:>13}")
 
     cases = set(rtl) | set(gate)
     passed = [name for name in cases if rtl.get(name) == "pass" and gate.get(name) == "pass"]
