@@ -288,6 +288,9 @@ def random_start(text, seed):
             if re.match(r"\s*reg\b", line) and not REG.fullmatch(line)]
     if left:
         fail(f"unparsed register declaration: {left[0].strip()}")
+    unclocked = re.search(r"^\s*always\b(?!\s*@\((?:pos|neg)edge\b).*$", text, re.M)
+    if unclocked:
+        fail(f"register outside a clocked block: {unclocked.group(0).strip()}")
     return REG.sub(swap, text), count
 
 
