@@ -823,3 +823,14 @@ these.
      - Model corrected. Open in the RTL: the gap time-out is to win over a
        chirp start in its own cycle.
      - ``test_stress_gap_edge`` (expected failure).
+   * - RR-36
+     - A Doppler sub-unit netlist run in its unit's bench gave X on
+       ``o_sat_count`` (tdbs_dfft_stage_0, ``test_window_saturation``). The X
+       came from Yosys's x constants in the written RTL of another stage,
+       selected by a position word that starts unknown, and not from the
+       netlist.
+     - minor
+     - The gate-level harness writes those constants as 0 in the rest of the
+       unit and starts its registers and memories at random values; the
+       netlist under test starts from X.
+     - ``make gls DESIGN_NAME=tdbs_dfft_stage_0`` with its four cases.

@@ -6,7 +6,7 @@ Talavera-DBS Known Issues
 =========
 
 Every unit has RTL and its own testbench, and the units run together in the
-top-level testbench. The block is not yet a release: three of the six
+top-level testbench. The block is not yet a release: four of the six
 units that fit the machine whole are laid out, and 30 of the 41 sub-unit
 designs of the six larger units. The whole block is synthesized and timed
 on the current RTL before placement. This document
@@ -349,32 +349,37 @@ that counts the driving unit's clock insertion (about 170 ps at BC) and its
 clock-to-output, less 40 ps of skew between the trees of two units.
 ``make pnr-report`` reads the routed timing of ``syn/final_timing.tcl``,
 the flow's final reports and both routed databases. The first table gives
-the figures it printed for the three whole units that finished at full size.
-tdbs_ingest was laid out on its current RTL, with the DC estimate kept across
-frames. tdbs_cfar has not changed since, and tdbs_dma was laid out on the RTL
-before its descriptor-ring changes (design review, RR-19 and RR-20).
+the figures it printed for the four whole units that finished at full size.
+tdbs_ingest and tdbs_ctl were laid out on their current RTL, tdbs_ingest with
+the DC estimate kept across frames and tdbs_ctl with its start decision off
+the frame-start path (design review, RR-29). tdbs_cfar has not changed
+since, and tdbs_dma was laid out on the RTL before its descriptor-ring
+changes (design review, RR-19 and RR-20).
 
-=====================  ===============  ===============  ===============
-Figure                 tdbs_ingest      tdbs_cfar        tdbs_dma
-=====================  ===============  ===============  ===============
-Worst setup, WC (ps)   +245.1           +209.8           +174.1
-Worst setup, BC (ps)   +784.4           +679.3           +701.4
-TNS, WC and BC         0                0                0
-Worst hold, BC (ps)    +27.0            +9.1             +13.3
-Worst hold, WC (ps)    +40.2            +58.1            +74.4
-Area (µm²)             3,223            8,996            7,651
-Utilization            42 %             41 %             45 %
-Macros                 0                3                12
-Router DRC             0                0                0
-Flow time              58 minutes       97 minutes       158 minutes
-Flow peak memory       7.6 GB           13.7 GB          16.5 GB
-=====================  ===============  ===============  ===============
+=====================  ===============  ===============  ===============  ===============
+Figure                 tdbs_ingest      tdbs_cfar        tdbs_dma         tdbs_ctl
+=====================  ===============  ===============  ===============  ===============
+Worst setup, WC (ps)   +245.1           +209.8           +174.1           +257.3
+Worst setup, BC (ps)   +784.4           +679.3           +701.4           +775.3
+TNS, WC and BC         0                0                0                0
+Worst hold, BC (ps)    +27.0            +9.1             +13.3            +31.9
+Worst hold, WC (ps)    +40.2            +58.1            +74.4            +84.0
+Area (µm²)             3,223            8,996            7,651            7,336
+Utilization            42 %             41 %             45 %             44 %
+Macros                 0                3                12               0
+Router DRC             0                0                0                0
+Flow time              58 minutes       97 minutes       158 minutes      80 minutes
+Flow peak memory       7.6 GB           13.7 GB          16.5 GB          18.4 GB
+=====================  ===============  ===============  ===============  ===============
 
-The worst setup path of each runs from an input port (tdbs_ingest) or to an
-output port (tdbs_cfar, tdbs_dma) under the unit budget. Register-to-register
-setup slack is +642 ps (tdbs_ingest), +1,318 ps (tdbs_cfar) and +1,355 ps
-(tdbs_dma) at WC. Flow times are wall-clock on a machine shared with other
-layouts and tests, tdbs_ingest with two threads.
+The worst setup path of each runs from an input port (tdbs_ingest,
+tdbs_ctl) or to an output port (tdbs_cfar, tdbs_dma) under the unit budget.
+Register-to-register setup slack is +642 ps (tdbs_ingest), +1,318 ps
+(tdbs_cfar), +1,355 ps (tdbs_dma) and +1,273 ps (tdbs_ctl) at WC. Flow times
+are wall-clock on a machine shared with other layouts and tests, tdbs_ingest
+with two threads. tdbs_ctl ran with eight threads, alone from its global
+routing on (its placement ran beside the last detailed-route passes of
+another design), and its detailed routing took the 18.4 GB.
 
 The second table gives the 30 sub-unit layouts that finished clean, each a
 module of its unit's RTL with the parameters of its instance (README, Physical
@@ -461,40 +466,58 @@ netlist of the earlier RTL, and its flush, held-flush and soft-reset benches
 were not run on it.
 
 A sub-unit design runs inside its unit's bench with the rest of the unit
-written out by Yosys. The table lists the cases run on each sub-unit
-netlist. The other cases of each bench were not run, for time: the unit
-benches run slowly in Icarus (about 8 minutes a case for ego, and dbf cases
-ran over 15 minutes).
+written out by Yosys. That rest starts its registers and memories at random
+values, and Yosys's unused-branch x constants in it are written as 0,
+outside the macro models. The netlist under test starts from X. The table
+lists the cases run on each sub-unit netlist, with the current harness
+except where noted. The other cases of each bench were not run, for time:
+the unit benches run slowly in Icarus (one ego sums case took 39 minutes).
 
 =======================================  ==========================================  ======
 Design                                   Cases run                                   Result
 =======================================  ==========================================  ======
-tdbs_rfft_stage_7                        all seven                                   pass
-tdbs_ego_pair, tdbs_ego_prep,            test_stale_yaw_no_kept,                     pass
-tdbs_ego_solve                           test_can_after_frame_end, test_pose_sources,
-                                         test_large_span, test_ego_flush,
-                                         test_cycle_budget
-tdbs_ego_kinematics                      test_stale_yaw_no_kept,                     pass
-                                         test_can_after_frame_end, test_pose_sources
-tdbs_ego_sums                            test_can_after_frame_end,                   pass
-                                         test_stale_yaw_no_kept
-tdbs_dbsm_classify, tdbs_dbsm_splat      test_velocity_direction,                    pass
+tdbs_dfft_stage_0, tdbs_dfft_stage_2     test_window_saturation,                     pass
+                                         test_flush_and_refresh,
+                                         test_saturation_and_cap,
+                                         test_back_to_back_full_rate
+tdbs_dfft_stage_4, tdbs_dfft_stage_7     test_window_saturation,                     pass
+                                         test_flush_and_refresh,
+                                         test_saturation_and_cap
+tdbs_dbsm_reader                         test_velocity_direction,                    pass
                                          test_flush_and_soft_reset
-tdbs_dbsm_asin_stage                     test_velocity_direction                     pass
-tdbs_dbf_pick, tdbs_dbf_beam_peak        test_full_rate                              pass
-tdbs_dfft_stage_0                        test_window_saturation                      fail
+tdbs_dbsm_unwrap                         test_unwrap_across_span,                    pass
+                                         test_velocity_direction
+tdbs_dbf_beam_rotate                     test_full_rate                              pass
+tdbs_ego_kinematics                      test_large_span, test_ego_flush,            pass
+                                         test_cycle_budget, test_ego_against_model,
+                                         test_fit_bit_exact, test_alias_crossing,
+                                         test_stale_can_radar_good,
+                                         test_traffic_jam,
+                                         test_ego_short_clear_first_cycle
+tdbs_ego_pair                            test_ego_against_model,                     pass
+                                         test_fit_bit_exact, test_alias_crossing,
+                                         test_traffic_jam
+tdbs_ego_solve, tdbs_ego_prep            test_stale_can_radar_good,                  pass
+                                         test_alias_crossing, test_traffic_jam
+tdbs_ego_sums                            test_fit_bit_exact                          pass
 =======================================  ==========================================  ======
 
-The tdbs_dfft_stage_0 failure is X on ``o_sat_count`` from the Yosys-written
-RTL of the rest of the unit, not from the netlist (section 3). The dbsm
-reader ran its two short cases on its first layout, which failed hold, and
-not on the layout above. Doppler stages 2 and 4, the dbsm unwrap, the dbf
-beam rotation and Doppler stage 7 were not run on their netlists. The
-netlists of the earlier sub-unit layouts (range FFT stages 0, 1, 3 to 6 and
-8, the Doppler output stage and stage 6, the dbf calibration and log2
-stages) passed every case run on them with an earlier form of this harness,
-some only their short cases. Those netlists are not kept, so they have not
-been run with ``make gls``.
+Before the current harness, these cases passed: range FFT stage 7, all seven
+cases (with its delay-word flops held at a random value); the ego pair, prep
+and solve, test_stale_yaw_no_kept, test_can_after_frame_end,
+test_pose_sources, test_large_span, test_ego_flush and test_cycle_budget;
+the ego kinematics the first three of those; the ego sums the first two;
+the dbsm classify and splat, test_velocity_direction and
+test_flush_and_soft_reset; the arcsine stage, test_velocity_direction; the
+dbf pick and beam peak, test_full_rate. The X that failed Doppler stage 0
+came from Yosys's x constants in Doppler stage 4's RTL, selected by a
+position word that the netlist had not yet written, and not from the
+netlist. ``test_sizes_random_stalls`` (about 300,000 cycles) has not run on
+any Doppler stage netlist. The netlists of the earlier sub-unit layouts
+(range FFT stages 0, 1, 3 to 6 and 8, the Doppler output stage and stage 6,
+the dbf calibration and log2 stages) passed every case run on them with an
+earlier form of this harness, some only their short cases. Those netlists
+are not kept, so they have not been run with ``make gls``.
 
 3. Open items
 =============
@@ -510,28 +533,24 @@ built and weaknesses found by tests, probes or reasoning.
      - Reason
    * - Layouts not finished
      - tdbs_ingest, tdbs_cfar and tdbs_dma are laid out clean at full size,
-       tdbs_dma on the RTL before its descriptor-ring changes, and 29
-       sub-unit designs (section 2.4). tdbs_ctl, tdbs_cube and tdbs_grid are
-       not laid out on their current RTL, because a whole-unit detailed
-       route takes 8 to 16.5 GB and runs alone, and the sub-unit layouts had
-       the machine instead. Detailed routing of tdbs_cube and tdbs_grid,
-       whose dies are two to three times wider because of their RAM macros,
-       may not fit in 24 GB. tdbs_ctl's worst path before placement is
-       +70 ps (section 2.1). Sub-unit designs with RAM macros need a hold
+       tdbs_dma on the RTL before its descriptor-ring changes, tdbs_ctl on
+       its current RTL, and 30 sub-unit designs (section 2.4). tdbs_cube
+       and tdbs_grid are not laid out on their current RTL, because a
+       whole-unit detailed route takes 8 to 18.4 GB and runs alone, and the
+       other layouts had the machine instead. Detailed routing of tdbs_cube
+       and tdbs_grid, whose dies are two to three times wider because of
+       their RAM macros, may not fit in 24 GB. Sub-unit designs with RAM macros need a hold
        margin in the flow (section 2.4). The minimum input delay counts only
        the BC clock insertion, while the WC insertion is larger, so the flow
        still pads some short input paths at WC.
    * - Gate-level runs of the sub-unit layouts
      - ``make gls DESIGN_NAME=<design>`` runs a sub-unit netlist inside its
        unit's testbench, with the rest of the unit written out by Yosys.
-       Most sub-unit designs ran only their short cases (section 2.4),
-       because the unit benches run slowly in Icarus. The Doppler stage
-       designs fail test_window_saturation there with X on
-       ``o_sat_count``. The X does not come from the netlist but from the
-       Yosys-written RTL of tdbs_dfft's own window saturation count, which
-       reads the unreset window product in cycles without a sample, where
-       the RTL does not count it. The rest of the unit would need a random
-       start, memories included, before these runs can pass.
+       Most sub-unit designs ran only some of their cases (section 2.4),
+       because the unit benches run slowly in Icarus, and
+       ``test_sizes_random_stalls`` has not run on any Doppler stage. The
+       rest of the unit starts at random values there, with Yosys's x
+       constants written as 0, so a real X from the netlist still shows.
    * - Six units too large to lay out whole
      - tdbs_ego (about 79,000 cells), tdbs_itfm (67,000), tdbs_dbsm
        (119,000), tdbs_rfft (103,000), tdbs_dfft (126,000) and tdbs_dbf

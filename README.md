@@ -147,20 +147,20 @@ and the open issues.
 | Whole-block slow-corner timing before placement | 3.0 ns | +1,245.4 ps, no failing endpoint, 1,103,468 cells | `make synth sta` |
 | Line and branch coverage per unit, on its unit testbenches | 90 % | at least 98.5 % of lines and 97.7 % of branches after exclusions | `make coverage-ci` |
 | Functional coverage bins | every bin | 92 of 92 | `make coverage-ci` |
-| Layout of the units below 60,000 cells | no violation | tdbs_ingest, tdbs_cfar and tdbs_dma: all nets routed, 0 DRC, worst setup +245, +210 and +174 ps (WC), worst hold +27, +9 and +13 ps (BC); tdbs_dma on the RTL before its descriptor-ring changes; tdbs_ctl, tdbs_cube and tdbs_grid not laid out | `make pnr pnr-report` |
+| Layout of the units below 60,000 cells | no violation | tdbs_ingest, tdbs_cfar, tdbs_dma and tdbs_ctl: all nets routed, 0 DRC, worst setup +245, +210, +174 and +257 ps (WC), worst hold +27, +9, +13 and +32 ps (BC); tdbs_dma on the RTL before its descriptor-ring changes; tdbs_cube and tdbs_grid not laid out | `make pnr pnr-report` |
 | Layout of the sub-unit designs of the six larger units | no violation | 30 of 41 designs clean (doc/known_issues.rst, section 2.4) | `make pnr pnr-report` |
 
 ## Status
 
 This is not a release. Every unit runs at the top level under the top-level
 testbench, and every feature listed above is exercised by a top-level test.
-Three unit layouts (tdbs_ingest, tdbs_cfar and tdbs_dma) have finished clean
-at full size, tdbs_ingest on its current RTL and tdbs_dma on the RTL before
-its descriptor-ring changes. tdbs_ingest and tdbs_dma pass their main
-testbenches on their routed netlists. 30 of the 41 sub-unit designs of the
-six larger units have finished clean, among them every sub-unit of tdbs_ego.
-tdbs_ctl, tdbs_cube and tdbs_grid have not been laid out on their current
-RTL. The whole block
+Four unit layouts (tdbs_ingest, tdbs_cfar, tdbs_dma and tdbs_ctl) have
+finished clean at full size, tdbs_ingest and tdbs_ctl on their current RTL
+and tdbs_dma on the RTL before its descriptor-ring changes. tdbs_ingest and
+tdbs_dma pass their main testbenches on their routed netlists. 30 of the 41
+sub-unit designs of the six larger units have finished clean, among them
+every sub-unit of tdbs_ego. tdbs_cube and tdbs_grid have not been laid out
+on their current RTL. The whole block
 is synthesized and timed on the current RTL, and its netlist leaves reset
 from X with every control output known; no frame has run on the whole
 netlist. The
@@ -198,7 +198,12 @@ Icarus in its unit's own testbench, against the RTL run of the same cases. A
 sub-unit design runs inside its unit's bench, with the rest of the unit
 written out as Verilog by Yosys and every instance of the module at the
 design's layout parameters bound to the netlist. `GLS_NETLIST` overrides the
-netlist path and `GLS_TESTCASE=a,b` runs only the named cases.
+netlist path and `GLS_TESTCASE=a,b` runs only the named cases. The
+registers and memories of the Yosys-written rest of a unit start at random
+values, as in silicon and in the Verilator RTL run, and Yosys's unused-branch
+x constants there are written as 0, while the netlist under test starts from
+X. `GLS_CASE_TIMEOUT` sets each case's wall-clock limit in seconds (7,200 by
+default), and a case that reaches it fails as a time-out.
 
 A sub-unit keeps the unit budget on its ports with two exceptions. An input
 that goes into arithmetic straight from a flop of the unit or of a neighbouring
