@@ -206,20 +206,33 @@ class CtlBench:
             if self.out[name]:
                 self.seen.add(name)
 
+    # Control outputs must always be known. Data outputs are unreset
+    # registers, which a netlist started from X holds unknown until written,
+    # so an unknown one reads as -1 and fails any check that uses it.
+    CONTROL = ["o_start_ok", "o_acq_enable", "o_claim_valid", "o_rec_valid", "o_p1_start_valid",
+               "o_p1_flush", "o_ego_start_valid", "o_p2_start_valid", "o_p2_flush", "o_out_flush",
+               "o_grid_restart", "o_acq_drop", "o_irq", "o_soft_reset", "o_discard_all",
+               "o_tbl_wr_valid", "o_tbl_refresh_valid", "i_frame_start", "i_rec_ready"]
+    DATA = ["o_start_tag", "o_claim_tag", "o_claim_index", "o_rec_index", "o_p1_start_tag",
+            "o_ego_start_tag", "o_p2_start_tag", "o_tbl_refresh_bank", "o_ego_time", "o_frame_time"]
+
+    @staticmethod
+    def data(signal):
+        value = signal.value
+        return int(value) if value.is_resolvable else -1
+
     def sample(self):
         dut = self.dut
         o = {}
-        for name in ["o_start_ok", "o_start_tag", "o_acq_enable", "o_claim_valid", "o_claim_tag",
-                     "o_claim_index", "o_rec_valid", "o_rec_index", "o_p1_start_valid",
-                     "o_p1_start_tag", "o_p1_flush", "o_ego_start_valid", "o_ego_start_tag",
-                     "o_p2_start_valid", "o_p2_start_tag", "o_p2_flush", "o_out_flush",
-                     "o_grid_restart", "o_acq_drop", "o_irq", "o_soft_reset", "o_discard_all",
-                     "o_tbl_wr_valid", "o_tbl_refresh_valid", "o_tbl_refresh_bank",
-                     "o_ego_time", "o_frame_time", "i_frame_start", "i_rec_ready"]:
+        for name in self.CONTROL:
             o[name] = int(getattr(dut, name).value)
-        o["o_next_cfg"] = unpack(CFG_FIELDS, int(dut.o_next_cfg.value))
+        for name in self.DATA:
+            o[name] = self.data(getattr(dut, name))
+        cfg = self.data(dut.o_next_cfg)
+        o["o_next_cfg"] = unpack(CFG_FIELDS, cfg) if cfg >= 0 else None
         o["o_rec"] = unpack(RECORD_FIELDS, int(dut.o_rec.value)) if o["o_rec_valid"] else None
-        o["o_tbl_wr"] = unpack(TBL_WR_FIELDS, int(dut.o_tbl_wr.value))
+        wr = self.data(dut.o_tbl_wr)
+        o["o_tbl_wr"] = unpack(TBL_WR_FIELDS, wr) if wr >= 0 else None
         self.out = o
 
     def ctx(self, tag):
