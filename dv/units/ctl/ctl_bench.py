@@ -236,8 +236,10 @@ class CtlBench:
         self.out = o
 
     def ctx(self, tag):
-        word = int(self.dut.o_ctx.value) >> (CTX_W * tag)
-        ctx = unpack(CTX_FIELDS, word & ((1 << CTX_W) - 1))
+        # Only this context's bits must be known: the others may be unwritten
+        bits = str(self.dut.o_ctx.value)
+        end = len(bits) - CTX_W * tag
+        ctx = unpack(CTX_FIELDS, int(bits[end - CTX_W:end], 2))
         ctx["cfg"] = unpack(CFG_FIELDS, ctx["cfg"])
         return ctx
 
