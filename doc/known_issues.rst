@@ -461,8 +461,14 @@ passes all 19 cases of its bench on its routed netlist (8 minutes with two
 jobs). tdbs_cfar passes its two short cases (test_detection_cap and
 test_flush, with ``GLS_TESTCASE``); its two long cases (about 300,000 cycles)
 were not run, because Icarus simulates the netlist at about 6 cycles a second.
-tdbs_dma passes all five cases of its main bench (test_dma) on its routed
-netlist of the earlier RTL, and its flush, held-flush and soft-reset benches
+tdbs_ctl passes all 17 cases of its bench on its routed netlist (14 in
+one run of 21 minutes with five jobs, the three that read a frame context in
+a second run). The bench first failed every case at its first sample, because
+it read every data output and the whole context array as numbers while the
+netlist holds unwritten data registers unknown. It now requires only the
+control outputs and the context in use to be known. tdbs_dma passes all
+five cases of its main bench (test_dma) on its routed netlist of the earlier
+RTL, and its flush, held-flush and soft-reset benches
 were not run on it.
 
 A sub-unit design runs inside its unit's bench with the rest of the unit

@@ -156,8 +156,8 @@ This is not a release. Every unit runs at the top level under the top-level
 testbench, and every feature listed above is exercised by a top-level test.
 Four unit layouts (tdbs_ingest, tdbs_cfar, tdbs_dma and tdbs_ctl) have
 finished clean at full size, tdbs_ingest and tdbs_ctl on their current RTL
-and tdbs_dma on the RTL before its descriptor-ring changes. tdbs_ingest and
-tdbs_dma pass their main testbenches on their routed netlists. 30 of the 41
+and tdbs_dma on the RTL before its descriptor-ring changes. tdbs_ingest,
+tdbs_dma and tdbs_ctl pass their main testbenches on their routed netlists. 30 of the 41
 sub-unit designs of the six larger units have finished clean, among them
 every sub-unit of tdbs_ego. tdbs_cube and tdbs_grid have not been laid out
 on their current RTL. The whole block
