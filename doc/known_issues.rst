@@ -164,11 +164,12 @@ The table gives each figure with the make target that measured it.
      - ``make synth sta``
    * - CI run time on a clean clone
      - 90 minutes
-     - 21 minutes on 8 cores in all, with 105 core-minutes of user and
-       system time as the run printed it per step: coverage-ci 8.8 minutes
-       (67.1 core-minutes), the mutants 7.5 minutes (28.2), ``make formal``
-       4.5 minutes (9.0), lint and elab 0.5 minutes. On two cores that is
-       at least 53 minutes (section 3)
+     - 29 minutes on 8 cores in all, with 153 core-minutes of user and
+       system time as the run printed it per step: coverage-ci 14.8 minutes
+       (109.1 core-minutes, the 20 new stress cases among them), the
+       mutants 9.3 minutes (34.0), ``make formal`` 4.3 minutes (8.5), lint
+       and elab 0.6 minutes. On two cores that is at least 77 minutes
+       (section 3)
      - ``bash .ci/run``
 
 2.1 Synthesis and timing
@@ -649,7 +650,8 @@ built and weaknesses found by tests, probes or reasoning.
        30 to 56 minutes. Simulation covers the rest.
    * - CI on two cores
      - The two-core CI time is derived, not measured on a two-core
-       machine: 105 core-minutes in the 8-core run, so at least 53 minutes.
+       machine: 153 core-minutes in the 8-core run, so at least 77 minutes,
+       close to the 90-minute goal.
        An earlier simulation of the test scheduling from measured test
        times gave about 13 minutes above the bound. The unit and top-level sessions
        of the coverage step now run side by side, so each session's slowest
