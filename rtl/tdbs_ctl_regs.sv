@@ -33,7 +33,6 @@ module tdbs_ctl_regs
     // Staged set and control
     output cfg_t                      o_staged_cfg,
     output logic                      o_commit_pend,
-    output logic                      o_commit_pend_nxt,
     input  logic                      i_commit_apply,
     output logic                      o_acq_enable,
     output logic    [           23:0] o_fatal_timeout,
@@ -215,6 +214,7 @@ module tdbs_ctl_regs
   logic                      wr_fire;
   logic                      rd_fire;
   logic                      wr_refuse;
+  logic                      wr_hold;
 
   // Readies are gated with the reset directly, so nothing is accepted while
   // i_rst_n is low and a transfer can be taken in the first cycle after it.
@@ -225,7 +225,7 @@ module tdbs_ctl_regs
   assign aw_take          = i_s_axil_awvalid && o_s_axil_awready;
   assign w_take           = i_s_axil_wvalid && o_s_axil_wready;
   assign ar_take          = i_s_axil_arvalid && o_s_axil_arready;
-  assign wr_fire          = aw_held_r && w_held_r && !bvalid_r;
+  assign wr_fire          = aw_held_r && w_held_r && !bvalid_r && !wr_hold;
   assign rd_fire          = ar_held_r && !rvalid_r;
 
   assign o_s_axil_bvalid  = bvalid_r;
@@ -315,8 +315,11 @@ module tdbs_ctl_regs
       wr_tbl_index = {1'b0, aw_addr_r[7:0]};
     end
 
-    ring_setup_ok = !i_ring_busy && !soft_active_r && !hard_reset_r && (ring_size_r != '0) &&
-        (ring_size_r <= RING_MAX) && (ring_base_lo_r[6:0] == '0);
+    // A chirp start of the cycle before may start a frame that ctl sees only
+    // next cycle, so it counts as a live frame while frames may start
+    ring_setup_ok = !i_ring_busy && !(i_chirp_start && acq_enable_r) && !soft_active_r &&
+        !hard_reset_r && (ring_size_r != '0) && (ring_size_r <= RING_MAX) &&
+        (ring_base_lo_r[6:0] == '0);
 
     staged_refused = wr_staged && commit_r;
     table_refused = wr_tbl_hit && (commit_r || i_tbl_refuse[wr_tbl_sel]);
@@ -328,6 +331,18 @@ module tdbs_ctl_regs
 
     wr_refuse = staged_refused || table_refused || ctrl_refused || doorbell_refused;
   end
+
+  // A staged or table write meeting a pending COMMIT waits until the chirp
+  // starts of the last two cycles have reached the sequencer, because one of
+  // them may start the frame that takes the commit
+  logic chirp_prev_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) chirp_prev_r <= 1'b0;
+    else chirp_prev_r <= i_chirp_start;
+  end
+
+  assign wr_hold = commit_r && (wr_staged || wr_tbl_hit) && (i_chirp_start || chirp_prev_r);
 
   // ===========================================================================
   // Register updates
@@ -602,28 +617,27 @@ module tdbs_ctl_regs
   // ===========================================================================
   // Outputs
   // ===========================================================================
-  assign o_staged_cfg      = staged;
-  assign o_commit_pend     = commit_r;
-  assign o_commit_pend_nxt = commit_nxt;
-  assign o_acq_enable      = acq_enable_r;
-  assign o_fatal_timeout   = fatal_timeout_r;
-  assign o_can_speed       = can_speed_r;
-  assign o_can_speed_ts    = can_speed_ts_r;
-  assign o_can_yaw         = can_yaw_r;
-  assign o_can_yaw_ts      = can_yaw_ts_r;
-  assign o_tbl_wr_valid    = tbl_wr_valid_r;
-  assign o_tbl_wr          = tbl_wr_r;
-  assign o_ring_setup      = ring_setup_r;
-  assign o_ring_setup_nxt  = ring_setup_nxt;
-  assign o_ring_base       = {ring_base_hi_r, ring_base_lo_r};
-  assign o_ring_size       = ring_size_r;
-  assign o_doorbell_valid  = doorbell_valid_r;
-  assign o_doorbell_count  = doorbell_count_r;
-  assign o_ring_error      = ring_error_r;
-  assign o_soft_active     = soft_active_r;
-  assign o_soft_clear      = soft_active_r && !soft_active_nxt;
-  assign o_hard_reset      = hard_reset_r;
-  assign o_irq             = |(irq_status_r & irq_enable_r);
+  assign o_staged_cfg     = staged;
+  assign o_commit_pend    = commit_r;
+  assign o_acq_enable     = acq_enable_r;
+  assign o_fatal_timeout  = fatal_timeout_r;
+  assign o_can_speed      = can_speed_r;
+  assign o_can_speed_ts   = can_speed_ts_r;
+  assign o_can_yaw        = can_yaw_r;
+  assign o_can_yaw_ts     = can_yaw_ts_r;
+  assign o_tbl_wr_valid   = tbl_wr_valid_r;
+  assign o_tbl_wr         = tbl_wr_r;
+  assign o_ring_setup     = ring_setup_r;
+  assign o_ring_setup_nxt = ring_setup_nxt;
+  assign o_ring_base      = {ring_base_hi_r, ring_base_lo_r};
+  assign o_ring_size      = ring_size_r;
+  assign o_doorbell_valid = doorbell_valid_r;
+  assign o_doorbell_count = doorbell_count_r;
+  assign o_ring_error     = ring_error_r;
+  assign o_soft_active    = soft_active_r;
+  assign o_soft_clear     = soft_active_r && !soft_active_nxt;
+  assign o_hard_reset     = hard_reset_r;
+  assign o_irq            = |(irq_status_r & irq_enable_r);
 
   // ===========================================================================
   // Assertions

@@ -14,7 +14,7 @@ module tdbs_ctl_seq
     input  logic          [    TIME_W-1:0] i_time_ns,
     // Configuration and banks
     input  cfg_t                           i_staged_cfg,
-    input  logic                           i_commit_pend_nxt,
+    input  logic                           i_commit_pend,
     input  logic                           i_commit_hold,
     output logic                           o_commit_apply,
     input  logic          [   NUM_TBL-1:0] i_tbl_active,
@@ -686,7 +686,9 @@ module tdbs_ctl_seq
       end
     end
 
-    dec_commit_nxt = i_commit_pend_nxt && !i_commit_hold;
+    // A chirp start sees COMMIT as it stood in its own cycle, less the commit
+    // taken by the frame that starts now
+    dec_commit_nxt = i_commit_pend && !(i_frame_start && dec_commit_r) && !i_commit_hold;
     dec_cfg_nxt = dec_commit_nxt ? i_staged_cfg : cur_cfg_nxt;
     dec_pick =
         dec_case[dec_commit_nxt][i_ring_setup_nxt][i_frame_start][ctx_room[i_frame_start][fsm_drop]];

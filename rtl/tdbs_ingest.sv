@@ -303,11 +303,13 @@ module tdbs_ingest
     start = beat && s0_start_r;
     is_origin = s0_loop_r == '0 && s0_tx_r == '0;
     gap_limit = (gap_r < MIN_GAP) ? MIN_GAP : gap_r;
-    timeout = !start && gap_due_r && (mode_cur != MODE_IDLE || armed_r);
+    timeout = gap_due_r && (mode_cur == MODE_ACQ || (!start && (mode_cur != MODE_IDLE || armed_r)));
     gap_count_nxt = start ? '0 : ((&gap_count_r) ? gap_count_r : gap_count_r + 1'b1);
 
     // The time-out compare is taken a cycle early, off the frame-start path.
-    // The limit can change only with a start, which clears the count.
+    // The limit can change only with a start, which clears the count. A
+    // chirp start in the time-out cycle finds an acquiring frame ended, while
+    // discarding and the repeat of a last index still hold it.
     gap_due_nxt = !start && gap_count_nxt + 1'b1 >= gap_limit;
     if (timeout) begin
       armed_nxt = 1'b0;

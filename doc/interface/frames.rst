@@ -75,8 +75,9 @@ later ``RING_SETUP``. Each such
 chirp start that arrives while ``CTRL.ENABLE`` is 1 increments
 ``NO_RING_COUNT``. A write to ``CTRL`` takes effect in the cycle before
 ``o_s_axil_bvalid`` rises for it: a chirp-start beat in that cycle or later
-sees the new ``ENABLE`` and, after an accepted ``RING_SETUP``, ``RING_READY``
-= 1, and an earlier beat sees the old values.
+sees the new ``ENABLE``, a new ``COMMIT`` and, after an accepted
+``RING_SETUP``, ``RING_READY`` = 1 and the new ring, and an earlier beat sees
+the old values.
 
 5.2 Frame start and configuration
 ---------------------------------

@@ -38,7 +38,9 @@ table, buffer or resource in the same cycle or the same interval.
      - The claim sees the count of the cycle before; the doorbell adds
        after it.
    * - RING_SETUP while a frame is live
-     - Refused with SLVERR.
+     - Refused with SLVERR. A chirp start in the cycle before the write's
+       cycle counts as a live frame while ENABLE and RING_READY are 1,
+       because its frame start is not yet decided.
    * - RING_SETUP and a chirp start in the cycle before its BVALID rises,
        or later
      - The chirp start sees RING_READY = 1 and the new ring, whose COUNT is

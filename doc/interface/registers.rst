@@ -82,9 +82,10 @@ CTRL.SOFT_RESET    2       W1S     Start a soft reset (section 3.2). Reads 1 unt
 CTRL.RING_SETUP    3       W1S     Take RING_BASE and RING_SIZE, clear head, tail, count and
                                    RING_ERROR, and set RING_READY. Self-clearing. Refused (SLVERR,
                                    the whole CTRL write changes nothing) while a frame is live or
-                                   queued, in the cycle of a frame start, during a soft reset, with
-                                   HARD_RESET_REQUIRED set, when RING_SIZE is 0 or exceeds 256, or
-                                   when RING_BASE is not 128-byte aligned.
+                                   queued, in the cycle after a chirp start while ENABLE and
+                                   RING_READY are 1, during a soft reset, with HARD_RESET_REQUIRED
+                                   set, when RING_SIZE is 0 or exceeds 256, or when RING_BASE is not
+                                   128-byte aligned.
 STATUS.FATAL       0       RO      A burst waited FATAL_TIMEOUT cycles for its response, or a request
                                    for its ready (section 5.9).
 STATUS.RING_ERROR  1       RO      An AXI error hit a descriptor read or record write.
@@ -175,7 +176,10 @@ ITFM_CTRL.WHOLE             19:16   Median rise over the running level that zero
 ==========================  ======  ================================================================
 
 A staged write while ``COMMIT`` is pending is refused with SLVERR, changes
-nothing and sets ``IRQ.TABLE_BUSY``.
+nothing and sets ``IRQ.TABLE_BUSY``. A staged or table write that meets a
+pending ``COMMIT`` in either of the two cycles after a chirp start is held, and
+its ``BVALID`` comes up to two cycles later, so that it sees whether that chirp
+start's frame took the commit.
 
 4.4 Live CAN values
 -------------------

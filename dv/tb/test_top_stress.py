@@ -22,7 +22,7 @@ from dv.tb.regs import (CTRL_COMMIT, CTRL_ENABLE, CTRL_RING_SETUP, CTRL_SOFT_RES
                         STAGED_MASK)
 from dv.tb.scenario import BASES, make_config, make_samples, make_stream
 from dv.tb.test_top_probe import pause_host, poll_host, stage_registers
-from dv.tb.units import FULL, known, needs
+from dv.tb.units import FULL, needs
 
 RID_DESCRIPTOR = 17
 RID_CMAP = 16
@@ -1248,7 +1248,6 @@ async def commit_edge(dut):
 
 
 @needs(FULL)
-@known("frame_start_timing")
 def test_stress_commit_edge():
     harness.run("dv.tb.test_top_stress", "commit_edge", name="stress_commit_edge")
 
@@ -1310,7 +1309,6 @@ async def staged_edge(dut):
 
 
 @needs(FULL)
-@known("frame_start_timing")
 def test_stress_staged_edge():
     harness.run("dv.tb.test_top_stress", "staged_edge", name="stress_staged_edge")
 
@@ -1559,7 +1557,6 @@ async def gap_edge(dut):
 
 
 @needs(FULL)
-@known("gap_edge")
 def test_stress_gap_edge():
     harness.run("dv.tb.test_top_stress", "gap_edge", name="stress_gap_edge")
 
@@ -1697,7 +1694,6 @@ async def ring_resetup_edge(dut):
 
 
 @needs(FULL)
-@known("frame_start_timing")
 def test_stress_ring_resetup_edge():
     harness.run("dv.tb.test_top_stress", "ring_resetup_edge", name="stress_ring_resetup_edge")
 

@@ -15,16 +15,7 @@ LANDED = set(UNITS)
 
 # Known mismatches, each written up with inputs, expected and seen values. A test
 # listed here runs and is reported as an expected failure until the issue is fixed.
-KNOWN = {
-    "frame_start_timing": "the frame start of a chirp start in cycle b takes a COMMIT or a RING_SETUP that "
-                          "takes effect (the cycle before BVALID) in cycle b + 1, and refuses staged writes that "
-                          "take effect in cycles b + 1 and b + 2, where section 5.1 gives a chirp start before a "
-                          "CTRL write's cycle the old CTRL, as the block does for ENABLE (sections 4.2, 5.1, 5.2 "
-                          "and 10)",
-    "gap_edge": "a chirp start exactly CHIRP_GAP cycles after the last one is taken into the acquiring "
-                "frame, where section 5.1 says a chirp start in cycle c + CHIRP_GAP or later finds the frame "
-                "ended",
-}
+KNOWN = {}
 
 REGISTERS = ("ctl",)
 ACQUISITION = ("ingest", "itfm", "rfft", "cube", "dma", "ctl")

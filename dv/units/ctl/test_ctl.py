@@ -1116,6 +1116,91 @@ async def test_ring_lockout(dut):
 
 
 # =============================================================================
+# Writes at the chirp start of a frame
+# =============================================================================
+def start_after_chirp(bench, delay):
+    """A frame start pulse `delay` cycles on, with its chirp start two cycles before it."""
+    bench.at(delay - 2, i_chirp_start=1)
+    return bench.frame_start(acq_cycles=20, delay=delay)
+
+
+@cocotb.test()
+async def test_chirp_start_boundary(dut):
+    """A write whose cycle before BVALID is the chirp start's cycle or earlier is seen
+    by that chirp start's frame, and a later one is not: COMMIT, the refusal of staged
+    writes while COMMIT is pending, and RING_SETUP, which a chirp start of the cycle
+    before refuses while frames may start."""
+    bench = await make_bench(dut)
+    await bench.setup_ring(256, doorbell=256)
+    await bench.enable()
+
+    # COMMIT
+    before = await bench.read(reg("WDOG_PASS1"))
+    seen = set()
+    for delta in range(-3, 4):
+        await bench.run(300)
+        value = 0x5000 + delta + 3
+        assert await bench.write(reg("WDOG_PASS1"), value) == OKAY
+        first = start_after_chirp(bench, 6 + delta)
+        second = start_after_chirp(bench, 40)
+        commit = bench.axil.post_write(reg("CTRL"), 0x3)
+        await bench.run(60)
+        taken = commit["b_cycle"] - 1 <= first["cycle"] - 2
+        seen.add(taken)
+        expected = value if taken else before
+        assert first["cfg"]["wdog_pass1"] == expected, f"delta {delta}: COMMIT boundary, {first}"
+        assert second["cfg"]["wdog_pass1"] == value, f"delta {delta}: COMMIT lost"
+        before = value
+    assert seen == {True, False}, f"the sweep missed the COMMIT boundary: {seen}"
+
+    # Staged write while COMMIT is pending
+    staged = await bench.read(reg("CHIRP_GAP"))
+    seen = set()
+    for delta in range(-3, 5):
+        await bench.run(300)
+        await bench.commit()
+        value = 0x300 + delta + 3
+        start = start_after_chirp(bench, 6 + delta)
+        item = bench.axil.post_write(reg("CHIRP_GAP"), value)
+        while item["resp"] is None:
+            await bench.step()
+        await bench.run(8)
+        chirp = start["cycle"] - 2
+        effect = item["b_cycle"] - 1
+        assert effect not in (chirp + 1, chirp + 2), f"delta {delta}: write taken before its frame start"
+        expected = SLVERR if effect <= chirp else OKAY
+        seen.add(expected)
+        assert item["resp"] == expected, f"delta {delta}: resp {item['resp']}, chirp {chirp}, effect {effect}"
+        assert start["cfg"]["chirp_gap"] == staged, f"delta {delta}: frame took {start['cfg']}"
+        if item["resp"] == OKAY:
+            staged = value
+        assert await bench.read(reg("CHIRP_GAP")) == staged
+        assert not await bench.read(reg("CTRL")) & 0x2, "COMMIT still pending"
+    assert seen == {OKAY, SLVERR}, f"the sweep missed the refusal boundary: {seen}"
+
+    await drain(bench)
+    check_records(bench)
+
+    # RING_SETUP with chirp starts that begin no frame
+    seen = set()
+    for enable in (1, 0):
+        for delta in range(-1, 5):
+            await bench.run(20)
+            bench.at(1 + delta if delta >= 0 else 1, i_chirp_start=int(delta >= 0))
+            first = bench.cycle + 1 + max(delta, 0)
+            write = bench.axil.post_write(reg("CTRL"), 0x8 | enable)
+            while write["resp"] is None:
+                await bench.step()
+            await bench.run(4)
+            refused = enable == 1 and delta >= 0 and write["b_cycle"] - 2 == first
+            seen.add(refused)
+            assert write["resp"] == (SLVERR if refused else OKAY), \
+                f"ENABLE {enable}, chirp at {first}, BVALID at {write['b_cycle']}: resp {write['resp']}"
+            assert bench.out["o_acq_enable"] == enable
+    assert seen == {True, False}, f"the sweep missed the RING_SETUP refusal: {seen}"
+
+
+# =============================================================================
 # Runner
 # =============================================================================
 def test_ctl():

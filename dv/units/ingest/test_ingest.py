@@ -587,6 +587,27 @@ async def test_gap_floor(dut):
 
 
 @cocotb.test()
+async def test_gap_edge(dut):
+    """With CHIRP_GAP 16, a start 15 cycles after the last one joins the frame and one
+    exactly 16 cycles after it finds the frame ended and begins the next."""
+    bench = IngestBench(dut)
+    await bench.start(gap=16)
+    beats = chirp(0, n=1) + idle(14)
+    beats += chirp(1, n=1) + idle(15)
+    beats += chirp(2, n=1)
+    await bench.send(beats)
+    await bench.drain(100)
+
+    last = NL * NTX
+    expected = [D(0, 0, 1), CE(0, 0, zero=1), D(0, 1, 1), CE(0, 1, zero=1), MS(0, 2, last - 2),
+                FE(0, drop=1)]
+    expected += [MS(1, 0, 2), D(1, 2, 1), CE(1, 2, zero=1), MS(1, 3, last - 3), FE(1, drop=1)]
+    bench.expect(expected)
+    bench.expect_end(0, missing=last - 2, short_long=2, drop_missing=1)
+    bench.expect_end(1, missing=last - 1, short_long=1, drop_missing=1)
+
+
+@cocotb.test()
 async def test_short_last_position(dut):
     """A short chirp at the last position ends by gap or by (0, 0) with nothing missing after it."""
     bench = IngestBench(dut)
