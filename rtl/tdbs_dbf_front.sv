@@ -4,12 +4,9 @@
 
 module tdbs_dbf_front
   import tdbs_pkg::*;
+  import tdbs_dbf_pkg::*;
 #(
-    parameter  int SIDE_W = 8,
-    localparam int LANES  = 2,
-    localparam int ROT_W  = 17,
-    localparam int ROTS   = 8,
-    localparam int E_W    = 11
+    parameter int SIDE_W = 8
 ) (
     input  logic                                  i_clk,
     input  logic                                  i_rst_n,
@@ -31,6 +28,12 @@ module tdbs_dbf_front
 
   localparam int STAGES = 7;
   localparam int QUARTER = 384;
+  localparam int TURN = 4 * QUARTER;
+  localparam int QUARTER_W = 9;
+  localparam int TABLE_W = 16;
+  localparam int FOLD_W = TABLE_W + 1;
+  localparam int EXP_W = 12;
+  localparam int STEP_LOG2 = 9;
   localparam int PROD_W = 2 * SAMPLE_W;
   localparam logic signed [PROD_W:0] SAT_HI = 32767;
   localparam logic signed [PROD_W:0] SAT_LO = -32768;
@@ -115,27 +118,27 @@ module tdbs_dbf_front
   // ===========================================================================
   // Motion twiddle
   // ===========================================================================
-  logic        [   DOP_W-1:0] dop_a;
-  logic        [    TX_W-1:0] tx_a;
-  logic        [ LOG2N_W-1:0] log2_nd_a;
-  logic        [   NTX_W-1:0] n_tx_a;
-  logic signed [        11:0] dop_signed;
-  logic signed [        11:0] dop_scaled;
-  logic signed [        11:0] step;
-  logic signed [        11:0] e_raw;
-  logic        [     E_W-1:0] e_a;
-  logic        [         1:0] quadrant_b;
-  logic        [         8:0] index_b;
-  logic                       e_zero_b;
-  logic        [         8:0] far_index;
-  logic        [        15:0] near_value;
-  logic        [        15:0] far_value;
-  logic signed [        16:0] cos_full;
-  logic signed [        16:0] sin_neg_full;
-  logic signed [SAMPLE_W-1:0] motion_c_c;
-  logic signed [SAMPLE_W-1:0] motion_s_c;
-  logic                       e_zero_c;
-  logic                       e_zero_d;
+  logic        [    DOP_W-1:0] dop_a;
+  logic        [     TX_W-1:0] tx_a;
+  logic        [  LOG2N_W-1:0] log2_nd_a;
+  logic        [    NTX_W-1:0] n_tx_a;
+  logic signed [    EXP_W-1:0] dop_signed;
+  logic signed [    EXP_W-1:0] dop_scaled;
+  logic signed [    EXP_W-1:0] step;
+  logic signed [    EXP_W-1:0] e_raw;
+  logic        [      E_W-1:0] e_a;
+  logic        [          1:0] quadrant_b;
+  logic        [QUARTER_W-1:0] index_b;
+  logic                        e_zero_b;
+  logic        [QUARTER_W-1:0] far_index;
+  logic        [  TABLE_W-1:0] near_value;
+  logic        [  TABLE_W-1:0] far_value;
+  logic signed [   FOLD_W-1:0] cos_full;
+  logic signed [   FOLD_W-1:0] sin_neg_full;
+  logic signed [ SAMPLE_W-1:0] motion_c_c;
+  logic signed [ SAMPLE_W-1:0] motion_s_c;
+  logic                        e_zero_c;
+  logic                        e_zero_d;
 
   always_ff @(posedge i_clk) begin
     dop_a     <= i_dop;
@@ -146,11 +149,11 @@ module tdbs_dbf_front
 
   // e = (t * d_s * 1536 / (N_d * N_tx)) mod 1536, with |t * d_s * K| < 768
   always_comb begin
-    dop_signed = 12'(dop_a);
+    dop_signed = EXP_W'(dop_a);
     if (dop_a[3'(log2_nd_a-LOG2N_W'(1))]) begin
-      dop_signed = 12'(dop_a) - (12'sd1 <<< log2_nd_a);
+      dop_signed = EXP_W'(dop_a) - (EXP_W'(1) <<< log2_nd_a);
     end
-    dop_scaled = dop_signed <<< (LOG2N_W'(9) - log2_nd_a);
+    dop_scaled = dop_signed <<< (LOG2N_W'(STEP_LOG2) - log2_nd_a);
     case (n_tx_a)
       2'd2:    step = (dop_scaled + (dop_scaled <<< 1)) >>> 1;
       2'd3:    step = dop_scaled;
@@ -161,27 +164,27 @@ module tdbs_dbf_front
       2'd1:    e_raw = step;
       default: e_raw = step <<< 1;
     endcase
-    e_a = (e_raw < 0) ? E_W'(e_raw + 12'sd1536) : E_W'(e_raw);
+    e_a = (e_raw < 0) ? E_W'(e_raw + EXP_W'(TURN)) : E_W'(e_raw);
   end
 
   always_ff @(posedge i_clk) begin
     e_zero_b <= e_a == '0;
     if (e_a >= E_W'(3 * QUARTER)) begin
       quadrant_b <= 2'd3;
-      index_b    <= 9'(e_a - E_W'(3 * QUARTER));
+      index_b    <= QUARTER_W'(e_a - E_W'(3 * QUARTER));
     end else if (e_a >= E_W'(2 * QUARTER)) begin
       quadrant_b <= 2'd2;
-      index_b    <= 9'(e_a - E_W'(2 * QUARTER));
+      index_b    <= QUARTER_W'(e_a - E_W'(2 * QUARTER));
     end else if (e_a >= E_W'(QUARTER)) begin
       quadrant_b <= 2'd1;
-      index_b    <= 9'(e_a - E_W'(QUARTER));
+      index_b    <= QUARTER_W'(e_a - E_W'(QUARTER));
     end else begin
       quadrant_b <= 2'd0;
-      index_b    <= 9'(e_a);
+      index_b    <= QUARTER_W'(e_a);
     end
   end
 
-  assign far_index = 9'(QUARTER) - index_b;
+  assign far_index = QUARTER_W'(QUARTER) - index_b;
 
   tdbs_dbf_quarter_rom u_near_rom (
       .i_index(index_b),
@@ -197,27 +200,27 @@ module tdbs_dbf_front
   always_comb begin
     case (quadrant_b)
       2'd0: begin
-        cos_full     = 17'(near_value);
-        sin_neg_full = -17'(far_value);
+        cos_full     = FOLD_W'(near_value);
+        sin_neg_full = -FOLD_W'(far_value);
       end
       2'd1: begin
-        cos_full     = -17'(far_value);
-        sin_neg_full = -17'(near_value);
+        cos_full     = -FOLD_W'(far_value);
+        sin_neg_full = -FOLD_W'(near_value);
       end
       2'd2: begin
-        cos_full     = -17'(near_value);
-        sin_neg_full = 17'(far_value);
+        cos_full     = -FOLD_W'(near_value);
+        sin_neg_full = FOLD_W'(far_value);
       end
       default: begin
-        cos_full     = 17'(far_value);
-        sin_neg_full = 17'(near_value);
+        cos_full     = FOLD_W'(far_value);
+        sin_neg_full = FOLD_W'(near_value);
       end
     endcase
   end
 
   always_ff @(posedge i_clk) begin
-    motion_c_c <= (cos_full > 17'sd32767) ? 16'sh7FFF : cos_full[15:0];
-    motion_s_c <= (sin_neg_full > 17'sd32767) ? 16'sh7FFF : sin_neg_full[15:0];
+    motion_c_c <= (cos_full > FOLD_W'(32767)) ? 16'sh7FFF : cos_full[15:0];
+    motion_s_c <= (sin_neg_full > FOLD_W'(32767)) ? 16'sh7FFF : sin_neg_full[15:0];
     e_zero_c   <= e_zero_b;
     e_zero_d   <= e_zero_c;
   end
@@ -333,7 +336,7 @@ module tdbs_dbf_front
   // ===========================================================================
 `ifndef SYNTHESIS
   a_e_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r[0] |-> e_a < E_W'(4 * QUARTER));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r[0] |-> e_a < E_W'(TURN));
 
   a_busy_covers_output :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> o_busy);
