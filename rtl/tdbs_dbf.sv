@@ -40,6 +40,7 @@ module tdbs_dbf
 );
 
   localparam int CNT_W = 3;
+  localparam int COL_BINS_LOG2 = 3;
 
   logic flush;
 
@@ -56,7 +57,7 @@ module tdbs_dbf
   assign in_ctx   = i_ctx[i_dop.tag];
   assign n_tx     = in_ctx.cfg.n_tx;
   assign log2_nd  = in_ctx.log2_nd;
-  assign last_col = COL_W'((1 << (in_ctx.log2_nr - LOG2N_W'(3))) - 1);
+  assign last_col = COL_W'((1 << (in_ctx.log2_nr - LOG2N_W'(COL_BINS_LOG2))) - 1);
 
   // ===========================================================================
   // Input acceptance

@@ -22,6 +22,8 @@ module tdbs_dbf_beam_acc
     output logic signed [SUM_W-1:0] o_d         [GROUP_BINS]
 );
 
+  localparam int ROT_IDX_W = $clog2(ROTS);
+
   logic [TX_W-1:0] tx;
   logic [RX_W-1:0] rx;
 
@@ -41,16 +43,16 @@ module tdbs_dbf_beam_acc
   // The other part enters with opposite signs in the two instances.
   always_comb begin
     for (int b = 0; b < NUM_BEAMS; b++) begin
-      logic [4:0] turn;
+      logic [BEAM_BIN_W-1:0] turn;
       logic signed [ROT_W-1:0] own;
       logic signed [ROT_W-1:0] other;
       logic signed [ACC_W-1:0] base;
-      turn  = 5'(i_ch * 5'(b));
-      own   = IMAG ? i_u_im[turn[2:0]] : i_u_re[turn[2:0]];
-      other = IMAG ? i_u_re[turn[2:0]] : i_u_im[turn[2:0]];
+      turn  = BEAM_BIN_W'(i_ch * BEAM_BIN_W'(b));
+      own   = IMAG ? i_u_im[turn[ROT_IDX_W-1:0]] : i_u_re[turn[ROT_IDX_W-1:0]];
+      other = IMAG ? i_u_re[turn[ROT_IDX_W-1:0]] : i_u_im[turn[ROT_IDX_W-1:0]];
       base  = (rx == '0) ? '0 : acc_r[b];
       case ({
-        IMAG, turn[4:3]
+        IMAG, turn[BEAM_BIN_W-1:ROT_IDX_W]
       })
         3'b0_00, 3'b1_00: acc_nxt[b] = base + ACC_W'(own);
         3'b0_01, 3'b1_11: acc_nxt[b] = base + ACC_W'(other);

@@ -25,7 +25,10 @@ module tdbs_dbf_cmw
     output logic                     o_idle
 );
 
-  localparam int CELLS_PER_BEAT = AXI_DATA_W / 32;
+  localparam int CELL_W = $bits(cell_t);
+  localparam int CELLS_PER_BEAT = AXI_DATA_W / CELL_W;
+  localparam int PACK_W = $clog2(CELLS_PER_BEAT);
+  localparam int OUT_W = $clog2(2 * MAX_OUTSTANDING + 1);
   localparam int DEPTH = 2 * BURST_BEATS;
   localparam int PTR_W = $clog2(DEPTH);
   localparam int CNT_W = PTR_W + 1;
@@ -37,11 +40,11 @@ module tdbs_dbf_cmw
   // ===========================================================================
   // Beat packing
   // ===========================================================================
-  logic [AXI_DATA_W-33:0] pack_r;
-  logic [            1:0] pack_count_r;
-  logic                   push;
+  logic [AXI_DATA_W-CELL_W-1:0] pack_r;
+  logic [           PACK_W-1:0] pack_count_r;
+  logic                         push;
 
-  assign push = i_cell_valid && pack_count_r == 2'(CELLS_PER_BEAT - 1);
+  assign push = i_cell_valid && pack_count_r == PACK_W'(CELLS_PER_BEAT - 1);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush || i_start) begin
@@ -54,9 +57,9 @@ module tdbs_dbf_cmw
   always_ff @(posedge i_clk) begin
     if (i_cell_valid) begin
       case (pack_count_r)
-        2'd0:    pack_r[31:0] <= i_cell;
-        2'd1:    pack_r[63:32] <= i_cell;
-        2'd2:    pack_r[95:64] <= i_cell;
+        2'd0:    pack_r[0+:CELL_W] <= i_cell;
+        2'd1:    pack_r[CELL_W+:CELL_W] <= i_cell;
+        2'd2:    pack_r[2*CELL_W+:CELL_W] <= i_cell;
         default: ;
       endcase
     end
@@ -72,8 +75,8 @@ module tdbs_dbf_cmw
   logic [      CNT_W-1:0] count_nxt;
   logic [      CNT_W-1:0] unclaimed_r;
   logic [      CNT_W-1:0] owed_r;
-  logic [            3:0] beat_r;
-  logic [            5:0] outstanding_r;
+  logic [ BEAT_LEN_W-1:0] beat_r;
+  logic [      OUT_W-1:0] outstanding_r;
   logic [BURST_IDX_W-1:0] burst_r;
   logic [ AXI_ADDR_W-1:0] base_r;
   logic                   aw_valid_r;
@@ -137,9 +140,9 @@ module tdbs_dbf_cmw
         aw_valid_r <= 1'b0;
       end
       owed_r        <= owed_r + (aw_fire ? BURST : '0) - CNT_W'(w_fire);
-      outstanding_r <= outstanding_r + 6'(aw_fire) - 6'(i_b_valid);
+      outstanding_r <= outstanding_r + OUT_W'(aw_fire) - OUT_W'(i_b_valid);
       if (w_fire) begin
-        beat_r <= beat_r + 4'd1;
+        beat_r <= beat_r + 1'b1;
       end
       if (i_start) begin
         burst_r <= '0;
@@ -195,7 +198,7 @@ module tdbs_dbf_cmw
   assign o_w_valid = owed_r != '0;
   assign o_w.data = mem_r[rd_ptr_r];
   assign o_w.strb = strb_off ? '0 : '1;
-  assign o_w.last = beat_r == 4'(BURST_BEATS - 1);
+  assign o_w.last = beat_r == BEAT_LEN_W'(BURST_BEATS - 1);
   assign o_room_nxt = count_nxt < CNT_W'(ROOM_LIMIT);
   assign o_err = err_r;
   assign o_idle     = !aw_valid_r && owed_r == '0 && outstanding_r == '0 && count_r == '0 &&
@@ -230,7 +233,8 @@ module tdbs_dbf_cmw
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_b_valid |-> outstanding_r != '0);
 
   a_outstanding_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) outstanding_r <= 6'(2 * MAX_OUTSTANDING));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   outstanding_r <= OUT_W'(2 * MAX_OUTSTANDING));
 
   // Beats of a flushed frame
   logic stale_r;

@@ -48,6 +48,8 @@ module tdbs_dbf_merge
 );
 
   localparam int RSUBS = 4;
+  localparam int RSUB_W = $clog2(RSUBS);
+  localparam int LANE_BIT = RSUB_W;
   localparam int RES_W = $bits(beam_res_t);
   localparam int CELL_RES_W = LANES * RES_W;
   localparam int STORE_W = RSUBS * CELL_RES_W;
@@ -150,7 +152,7 @@ module tdbs_dbf_merge
 
   assign last_dop    = DOP_W'((1 << i_ctx[i_dec.tag].log2_nd) - 1);
   assign row_end     = i_dec.dop == last_dop;
-  assign block_end   = row_end && i_dec.range_bin[2:0] == 3'd7;
+  assign block_end   = row_end && &i_dec.range_bin[LANE_BIT:0];
 
   // Ready is set a cycle ahead from the next state of everything it waits
   // for, so it sees a flush a cycle late. A decision taken in the first
@@ -206,10 +208,12 @@ module tdbs_dbf_merge
   // ===========================================================================
   // Cell word
   // ===========================================================================
-  beam_res_t res;
-  cell_t     word;
+  logic      [RSUB_W:0] res_index;
+  beam_res_t            res;
+  cell_t                word;
 
-  assign res             = read_word[{m1_dec_r.range_bin[1:0], m1_dec_r.range_bin[2]}*RES_W+:RES_W];
+  assign res_index       = {m1_dec_r.range_bin[RSUB_W-1:0], m1_dec_r.range_bin[LANE_BIT]};
+  assign res             = read_word[res_index*RES_W+:RES_W];
   assign word.det        = m1_dec_r.det;
   assign word.alias_conf = res.conf;
   assign word.alias_idx  = res.alias_idx;
@@ -250,7 +254,6 @@ module tdbs_dbf_merge
   logic push_final;
   det_t push_data;
   logic fifo_ready;
-  logic unused_fifo_ready;
   logic det_rst_n;
 
   assign new_det    = m1_valid_r && m1_dec_r.det;
@@ -322,8 +325,6 @@ module tdbs_dbf_merge
     end
     det_room_nxt = det_count_nxt + DET_CNT_W'(accept && i_dec.det) <= DET_CNT_W'(DET_DEPTH - 2);
   end
-
-  assign unused_fifo_ready = fifo_ready;
 
   // ===========================================================================
   // Completion
