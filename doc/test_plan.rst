@@ -307,6 +307,14 @@ every detection after the flush must be the model's list for the next frame.
 final 1 to 6 detected cells are decided back to back. Every detection of the
 model must come out in order, and ``p1_done`` must follow the final one.
 
+``test_dbf.py::test_flush_frame_tail`` gives a one-cycle flush or soft reset
+0 to 150 cycles after a frame's final decision is taken, while cell-map
+bursts and their responses are still owed. Until ``o_idle`` rises the
+decision ready and the detection valid must stay low and no AW may be taken
+beyond one raised before the flush. No ``p1_done`` may follow for the cut
+frame, and the next frame, of another TX count, must match the model bit for
+bit.
+
 6. Functional cover points
 ==========================
 

@@ -453,6 +453,90 @@ async def test_det_queue_tail(dut):
 
 
 # =============================================================================
+# Flush in the frame tail
+# =============================================================================
+TAIL_CUTS = [(0, "flush"), (2, "soft_reset"), (3, "flush"), (10, "flush"), (80, "soft_reset"),
+             (150, "flush")]
+
+
+async def tail_cut(dut, seed, offset, signal):
+    """Frame A's final decision is taken, and a one-cycle flush or soft reset comes
+    offset cycles later, while its last bursts and responses are still owed. Frame B
+    follows with another TX count. Returns a list of errors."""
+    bench = Bench(dut, seed, p_dop=1.0, p_dec=1.0, p_aw=0.5, p_w=0.7, p_det=0.3,
+                  b_latency=(120, 200))
+    bench.init_signals()
+    await bench.reset()
+    rng = bench.rng
+    cut = Frame(rng, tag=3, n_tx=2, n_l=32, cal_bank=0)
+    follow = Frame(rng, tag=0, n_tx=3, n_l=32, cal_bank=1, cmap_base=0x00_4000_0000)
+    bench.load_tables(follow)
+    bench.load_frame(cut)
+    await bench.run_until(lambda: bench.dec_pos == cut.n_r * cut.n_d, FRAME_LIMIT,
+                          "the final decision")
+    for _ in range(offset):
+        await bench.tick()
+    errors = []
+    if bench.done:
+        errors.append(f"p1_done {offset} cycles after the final decision, before the flush")
+
+    # cycle 0
+    setattr(bench, signal, 1)
+    getattr(dut, "i_" + signal).value = 1
+    aw_held = int(dut.o_cm_aw_valid.value)
+    aw_at_flush = bench.aw_count
+    await bench.tick()
+    setattr(bench, signal, 0)
+    bench.soft_reset = None
+    dut.i_soft_reset.value = 0
+    bench.drop_traffic()
+
+    # cycles 1 to h, while the writer still owes beats or responses
+    held = 0
+    while not bench.idle:
+        if int(dut.o_dec_ready.value) or int(dut.o_det_valid.value):
+            errors.append(f"decision ready or detection valid in held cycle {held + 1}")
+            break
+        await bench.tick()
+        held += 1
+        if held > 5_000:
+            errors.append("o_idle low 5,000 cycles after the flush")
+            break
+    if bench.aw_count - aw_at_flush > aw_held:
+        errors.append(f"{bench.aw_count - aw_at_flush} AW taken from cycle 0, "
+                      f"{aw_held} raised before it")
+    if bench.done:
+        errors.append(f"p1_done {bench.done} for the flushed frame")
+
+    bench.drop_traffic()
+    bench.mem = {}
+    bench.load_frame(follow, tables=False)
+    await bench.run_until(lambda: bench.done, FRAME_LIMIT, "p1_done of frame B")
+    for _ in range(20):
+        await bench.tick()
+    try:
+        check(bench, [follow], dut._log)
+    except AssertionError as error:
+        errors.append(str(error))
+    dut._log.info("%s %d cycles after the final decision, held %d cycles: %s", signal, offset,
+                  held, "; ".join(errors) or "pass")
+    return errors
+
+
+@cocotb.test()
+async def test_flush_frame_tail(dut):
+    """One-cycle flushes and soft resets between a frame's final decision and its
+    p1_done, with cell-map bursts and responses owed: the writer holds the flush
+    until it is idle, no p1_done follows, and the next frame is exact."""
+    cocotb.start_soon(Clock(dut.i_clk, 3, unit="ns").start())
+    failures = []
+    for seed, (offset, signal) in enumerate(TAIL_CUTS, start=90):
+        errors = await tail_cut(dut, seed, offset, signal)
+        failures += [f"{signal} at +{offset}: {error}" for error in errors]
+    assert not failures, f"{len(failures)} errors, first: {failures[0]}"
+
+
+# =============================================================================
 # Runner
 # =============================================================================
 ROOT = Path(__file__).resolve().parents[3]
