@@ -811,18 +811,24 @@ these.
        staged writes up to two cycles later are refused. ENABLE changes on
        the chirp start's own cycle.
      - minor
-     - Open. ctl is to take COMMIT, the ring count and the staged-write
-       refusal from the chirp start's cycle.
+     - ctl takes COMMIT from the register as it stood in the chirp
+       start's cycle, less the commit taken by a frame starting then. A
+       staged or table write that meets a pending COMMIT in the two cycles
+       after a chirp start is held (BVALID up to two cycles later), and
+       RING_SETUP is refused in the cycle after a chirp start while ENABLE
+       and RING_READY are 1 (interface specification, sections 4.2 and
+       4.3). Unit synthesis of tdbs_ctl +320 ps.
      - ``test_stress_commit_edge``, ``test_stress_staged_edge``,
-       ``test_stress_ring_resetup_edge`` (expected failures).
+       ``test_stress_ring_resetup_edge``; tdbs_ctl ``test_chirp_start_boundary``.
    * - RR-35
      - A chirp start exactly CHIRP_GAP cycles after the last one joins the
        acquiring frame, where the specification ends it. The model had the
        same fault.
      - minor
-     - Model corrected. Open in the RTL: the gap time-out is to win over a
-       chirp start in its own cycle.
-     - ``test_stress_gap_edge`` (expected failure).
+     - Model corrected. In ingest the gap time-out ends an acquiring
+       frame in its own cycle, and a chirp start there starts the next
+       frame as after any frame end. Unit synthesis of tdbs_ingest +278 ps.
+     - ``test_stress_gap_edge``; tdbs_ingest ``test_gap_edge``.
    * - RR-36
      - A Doppler sub-unit netlist run in its unit's bench gave X on
        ``o_sat_count`` (tdbs_dfft_stage_0, ``test_window_saturation``). The X

@@ -727,21 +727,6 @@ built and weaknesses found by tests, probes or reasoning.
        response follows the block's own record, and that bound is not
        tested at its edge. When a test trims its logs and only one frame was
        dropped, cube bursts are still assigned to frames by order.
-   * - Frame-start timing of COMMIT and RING_SETUP
-     - A COMMIT, or a RING_SETUP of a ready ring, that takes effect one
-       cycle after a (0,0) chirp start applies to that chirp start's frame,
-       and staged writes that take effect one or two cycles after it are
-       refused with SLVERR. By section 5.1 of the interface specification
-       the frame keeps the old state. ENABLE, RING_READY, the doorbell and
-       soft reset take effect on the chirp start's own cycle. Every frame
-       still takes one whole set and yields one record. The three cases
-       (``test_stress_commit_edge``, ``test_stress_staged_edge``,
-       ``test_stress_ring_resetup_edge``) run as expected failures.
-   * - Chirp start at the gap time-out
-     - A chirp start exactly CHIRP_GAP cycles after the last one is taken
-       into the acquiring frame, where section 5.1 of the interface
-       specification ends the frame. One cycle later it does end.
-       ``test_stress_gap_edge`` runs as an expected failure.
    * - Interference detector limits
      - Noise under about 3 LSB RMS is flagged in most full-size frames at
        the reset factor, because the quartile falls into the wide codes 0
