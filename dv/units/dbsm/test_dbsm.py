@@ -147,6 +147,7 @@ class Bench:
         self.dut = dut
         self.rng = random.Random(seed)
         self.p_ready = p_ready
+        self.p_stream = {}          # per-stream ready probability, p_ready otherwise
         self.latency = latency
         self.driven = {}
         self.pending = {}
@@ -227,10 +228,10 @@ class Bench:
         self.set("i_flush", self.flush)
         self.set("i_soft_reset", self.soft_reset)
 
-        ar_ready = rng.random() < self.p_ready and not self.ar_hold
-        img_ready = rng.random() < self.p_ready
-        list_ready = rng.random() < self.p_ready
-        pt_ready = rng.random() < self.p_ready
+        ar_ready = rng.random() < self.p_stream.get("ar", self.p_ready) and not self.ar_hold
+        img_ready = rng.random() < self.p_stream.get("img", self.p_ready)
+        list_ready = rng.random() < self.p_stream.get("list", self.p_ready)
+        pt_ready = rng.random() < self.p_stream.get("pt", self.p_ready)
         self.set("i_ar_ready", int(ar_ready))
         self.set("i_img_ready", int(img_ready))
         self.set("i_list_ready", int(list_ready))
@@ -240,7 +241,7 @@ class Bench:
         r_valid = 0
         if self.r_burst is None and self.ar_queue and self.ar_queue[0][0] <= self.cycle:
             self.r_burst = [self.ar_queue.pop(0)[1], 0]
-        if self.r_burst is not None and rng.random() < self.p_ready:
+        if self.r_burst is not None and rng.random() < self.p_stream.get("r", self.p_ready):
             index = self.r_burst[0] + self.r_burst[1]
             self.set("i_r_data", self.beats[index] if index < len(self.beats) else 0)
             self.set("i_r_err", 0)
@@ -703,6 +704,30 @@ async def test_large_span(dut):
 
 
 @cocotb.test()
+async def test_velocity_limits(dut):
+    """Ego velocities at the ends of the signed Q8.16 range: vx10 and vy10 are rnd_6 of them
+    without wrapping, so the alias choice, the mover test and the list match the model."""
+    bench = Bench(dut, 20)
+    await bench.start()
+    rng = np.random.default_rng(20)
+    top, bottom = (1 << 23) - 1, -(1 << 23)
+    cases = [(top, 0, 3), (0, top, 2), (top - 31, bottom, 3), (bottom, top - 32, 1)]
+    for vx, vy, n_tx in cases:
+        cfg = make_cfg(32, n_tx)
+        speed = min((1 << 24) - 1, int(math.hypot(vx, vy)))
+        heading = bin_angle(math.degrees(math.atan2(vy, vx)))
+        # good but outside the DBS speed range, as a fresh CAN speed at the limit gives
+        ego = pass2.EgoResult(vx, vy, speed, heading, 0x1D, True, False, 0)
+        scene = Scene(rng, cfg)
+        for _ in range(40):
+            scene.place(int(rng.integers(cfg.n_r)), float(rng.uniform(-70, 70)),
+                        float(rng.uniform(-30, 30)))
+        _, expect = await run_checked(bench, cfg, ego, scene.words)
+        dut._log.info("v (%d, %d) n_tx %d: %d listed", vx, vy, n_tx, len(expect.entries))
+        bench.reset_outputs()
+
+
+@cocotb.test()
 async def test_flush_held_request(dut):
     """A cell-map read raised before a flush stays raised until taken, and its beats are dropped."""
     bench = Bench(dut, 19)
@@ -871,6 +896,11 @@ def test_dbsm_mover_band():
 def test_dbsm_large_span():
     run("tb_dbsm", name="dbsm_span", sources=sources("tb_dbsm.sv"),
         test_module="dv.units.dbsm.test_dbsm", testcase=["test_large_span"])
+
+
+def test_dbsm_velocity_limits():
+    run("tb_dbsm", name="dbsm_velocity_limits", sources=sources("tb_dbsm.sv"),
+        test_module="dv.units.dbsm.test_dbsm", testcase=["test_velocity_limits"])
 
 
 def test_dbsm_flush_request():
