@@ -505,18 +505,18 @@ module tdbs_dbsm
   localparam int HALF_PROD_W = VEL_W - 8 + BAND_ANGLE_W;
   localparam int BAND_SETTLE = 5;
 
-  logic signed [       VEL_W-1:0] vx_rounded;
+  logic signed [       V10_W-1:0] vx_rounded;
   logic        [      ATOL_W-1:0] atol_base;
   logic        [      ATOL_W-1:0] atol_scaled;
-  logic signed [       VEL_W-1:0] vy_rounded;
+  logic signed [       V10_W-1:0] vy_rounded;
   logic        [ BAND_ATOL_W-1:0] band_atol_r;
   logic        [ANGLE_PROD_W-1:0] angle_prod_r;
   logic        [ HALF_PROD_W-1:0] half_prod_r;
   logic        [             2:0] band_wait_r;
 
   always_comb begin
-    vx_rounded = (i_ego.vx + VEL_W'(32)) >>> 6;
-    vy_rounded = (i_ego.vy + VEL_W'(32)) >>> 6;
+    vx_rounded = V10_W'(((V10_W + 6)'(i_ego.vx) + (V10_W + 6)'(32)) >>> 6);
+    vy_rounded = V10_W'(((V10_W + 6)'(i_ego.vy) + (V10_W + 6)'(32)) >>> 6);
 
     // angle gate widened for the smaller arrays
     atol_base  = ATOL_W'(start_ctx.cfg.dbs_atol);
@@ -536,8 +536,8 @@ module tdbs_dbsm
       const_r.log2_nd  <= start_ctx.log2_nd;
       const_r.n_tx     <= start_ctx.cfg.n_tx;
       const_r.vel_span <= start_ctx.cfg.vel_span;
-      const_r.vx10     <= V10_W'(vx_rounded);
-      const_r.vy10     <= V10_W'(vy_rounded);
+      const_r.vx10     <= vx_rounded;
+      const_r.vy10     <= vy_rounded;
       const_r.heading  <= i_ego.heading;
       const_r.good     <= i_ego.good;
       const_r.in_range <= i_ego.in_range;
@@ -588,9 +588,7 @@ module tdbs_dbsm
       item_count == '0 && pt_reserved_r == '0 && list_reserved_r == '0 && div_in_ready;
 
   logic unused;
-  assign unused = ^{div_zero, pt_in_ready, item_in_ready, i_ego.tag, i_ego.health, start_ctx,
-                    vx_rounded[VEL_W-1:V10_W],
-                    vy_rounded[VEL_W-1:V10_W]};
+  assign unused = ^{div_zero, pt_in_ready, item_in_ready, i_ego.tag, i_ego.health, start_ctx};
 
   // ===========================================================================
   // Assertions

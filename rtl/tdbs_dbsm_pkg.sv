@@ -19,7 +19,7 @@ package tdbs_dbsm_pkg;
   localparam int TRIG_ADDR_W = 11;
   localparam int ASIN_W = 15;
   localparam int COS_W = 16;
-  localparam int V10_W = 18;
+  localparam int V10_W = 19;
   localparam int RECIP_W = 24;
   localparam int X_W = 25;
   localparam int XC_W = 24;
