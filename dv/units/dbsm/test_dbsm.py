@@ -728,6 +728,64 @@ async def test_velocity_limits(dut):
 
 
 @cocotb.test()
+async def test_stream_stalls(dut):
+    """One stream at a time held back to 10 % ready while the others run free, with every
+    cell a detection, so each queue and the admission limits fill."""
+    bench = Bench(dut, 21, p_ready=1.0, latency=(0, 300))
+    await bench.start()
+    rng = np.random.default_rng(21)
+    cfg = make_cfg(32, 3)
+    ego = ego_result(18.0, 30.0)
+    scene = stationary_scene(rng, cfg, ego, 50)
+    scene.words |= np.int64(1 << 31)
+    for stream in ("img", "list", "pt", "ar", "r"):
+        bench.p_stream = {stream: 0.1}
+        bench.configure(cfg, ego, 6, scene.words)
+        await bench.run_until(lambda: bench.idle, 2000, "idle")
+        bench.start_pending = 2
+        await bench.run_until(lambda: bench.done, 200_000, "p2 done")
+        for _ in range(4):
+            await bench.tick()
+        check_frame(bench, cfg, ego, scene.words, 6, 2)
+        dut._log.info("%s held back: frame exact", stream)
+        bench.reset_outputs()
+
+
+@cocotb.test()
+async def test_reset_mid_frame(dut):
+    """A hardware reset at points across a frame, with the read port reset alongside. The
+    next pass starts in the first cycle after the reset and every output of it is exact."""
+    bench = Bench(dut, 22)
+    await bench.start()
+    rng = np.random.default_rng(22)
+    cfg = make_cfg(64, 3)
+    ego = ego_result(18.0, 30.0)
+    scene = stationary_scene(rng, cfg, ego, 50)
+    for cut in (3, 50, 900, 4000):
+        bench.configure(cfg, ego, 7, scene.words)
+        await bench.run_until(lambda: bench.idle, 3000, "idle")
+        bench.start_pending = 2
+        for _ in range(cut):
+            await bench.tick()
+        bench.later("i_rst_n", 0)
+        for _ in range(3):
+            await bench.tick()
+        bench.ar_queue = []
+        bench.r_burst = None
+        bench.outstanding = 0
+        bench.later("i_rst_n", 1)
+        bench.configure(cfg, ego, 8, scene.words)
+        await bench.tick()
+        bench.start_pending = 3
+        await bench.run_until(lambda: bench.done, cfg.n_r * cfg.n_d * 4 + 20_000, "p2 done")
+        for _ in range(4):
+            await bench.tick()
+        assert len(bench.done) == 1, f"{len(bench.done)} done pulses"
+        check_frame(bench, cfg, ego, scene.words, 8, 3)
+        bench.reset_outputs()
+
+
+@cocotb.test()
 async def test_flush_held_request(dut):
     """A cell-map read raised before a flush stays raised until taken, and its beats are dropped."""
     bench = Bench(dut, 19)
@@ -901,6 +959,12 @@ def test_dbsm_large_span():
 def test_dbsm_velocity_limits():
     run("tb_dbsm", name="dbsm_velocity_limits", sources=sources("tb_dbsm.sv"),
         test_module="dv.units.dbsm.test_dbsm", testcase=["test_velocity_limits"])
+
+
+def test_dbsm_stalls_and_reset():
+    run("tb_dbsm", name="dbsm_stalls_reset", sources=sources("tb_dbsm.sv"),
+        test_module="dv.units.dbsm.test_dbsm",
+        testcase=["test_stream_stalls", "test_reset_mid_frame"])
 
 
 def test_dbsm_flush_request():
