@@ -786,6 +786,41 @@ async def test_reset_mid_frame(dut):
 
 
 @cocotb.test()
+async def test_word_corners(dut):
+    """Cell words at the corners of their fields: every alias code (10 reads as 0, 11 with
+    two TX), the whole 12-bit sine range and the smallest and largest POWER."""
+    bench = Bench(dut, 23)
+    await bench.start()
+    rng = np.random.default_rng(23)
+    for n_tx in (2, 1, 3):
+        cfg = make_cfg(64, n_tx)
+        ego = ego_result(20.0, 15.0)
+        scene = stationary_scene(rng, cfg, ego, 40)
+        shape = (cfg.n_r, cfg.n_d)
+        code = rng.choice([0, 1, 2, 3], size=shape)
+        conf = rng.integers(0, 2, size=shape)
+        sine = rng.integers(-2048, 2048, size=shape)
+        power = rng.choice([0, 1, 255, 256, 4000, 8700, 34 * 256 + 255], size=shape)
+        det = (rng.random(shape) < 0.3).astype(np.int64)
+        words = power | (sine & 0xFFF) << 16 | code << 28 | conf << 30 | det << 31
+        scene.words = np.where(rng.random(shape) < 0.5, words, scene.words)
+        await run_checked(bench, cfg, ego, scene.words)
+        bench.reset_outputs()
+
+
+@cocotb.test()
+async def test_full_size(dut):
+    """One frame of 512 range bins by 256 Doppler bins."""
+    bench = Bench(dut, 24, p_ready=0.9)
+    await bench.start()
+    rng = np.random.default_rng(24)
+    cfg = make_cfg(256, 3, n_r=512)
+    ego = ego_result(22.0, 40.0)
+    scene = stationary_scene(rng, cfg, ego, 200)
+    await run_checked(bench, cfg, ego, scene.words)
+
+
+@cocotb.test()
 async def test_flush_held_request(dut):
     """A cell-map read raised before a flush stays raised until taken, and its beats are dropped."""
     bench = Bench(dut, 19)
@@ -961,10 +996,11 @@ def test_dbsm_velocity_limits():
         test_module="dv.units.dbsm.test_dbsm", testcase=["test_velocity_limits"])
 
 
-def test_dbsm_stalls_and_reset():
-    run("tb_dbsm", name="dbsm_stalls_reset", sources=sources("tb_dbsm.sv"),
+def test_dbsm_corners():
+    run("tb_dbsm", name="dbsm_corners", sources=sources("tb_dbsm.sv"),
         test_module="dv.units.dbsm.test_dbsm",
-        testcase=["test_stream_stalls", "test_reset_mid_frame"])
+        testcase=["test_stream_stalls", "test_reset_mid_frame", "test_word_corners",
+                  "test_full_size"])
 
 
 def test_dbsm_flush_request():
