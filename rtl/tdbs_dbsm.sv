@@ -504,6 +504,7 @@ module tdbs_dbsm
   localparam int ANGLE_PROD_W = BAND_ATOL_W + 16;
   localparam int HALF_PROD_W = VEL_W - 8 + BAND_ANGLE_W;
   localparam int BAND_SETTLE = 5;
+  localparam int BAND_WAIT_W = $clog2(BAND_SETTLE + 1);
 
   logic signed [       V10_W-1:0] vx_rounded;
   logic        [      ATOL_W-1:0] atol_base;
@@ -512,7 +513,7 @@ module tdbs_dbsm
   logic        [ BAND_ATOL_W-1:0] band_atol_r;
   logic        [ANGLE_PROD_W-1:0] angle_prod_r;
   logic        [ HALF_PROD_W-1:0] half_prod_r;
-  logic        [             2:0] band_wait_r;
+  logic        [ BAND_WAIT_W-1:0] band_wait_r;
 
   always_comb begin
     vx_rounded = V10_W'(((V10_W + 6)'(i_ego.vx) + (V10_W + 6)'(32)) >>> 6);
@@ -565,7 +566,7 @@ module tdbs_dbsm
     if (!i_rst_n) begin
       band_wait_r <= '0;
     end else if (start) begin
-      band_wait_r <= 3'(BAND_SETTLE);
+      band_wait_r <= BAND_WAIT_W'(BAND_SETTLE);
     end else if (band_wait_r != '0) begin
       band_wait_r <= band_wait_r - 1'b1;
     end

@@ -40,7 +40,6 @@ module tdbs_dbsm_rowbuf
   // to one register-file macro rather than 3,300 flops and their read mux.
   localparam int RAM_DEPTH = 1 << A_W;
 
-
   // ===========================================================================
   // Control state
   // ===========================================================================
@@ -125,6 +124,8 @@ module tdbs_dbsm_rowbuf
   logic [      1:0][BANKS-1:0][ACC_W-1:0] ram_rdata;
 
   logic [BANKS-1:0]                       splat_read;
+  logic [BANKS-1:0]                       w_hit;
+  logic [BANKS-1:0]                       w2_hit;
   logic [BANKS-1:0][ACC_W-1:0]            base;
 
   always_comb begin
@@ -132,9 +133,13 @@ module tdbs_dbsm_rowbuf
       splat_read[k] = r0_valid_r[k] &&
           !(w_valid_r[k] && w_buffer_r == r0_buffer_r && w_addr_r[k] == r0_addr_r[k]);
 
-      if (w_valid_r[k] && w_buffer_r == r1_buffer_r && w_addr_r[k] == r1_addr_r[k]) begin
+      // younger writes to the word being summed
+      w_hit[k] = w_valid_r[k] && w_buffer_r == r1_buffer_r && w_addr_r[k] == r1_addr_r[k];
+      w2_hit[k] = w2_valid_r[k] && w2_buffer_r == r1_buffer_r && w2_addr_r[k] == r1_addr_r[k];
+
+      if (w_hit[k]) begin
         base[k] = w_data_r[k];
-      end else if (w2_valid_r[k] && w2_buffer_r == r1_buffer_r && w2_addr_r[k] == r1_addr_r[k]) begin
+      end else if (w2_hit[k]) begin
         base[k] = w2_data_r[k];
       end else begin
         base[k] = ram_rdata[r1_buffer_r][k];
