@@ -156,6 +156,7 @@ class Bench:
         self.soft_reset = 0
         self.ar_hold = False
         self.ar_taken = []
+        self.err_beat = None        # R beat index answered with an error
 
     def set(self, name, value):
         if self.driven.get(name) != value:
@@ -244,7 +245,7 @@ class Bench:
         if self.r_burst is not None and rng.random() < self.p_stream.get("r", self.p_ready):
             index = self.r_burst[0] + self.r_burst[1]
             self.set("i_r_data", self.beats[index] if index < len(self.beats) else 0)
-            self.set("i_r_err", 0)
+            self.set("i_r_err", int(index == self.err_beat))
             r_valid = 1
             self.r_burst[1] += 1
             if self.r_burst[1] == 16:
@@ -821,6 +822,23 @@ async def test_full_size(dut):
 
 
 @cocotb.test()
+async def test_read_error(dut):
+    """An error on one cell-map beat is reported with the frame's done, and the next frame
+    reports none."""
+    bench = Bench(dut, 25)
+    await bench.start()
+    rng = np.random.default_rng(25)
+    cfg = make_cfg(32, 3)
+    ego = ego_result(18.0, 30.0)
+    scene = stationary_scene(rng, cfg, ego, 30)
+    for err_beat, seq in ((517, 1), (None, 2)):
+        bench.err_beat = err_beat
+        await bench.frame(cfg, ego, scene.words, seq=seq, tag=seq)
+        assert bench.done[0]["err"] == int(err_beat is not None), bench.done
+        bench.reset_outputs()
+
+
+@cocotb.test()
 async def test_flush_held_request(dut):
     """A cell-map read raised before a flush stays raised until taken, and its beats are dropped."""
     bench = Bench(dut, 19)
@@ -1000,7 +1018,7 @@ def test_dbsm_corners():
     run("tb_dbsm", name="dbsm_corners", sources=sources("tb_dbsm.sv"),
         test_module="dv.units.dbsm.test_dbsm",
         testcase=["test_stream_stalls", "test_reset_mid_frame", "test_word_corners",
-                  "test_full_size"])
+                  "test_full_size", "test_read_error"])
 
 
 def test_dbsm_flush_request():
