@@ -147,6 +147,7 @@ class Bench:
         self.dut = dut
         self.rng = random.Random(seed)
         self.p_ready = p_ready
+        self.p_stream = {}          # per-stream ready probability, p_ready otherwise
         self.latency = latency
         self.driven = {}
         self.pending = {}
@@ -155,6 +156,7 @@ class Bench:
         self.soft_reset = 0
         self.ar_hold = False
         self.ar_taken = []
+        self.err_beat = None        # R beat index answered with an error
 
     def set(self, name, value):
         if self.driven.get(name) != value:
@@ -227,10 +229,10 @@ class Bench:
         self.set("i_flush", self.flush)
         self.set("i_soft_reset", self.soft_reset)
 
-        ar_ready = rng.random() < self.p_ready and not self.ar_hold
-        img_ready = rng.random() < self.p_ready
-        list_ready = rng.random() < self.p_ready
-        pt_ready = rng.random() < self.p_ready
+        ar_ready = rng.random() < self.p_stream.get("ar", self.p_ready) and not self.ar_hold
+        img_ready = rng.random() < self.p_stream.get("img", self.p_ready)
+        list_ready = rng.random() < self.p_stream.get("list", self.p_ready)
+        pt_ready = rng.random() < self.p_stream.get("pt", self.p_ready)
         self.set("i_ar_ready", int(ar_ready))
         self.set("i_img_ready", int(img_ready))
         self.set("i_list_ready", int(list_ready))
@@ -240,10 +242,10 @@ class Bench:
         r_valid = 0
         if self.r_burst is None and self.ar_queue and self.ar_queue[0][0] <= self.cycle:
             self.r_burst = [self.ar_queue.pop(0)[1], 0]
-        if self.r_burst is not None and rng.random() < self.p_ready:
+        if self.r_burst is not None and rng.random() < self.p_stream.get("r", self.p_ready):
             index = self.r_burst[0] + self.r_burst[1]
             self.set("i_r_data", self.beats[index] if index < len(self.beats) else 0)
-            self.set("i_r_err", 0)
+            self.set("i_r_err", int(index == self.err_beat))
             r_valid = 1
             self.r_burst[1] += 1
             if self.r_burst[1] == 16:
@@ -703,6 +705,140 @@ async def test_large_span(dut):
 
 
 @cocotb.test()
+async def test_velocity_limits(dut):
+    """Ego velocities at the ends of the signed Q8.16 range: vx10 and vy10 are rnd_6 of them
+    without wrapping, so the alias choice, the mover test and the list match the model."""
+    bench = Bench(dut, 20)
+    await bench.start()
+    rng = np.random.default_rng(20)
+    top, bottom = (1 << 23) - 1, -(1 << 23)
+    cases = [(top, 0, 3), (0, top, 2), (top - 31, bottom, 3), (bottom, top - 32, 1)]
+    for vx, vy, n_tx in cases:
+        cfg = make_cfg(32, n_tx)
+        speed = min((1 << 24) - 1, int(math.hypot(vx, vy)))
+        heading = bin_angle(math.degrees(math.atan2(vy, vx)))
+        # good but outside the DBS speed range, as a fresh CAN speed at the limit gives
+        ego = pass2.EgoResult(vx, vy, speed, heading, 0x1D, True, False, 0)
+        scene = Scene(rng, cfg)
+        for _ in range(40):
+            scene.place(int(rng.integers(cfg.n_r)), float(rng.uniform(-70, 70)),
+                        float(rng.uniform(-30, 30)))
+        _, expect = await run_checked(bench, cfg, ego, scene.words)
+        dut._log.info("v (%d, %d) n_tx %d: %d listed", vx, vy, n_tx, len(expect.entries))
+        bench.reset_outputs()
+
+
+@cocotb.test()
+async def test_stream_stalls(dut):
+    """One stream at a time held back to 10 % ready while the others run free, with every
+    cell a detection, so each queue and the admission limits fill."""
+    bench = Bench(dut, 21, p_ready=1.0, latency=(0, 300))
+    await bench.start()
+    rng = np.random.default_rng(21)
+    cfg = make_cfg(32, 3)
+    ego = ego_result(18.0, 30.0)
+    scene = stationary_scene(rng, cfg, ego, 50)
+    scene.words |= np.int64(1 << 31)
+    for stream in ("img", "list", "pt", "ar", "r"):
+        bench.p_stream = {stream: 0.1}
+        bench.configure(cfg, ego, 6, scene.words)
+        await bench.run_until(lambda: bench.idle, 2000, "idle")
+        bench.start_pending = 2
+        await bench.run_until(lambda: bench.done, 200_000, "p2 done")
+        for _ in range(4):
+            await bench.tick()
+        check_frame(bench, cfg, ego, scene.words, 6, 2)
+        dut._log.info("%s held back: frame exact", stream)
+        bench.reset_outputs()
+
+
+@cocotb.test()
+async def test_reset_mid_frame(dut):
+    """A hardware reset at points across a frame, with the read port reset alongside. The
+    next pass starts in the first cycle after the reset and every output of it is exact."""
+    bench = Bench(dut, 22)
+    await bench.start()
+    rng = np.random.default_rng(22)
+    cfg = make_cfg(64, 3)
+    ego = ego_result(18.0, 30.0)
+    scene = stationary_scene(rng, cfg, ego, 50)
+    for cut in (3, 50, 900, 4000):
+        bench.configure(cfg, ego, 7, scene.words)
+        await bench.run_until(lambda: bench.idle, 3000, "idle")
+        bench.start_pending = 2
+        for _ in range(cut):
+            await bench.tick()
+        bench.later("i_rst_n", 0)
+        for _ in range(3):
+            await bench.tick()
+        bench.ar_queue = []
+        bench.r_burst = None
+        bench.outstanding = 0
+        bench.later("i_rst_n", 1)
+        bench.configure(cfg, ego, 8, scene.words)
+        await bench.tick()
+        bench.start_pending = 3
+        await bench.run_until(lambda: bench.done, cfg.n_r * cfg.n_d * 4 + 20_000, "p2 done")
+        for _ in range(4):
+            await bench.tick()
+        assert len(bench.done) == 1, f"{len(bench.done)} done pulses"
+        check_frame(bench, cfg, ego, scene.words, 8, 3)
+        bench.reset_outputs()
+
+
+@cocotb.test()
+async def test_word_corners(dut):
+    """Cell words at the corners of their fields: every alias code (10 reads as 0, 11 with
+    two TX), the whole 12-bit sine range and the smallest and largest POWER."""
+    bench = Bench(dut, 23)
+    await bench.start()
+    rng = np.random.default_rng(23)
+    for n_tx in (2, 1, 3):
+        cfg = make_cfg(64, n_tx)
+        ego = ego_result(20.0, 15.0)
+        scene = stationary_scene(rng, cfg, ego, 40)
+        shape = (cfg.n_r, cfg.n_d)
+        code = rng.choice([0, 1, 2, 3], size=shape)
+        conf = rng.integers(0, 2, size=shape)
+        sine = rng.integers(-2048, 2048, size=shape)
+        power = rng.choice([0, 1, 255, 256, 4000, 8700, 34 * 256 + 255], size=shape)
+        det = (rng.random(shape) < 0.3).astype(np.int64)
+        words = power | (sine & 0xFFF) << 16 | code << 28 | conf << 30 | det << 31
+        scene.words = np.where(rng.random(shape) < 0.5, words, scene.words)
+        await run_checked(bench, cfg, ego, scene.words)
+        bench.reset_outputs()
+
+
+@cocotb.test()
+async def test_full_size(dut):
+    """One frame of 512 range bins by 256 Doppler bins."""
+    bench = Bench(dut, 24, p_ready=0.9)
+    await bench.start()
+    rng = np.random.default_rng(24)
+    cfg = make_cfg(256, 3, n_r=512)
+    ego = ego_result(22.0, 40.0)
+    scene = stationary_scene(rng, cfg, ego, 200)
+    await run_checked(bench, cfg, ego, scene.words)
+
+
+@cocotb.test()
+async def test_read_error(dut):
+    """An error on one cell-map beat is reported with the frame's done, and the next frame
+    reports none."""
+    bench = Bench(dut, 25)
+    await bench.start()
+    rng = np.random.default_rng(25)
+    cfg = make_cfg(32, 3)
+    ego = ego_result(18.0, 30.0)
+    scene = stationary_scene(rng, cfg, ego, 30)
+    for err_beat, seq in ((517, 1), (None, 2)):
+        bench.err_beat = err_beat
+        await bench.frame(cfg, ego, scene.words, seq=seq, tag=seq)
+        assert bench.done[0]["err"] == int(err_beat is not None), bench.done
+        bench.reset_outputs()
+
+
+@cocotb.test()
 async def test_flush_held_request(dut):
     """A cell-map read raised before a flush stays raised until taken, and its beats are dropped."""
     bench = Bench(dut, 19)
@@ -871,6 +1007,18 @@ def test_dbsm_mover_band():
 def test_dbsm_large_span():
     run("tb_dbsm", name="dbsm_span", sources=sources("tb_dbsm.sv"),
         test_module="dv.units.dbsm.test_dbsm", testcase=["test_large_span"])
+
+
+def test_dbsm_velocity_limits():
+    run("tb_dbsm", name="dbsm_velocity_limits", sources=sources("tb_dbsm.sv"),
+        test_module="dv.units.dbsm.test_dbsm", testcase=["test_velocity_limits"])
+
+
+def test_dbsm_corners():
+    run("tb_dbsm", name="dbsm_corners", sources=sources("tb_dbsm.sv"),
+        test_module="dv.units.dbsm.test_dbsm",
+        testcase=["test_stream_stalls", "test_reset_mid_frame", "test_word_corners",
+                  "test_full_size", "test_read_error"])
 
 
 def test_dbsm_flush_request():
