@@ -262,6 +262,8 @@ class TopModel:
         self.ring_size = 0
         self.ring_ready = False
         self.no_ring_count = 0
+        # cycle of the last chirp start seen with ENABLE and RING_READY at 1
+        self.armed_start = None
         self.count = 0
         self.claims = 0
         self.frame_count = 0
@@ -306,6 +308,9 @@ class TopModel:
             return OKAY
         if name == "CTRL":
             if data & CTRL_RING_SETUP:
+                # the frame start of a chirp start in the cycle before is not yet decided
+                if self.armed_start == cycle - 1:
+                    return SLVERR
                 if not self.quiet:
                     return None
                 # size 1 to 256 and a 128-byte aligned base (section 4.2)
@@ -435,6 +440,7 @@ class TopModel:
         self.ring_epoch = len(self.frames)
         self.ring_ready = False
         self.no_ring_count = 0
+        self.armed_start = None
         self.frame_count = 0
         self.drop_count = 0
         self.queue = []
@@ -443,6 +449,8 @@ class TopModel:
 
     # stream
     def beat(self, cycle, tuser, data):
+        if int(tuser) & ing.TUSER_START and self.may_start():
+            self.armed_start = cycle
         self.ingest.beat(cycle, tuser, data)
 
     def overflow(self, cycle):

@@ -602,3 +602,57 @@ def test_ring_lockout():
     frames = run(model, stream)
     assert len(frames) == 1 and frames[0].kept
     assert model.reg_read(REG["NO_RING_COUNT"]) == 2 * cfg.n_l
+
+
+# =============================================================================
+# RING_SETUP in the cycle after a chirp start
+# =============================================================================
+RING_STATUS_COUNT = 16
+
+
+def ring_setup_after_chirp(offset, enable=True, ring_ready=True, loop=40, tx=0):
+    """A set-up ring with four descriptors, a chirp start (loop, tx) that begins
+    no frame, and RING_SETUP written with ENABLE `offset` cycles after it.
+    Returns the response, then CTRL and RING_STATUS after the write."""
+    cfg = small_cfg()
+    model = make_model(cfg, descriptors=4) if ring_ready else TopModel(time_of)
+    if not ring_ready:
+        for addr, value in staged_writes(cfg):
+            assert model.reg_write(0, addr, value) == OKAY
+        model.reg_write(0, REG["RING_BASE_LO"], 0x10000)
+        model.reg_write(0, REG["RING_SIZE"], 16)
+    model.reg_write(0, REG["CTRL"], (CTRL_ENABLE if enable else 0) | CTRL_COMMIT)
+    samples = samples_for(cfg)
+    stream = Stream(start_cycle=1000)
+    stream.chirp(loop, tx, samples[0, 0], period=chirp_period(cfg.n_s))
+    cycles, tusers, data = stream.arrays()
+    write = int(cycles[0]) + offset
+    resp = None
+    for c, u, d in zip(cycles, tusers, data):
+        if resp is None and c >= write:
+            resp = model.reg_write(write, REG["CTRL"], CTRL_RING_SETUP | CTRL_ENABLE)
+        model.beat(int(c), int(u), d)
+    assert resp is not None
+    model.finish(int(cycles[-1]) + 5000)
+    assert model.frames == []
+    return resp, model.reg_read(REG["CTRL"]), model.reg_read(REG["RING_STATUS"])
+
+
+@pytest.mark.parametrize("loop,tx", [(40, 0), (0, 2)])
+def test_ring_setup_refused_in_the_cycle_after_a_chirp_start(loop, tx):
+    """A chirp start with an out-of-range index begins no frame, but RING_SETUP
+    in the next cycle is refused and changes nothing (interface specification,
+    sections 4.2 and 10). One cycle earlier or later it is accepted and empties
+    the ring."""
+    pending = CTRL_ENABLE | CTRL_COMMIT
+    held = 4 << RING_STATUS_COUNT
+    assert ring_setup_after_chirp(1, loop=loop, tx=tx) == (SLVERR, pending, held)
+    assert ring_setup_after_chirp(0, loop=loop, tx=tx) == (OKAY, pending, 0)
+    assert ring_setup_after_chirp(2, loop=loop, tx=tx) == (OKAY, pending, 0)
+
+
+def test_ring_setup_after_a_chirp_start_that_cannot_start_a_frame():
+    """With ENABLE or RING_READY at 0 the chirp start could not begin a frame,
+    so RING_SETUP in the next cycle is accepted."""
+    assert ring_setup_after_chirp(1, enable=False)[0] == OKAY
+    assert ring_setup_after_chirp(1, ring_ready=False, loop=0)[0] == OKAY
