@@ -654,6 +654,15 @@ with what it must show.
        as for ENABLE (section 5.1 of the interface specification), and every
        record must match the model. After a soft reset the frame state must
        read cleared whichever side of it the chirp start falls.
+   * - ``test_stress_ring_setup_idle_chirp``
+     - With ENABLE and RING_READY at 1, no frame live and two descriptors
+       given, a chirp start with loop index 40 or TX index 2 (32 × 1 set),
+       which begins no frame, and a RING_SETUP written 3 cycles before to 2
+       cycles after the cycle after it. The response, CTRL, STATUS,
+       RING_STATUS and NO_RING_COUNT after the write, and the records and
+       ring of the next two two-chirp frames, must match the model, which
+       refuses RING_SETUP exactly in the cycle after such a chirp start
+       (sections 4.2 and 10 of the interface specification).
    * - ``test_stress_gap_edge``, ``test_stress_gap_last_beat``
      - The second chirp start of a two-chirp frame 3 cycles before to 3
        cycles after ``CHIRP_GAP`` (700) from the first. From the boundary on

@@ -257,10 +257,13 @@ class TopEnv:
                 events.append((cycle, 2, ("beat", tuser, tdata)))
         events.sort(key=lambda e: (e[0], e[1]))
         model.reg_mismatch = []
+        # (cycle, addr, data, expected response or None, response) of every write
+        model.reg_outcomes = []
         for cycle, _, event in events:
             if event[0] == "reg":
                 _, addr, data, resp = event
                 want = model.reg_write(cycle, addr, data)
+                model.reg_outcomes.append((cycle, addr, data, want, resp))
                 if want is None and addr == REG["RING_DOORBELL"] and resp == 0:
                     model.doorbell(cycle, data & 0x1FF)
                 # a table write while frames are live is taken when the block accepts it

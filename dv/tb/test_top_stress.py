@@ -19,7 +19,7 @@ from dv.tb.clock import cycles
 from dv.tb.dram import stall_generator
 from dv.tb.env import CheckFailure, TopEnv
 from dv.tb.regs import (CTRL_COMMIT, CTRL_ENABLE, CTRL_RING_SETUP, CTRL_SOFT_RESET, IRQ_ALL, REG, RESET, SLVERR,
-                        STAGED_MASK)
+                        STAGED_MASK, STATUS_RING_READY)
 from dv.tb.scenario import BASES, make_config, make_samples, make_stream
 from dv.tb.test_top_probe import pause_host, poll_host, stage_registers
 from dv.tb.units import FULL, needs
@@ -1696,6 +1696,124 @@ async def ring_resetup_edge(dut):
 @needs(FULL)
 def test_stress_ring_resetup_edge():
     harness.run("dv.tb.test_top_stress", "ring_resetup_edge", name="stress_ring_resetup_edge")
+
+
+async def collect(ring, count, tries=100):
+    for _ in range(tries):
+        ring.poll()
+        if len(ring.captures) >= count:
+            return
+        await cycles(ring.env.dut.clk, 200)
+
+
+@cocotb.test()
+async def ring_setup_idle_chirp(dut):
+    """With ENABLE and RING_READY at 1, no frame live and two descriptors
+    given, a chirp start with an out-of-range loop or TX index begins no
+    frame, and RING_SETUP is written at one cycle after another around it.
+    In the cycle after the chirp start the write must be refused with SLVERR
+    and change nothing, and one cycle earlier or later it must be accepted and
+    empty the ring (interface specification, sections 4.2 and 10). Each trial
+    starts from a soft reset with ENABLE kept. The response, CTRL, STATUS,
+    RING_STATUS and NO_RING_COUNT after the write, and the records and ring
+    of the two radar frames that follow, must match the model."""
+    from dv.scene.stream import Stream
+    env = TopEnv(dut, seed=594, ring_size=4)
+    case = {"name": "stress_ring_idle_chirp", "n_s": 128, "n_l": 32, "n_tx": 1, "seed": 594, "road": False}
+    cfg = make_config(case)
+    samples, _ = make_samples(case, cfg)
+    period = chirp_period(cfg.n_s)
+    env.watchdog(3_000_000, "RING_SETUP after a chirp start that begins no frame")
+    report = Report(env)
+    ring = env.host
+    await env.reset()
+    await env.write(REG["IRQ_ENABLE"], IRQ_ALL)
+
+    def radar_frame():
+        stream = Stream(start_cycle=0, seed=594)
+        stream.chirp(0, 0, samples[0, 0], period=period)
+        stream.chirp(1, 0, samples[1, 0], period=period)
+        stream.idle(cfg.chirp_gap + period)
+        return stream
+
+    trials = []
+    for lead in range(-3, 3):
+        for loop, tx in ((40, 0), (0, 2)):
+            when = f"index ({loop}, {tx}), lead {lead:+d}"
+            await soft_reset_at(env, report, when, True)
+            # the model restarts from reset values: commit the set again
+            await env.configure(cfg)
+            await ring.setup(count=2)
+            stray = Stream(start_cycle=0, seed=594)
+            stray.chirp(loop, tx, samples[0, 0], period=period)
+            planned = env.cycle() + 100
+            sender = cocotb.start_soon(env.send(stray, offset=planned))
+            await cycles(dut.clk, planned + lead - env.cycle())
+            resp = await env.write(REG["CTRL"], CTRL_RING_SETUP | CTRL_ENABLE, expect=None)
+            logged = env.reg_log[-1][0]
+            await sender
+            beat = next(c for c, u, _ in env.beat_log if c >= planned - 10 and u & 1)
+            offset = beat - logged
+
+            # registers after the write, before the next chirp start
+            seen = {}
+            for name in ("CTRL", "STATUS", "RING_STATUS", "NO_RING_COUNT"):
+                seen[name], _ = await env.read(REG[name])
+            model = env.build_model()
+            want = model.reg_outcomes[-1][3]
+            if model.reg_outcomes[-1][:3] != (logged, REG["CTRL"], CTRL_RING_SETUP | CTRL_ENABLE):
+                report.fail(f"{when}: last write in the model is {model.reg_outcomes[-1]}")
+            if want is None or resp != want:
+                report.fail(f"{when}: chirp start {offset:+d} cycles from the RING_SETUP write's cycle: "
+                            f"resp {resp}, model {want}")
+            if model.started():
+                report.fail(f"{when}: the model begins a frame at the chirp start ({outcomes(model)})")
+            for name, got in seen.items():
+                expected = model.reg_read(REG[name])
+                mask = STATUS_COMMIT_PEND | STATUS_RING_READY if name == "STATUS" else 0xFFFF_FFFF
+                if expected is None or (got ^ expected) & mask:
+                    report.fail(f"{when}: {name} = {got:#x} after the write, model "
+                                f"{'unknown' if expected is None else f'{expected:#x}'}")
+
+            # two radar frames: the first finds the ring as the write left it
+            await env.send(radar_frame())
+            if resp == 0:
+                # the ring was set up anew: its descriptors are handed over again
+                ring.tail = ring.given = ring.collected = 0
+                for i in range(ring.ring_size):
+                    ring.put_descriptor(i, ring.slot_descriptor(i))
+                await ring.give(2)
+            await collect(ring, 1)
+            await env.send(radar_frame())
+            await collect(ring, 2)
+            await cycles(dut.clk, 2_000)
+            ring.poll()
+            status, _ = await env.read(REG["RING_STATUS"])
+            model = env.build_model()
+            check_all(env, model, report, BASES, cube=False, cellmap=False, outputs=False)
+            if len(model.started()) != 2:
+                report.fail(f"{when}: the model begins {len(model.started())} frames, expected 2")
+            model.set_quiet()
+            expected = model.reg_read(REG["RING_STATUS"])
+            if status != expected:
+                report.fail(f"{when}: RING_STATUS = {status:#x} after the two records, model {expected:#x}")
+            trials.append((loop, tx, offset, resp, outcomes(model), f"{status:#x}"))
+            if not report.ok():
+                break
+        if not report.ok():
+            break
+    env.note(f"(loop, tx, chirp start - RING_SETUP cycle, resp, frames, RING_STATUS) {trials}")
+    for loop, tx in ((40, 0), (0, 2)):
+        offsets = {t[2] for t in trials if t[:2] == (loop, tx)}
+        if not {-2, -1, 0} <= offsets:
+            report.fail(f"index ({loop}, {tx}): chirp starts at {sorted(offsets)} cycles from RING_SETUP miss "
+                        f"the boundary")
+    finish(env, report)
+
+
+@needs(FULL)
+def test_stress_ring_setup_idle_chirp():
+    harness.run("dv.tb.test_top_stress", "ring_setup_idle_chirp", name="stress_ring_setup_idle_chirp")
 
 
 # =============================================================================
