@@ -657,8 +657,9 @@ with what it must show.
    * - ``test_stress_ring_setup_idle_chirp``
      - With ENABLE and RING_READY at 1, no frame live and two descriptors
        given, a chirp start with loop index 40 or TX index 2 (32 × 1 set),
-       which begins no frame, and a RING_SETUP written 3 cycles before to 2
-       cycles after the cycle after it. The response, CTRL, STATUS,
+       which begins no frame, and a RING_SETUP that takes effect (the cycle
+       before BVALID) from 2 cycles before to 3 cycles after it. The
+       response, CTRL, STATUS,
        RING_STATUS and NO_RING_COUNT after the write, and the records and
        ring of the next two two-chirp frames, must match the model, which
        refuses RING_SETUP exactly in the cycle after such a chirp start
