@@ -605,14 +605,32 @@ def test_ring_lockout():
 
 
 # =============================================================================
-# RING_SETUP in the cycle after a chirp start
+# Writes in the cycles after a chirp start
 # =============================================================================
 RING_STATUS_COUNT = 16
+CHIRP_CYCLE = 1000
+
+
+def write_after_chirp(model, cfg, loop, tx, offset, addr, value):
+    """One chirp (loop, tx) from CHIRP_CYCLE and a write that takes effect
+    `offset` cycles after its start. Returns the response."""
+    stream = Stream(start_cycle=CHIRP_CYCLE)
+    stream.chirp(loop, tx, samples_for(cfg)[0, 0], period=chirp_period(cfg.n_s))
+    cycles, tusers, data = stream.arrays()
+    resp = None
+    for c, u, d in zip(cycles, tusers, data):
+        if resp is None and c >= CHIRP_CYCLE + offset:
+            resp = model.reg_write(CHIRP_CYCLE + offset, addr, value)
+        model.beat(int(c), int(u), d)
+    assert resp is not None
+    model.finish(int(cycles[-1]) + 5000)
+    return resp
 
 
 def ring_setup_after_chirp(offset, enable=True, ring_ready=True, loop=40, tx=0):
-    """A set-up ring with four descriptors, a chirp start (loop, tx) that begins
-    no frame, and RING_SETUP written with ENABLE `offset` cycles after it.
+    """A ring set up with four descriptors (not set up without `ring_ready`), a
+    chirp start (loop, tx) that begins no frame, and RING_SETUP written with
+    ENABLE `offset` cycles after it.
     Returns the response, then CTRL and RING_STATUS after the write."""
     cfg = small_cfg()
     model = make_model(cfg, descriptors=4) if ring_ready else TopModel(time_of)
@@ -622,18 +640,7 @@ def ring_setup_after_chirp(offset, enable=True, ring_ready=True, loop=40, tx=0):
         model.reg_write(0, REG["RING_BASE_LO"], 0x10000)
         model.reg_write(0, REG["RING_SIZE"], 16)
     model.reg_write(0, REG["CTRL"], (CTRL_ENABLE if enable else 0) | CTRL_COMMIT)
-    samples = samples_for(cfg)
-    stream = Stream(start_cycle=1000)
-    stream.chirp(loop, tx, samples[0, 0], period=chirp_period(cfg.n_s))
-    cycles, tusers, data = stream.arrays()
-    write = int(cycles[0]) + offset
-    resp = None
-    for c, u, d in zip(cycles, tusers, data):
-        if resp is None and c >= write:
-            resp = model.reg_write(write, REG["CTRL"], CTRL_RING_SETUP | CTRL_ENABLE)
-        model.beat(int(c), int(u), d)
-    assert resp is not None
-    model.finish(int(cycles[-1]) + 5000)
+    resp = write_after_chirp(model, cfg, loop, tx, offset, REG["CTRL"], CTRL_RING_SETUP | CTRL_ENABLE)
     assert model.frames == []
     return resp, model.reg_read(REG["CTRL"]), model.reg_read(REG["RING_STATUS"])
 
@@ -656,3 +663,18 @@ def test_ring_setup_after_a_chirp_start_that_cannot_start_a_frame():
     so RING_SETUP in the next cycle is accepted."""
     assert ring_setup_after_chirp(1, enable=False)[0] == OKAY
     assert ring_setup_after_chirp(1, ring_ready=False, loop=0)[0] == OKAY
+
+
+@pytest.mark.parametrize("offset", [0, 1, 2, 3])
+def test_staged_write_sees_the_frame_start_of_a_chirp_start(offset):
+    """A staged write judged in the chirp start's cycle meets the pending
+    COMMIT. One judged later, held or not (interface specification, section
+    4.3), sees whether the chirp start's frame took the commit."""
+    for loop, begun in ((0, 1), (40, 0)):
+        cfg = small_cfg()
+        model = make_model(cfg)
+        resp = write_after_chirp(model, cfg, loop, 0, offset, REG["ALIAS_MARGIN"], 0x99)
+        took = begun and offset > 0
+        assert len(model.frames) == begun
+        assert resp == (OKAY if took else SLVERR)
+        assert model.reg_read(REG["ALIAS_MARGIN"]) == (0x99 if took else cfg.to_regs()["ALIAS_MARGIN"])
