@@ -840,3 +840,35 @@ these.
        unit and starts its registers and memories at random values; the
        netlist under test starts from X.
      - ``make gls DESIGN_NAME=tdbs_dfft_stage_0`` with its four cases.
+   * - RR-37
+     - An ego result with v_x or v_y of at least 2^23 − 32 (about 128 m/s,
+       GOOD set, IN_RANGE clear) wrapped in the mapper's rounding to vx10 and
+       vy10, which gave −131,072 instead of +131,072, so the alias choice,
+       coarse angle, mover test, list and image differed from the model
+       (7,429 pixels in the first frame).
+     - minor
+     - vx10 and vy10 are rounded in 25 bits and held in 19, as in tdbs_ego.
+       This changes tdbs_dbsm_unwrap and tdbs_dbsm_classify, which are laid
+       out again.
+     - dbsm ``test_velocity_limits``.
+   * - RR-38
+     - A RING_SETUP taking effect in the cycle after a chirp start that
+       begins no frame (loop index 40 or TX index 2 of a 32 × 1 set), with
+       ENABLE and RING_READY at 1, was accepted by the model, where the
+       specification refuses it. The block refused it (testbench).
+     - minor
+     - The model refuses a RING_SETUP in the cycle after any chirp start
+       seen with ENABLE and RING_READY at 1.
+     - ``test_stress_ring_setup_idle_chirp``; model tests of the refusal
+       cycle.
+   * - RR-39
+     - The tdbs_cfar assertion that a held Doppler sample stays stable had
+       no flush exception, so a sample offered while the ready was low in
+       the first cycle of a pass-1 flush or soft reset would fail it,
+       although the Doppler unit may then drop its valid. Found by reading;
+       no case reaches that cycle.
+     - minor
+     - The assertion excludes the cycle of a clear, as the same assertion
+       of tdbs_dbf does. The netlist is unchanged.
+     - cfar unit bench and ``test_p1_flush_ready`` (pass, but do not reach
+       the cycle).

@@ -604,6 +604,17 @@ built and weaknesses found by tests, probes or reasoning.
      - ingest decides a frame start a cycle before its registered pulse,
        so ctl can see a start one cycle after ``acq_enable`` falls. ctl
        accepts the enable of the cycle before the pulse.
+   * - Model verdicts on RING_SETUP and COMMIT
+     - Once a frame has started since the last reset, the top-level model
+       gives no verdict on a RING_SETUP and does not apply it unless the
+       test declares the block quiet, so a top-level case checks a
+       RING_SETUP response only soon after a reset. The model does not
+       refuse RING_SETUP for a soft-reset drain, HARD_RESET_REQUIRED or
+       RING_ERROR, and it takes a pending COMMIT at the next frame start
+       even where the block holds it back because the swap would reuse a
+       referenced bank (interface specification, sections 4.5 and 5.2).
+       It takes a held staged write's effect from the BVALID seen and does
+       not check the two-cycle limit of the hold.
    * - Code coverage
      - CI judges each unit on its own testbenches (section 2.2); the
        top-level cases run on the plain build and add functional bins only.

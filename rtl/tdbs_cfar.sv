@@ -668,7 +668,7 @@ module tdbs_cfar
 
   a_dop_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   i_dop_valid && !o_dop_ready |=> i_dop_valid && $stable(
+                   i_dop_valid && !o_dop_ready && !clear |=> i_dop_valid && $stable(
       i_dop
   ));
 
