@@ -360,27 +360,29 @@ changes (design review, RR-19 and RR-20).
 =====================  ===============  ===============  ===============  ===============
 Figure                 tdbs_ingest      tdbs_cfar        tdbs_dma         tdbs_ctl
 =====================  ===============  ===============  ===============  ===============
-Worst setup, WC (ps)   +245.1           +209.8           +174.1           +257.3
-Worst setup, BC (ps)   +784.4           +679.3           +701.4           +775.3
+Worst setup, WC (ps)   +318.0           +209.8           +174.1           +320.2
+Worst setup, BC (ps)   +824.8           +679.3           +701.4           +815.3
 TNS, WC and BC         0                0                0                0
-Worst hold, BC (ps)    +27.0            +9.1             +13.3            +31.9
-Worst hold, WC (ps)    +40.2            +58.1            +74.4            +84.0
-Area (µm²)             3,223            8,996            7,651            7,336
+Worst hold, BC (ps)    +26.5            +9.1             +13.3            +39.0
+Worst hold, WC (ps)    +45.0            +58.1            +74.4            +90.0
+Area (µm²)             3,285            8,996            7,651            7,313
 Utilization            42 %             41 %             45 %             44 %
 Macros                 0                3                12               0
 Router DRC             0                0                0                0
-Flow time              58 minutes       97 minutes       158 minutes      80 minutes
-Flow peak memory       7.6 GB           13.7 GB          16.5 GB          18.4 GB
+Flow time              62 minutes       97 minutes       158 minutes      69 minutes
+Flow peak memory       7.9 GB           13.7 GB          16.5 GB          18.6 GB
 =====================  ===============  ===============  ===============  ===============
 
 The worst setup path of each runs from an input port (tdbs_ingest,
 tdbs_ctl) or to an output port (tdbs_cfar, tdbs_dma) under the unit budget.
-Register-to-register setup slack is +642 ps (tdbs_ingest), +1,318 ps
-(tdbs_cfar), +1,355 ps (tdbs_dma) and +1,273 ps (tdbs_ctl) at WC. Flow times
-are wall-clock on a machine shared with other layouts and tests, tdbs_ingest
-with two threads. tdbs_ctl ran with eight threads, alone from its global
-routing on (its placement ran beside the last detailed-route passes of
-another design), and its detailed routing took the 18.4 GB.
+Register-to-register setup slack is +717 ps (tdbs_ingest), +1,318 ps
+(tdbs_cfar), +1,355 ps (tdbs_dma) and +1,333 ps (tdbs_ctl) at WC. Flow times
+are wall-clock on a machine shared with other layouts and tests. tdbs_ingest
+and tdbs_ctl were laid out again on the RTL with the frame-start edge fixes
+(design review, RR-34), tdbs_ingest with three threads beside sub-unit
+layouts and tdbs_ctl with eight threads and no other layout beside it. The
+detailed routing of tdbs_ctl took the 18.6 GB. Neither routed netlist has
+been run under its bench since that change.
 
 The second table gives the 30 sub-unit layouts that finished clean, each a
 module of its unit's RTL with the parameters of its instance (README, Physical
@@ -457,7 +459,7 @@ tdbs_dbsm_rowbuf, and the whole units tdbs_ctl, tdbs_cube and tdbs_grid on
 their current RTL.
 
 The gate-level runs of ``make gls`` start each routed netlist from X in
-Icarus and run the unit's own cocotb test against its RTL run. tdbs_ingest
+Icarus and run the unit's own cocotb test against its RTL run. On the RTL before the frame-start edge fixes, tdbs_ingest
 passes all 19 cases of its bench on its routed netlist (8 minutes with two
 jobs). tdbs_cfar passes its two short cases (test_detection_cap and
 test_flush, with ``GLS_TESTCASE``); its two long cases (about 300,000 cycles)
