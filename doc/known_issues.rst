@@ -7,7 +7,7 @@ Talavera-DBS Known Issues
 
 Every unit has RTL and its own testbench, and the units run together in the
 top-level testbench. The block is not yet a release: four of the six
-units that fit the machine whole are laid out, and 30 of the 41 sub-unit
+units that fit the machine whole are laid out, and 32 of the 41 sub-unit
 designs of the six larger units. The whole block is synthesized and timed
 on the current RTL before placement. This document
 lists the measured results with the make target that measured them, and every
@@ -384,13 +384,16 @@ layouts and tdbs_ctl with eight threads and no other layout beside it. The
 detailed routing of tdbs_ctl took the 18.6 GB. Neither routed netlist has
 been run under its bench since that change.
 
-The second table gives the 30 sub-unit layouts that finished clean, each a
+The second table gives the 32 sub-unit layouts that finished clean, each a
 module of its unit's RTL with the parameters of its instance (README, Physical
 design), taken by ``make pnr DESIGN_NAME=<module> DESIGN_NICKNAME=<design>``
 and read by ``make pnr-report DESIGN_NAME=<design>``. Every net is routed with
 no router DRC violation, and no path fails setup or hold at either corner.
-Each ran with two threads beside three or four other layouts. Area includes
-the RAM macros.
+Each ran with two threads beside three or four other layouts, except
+tdbs_rfft_stage_2, tdbs_dbsm_rowbuf, tdbs_dbsm_unwrap and tdbs_dbsm_classify,
+which ran with three threads beside one or two others. tdbs_dbsm_unwrap and
+tdbs_dbsm_classify were laid out again after the velocity rounding fix
+(design review, RR-37). Area includes the RAM macros.
 
 ====================  ==========  ==========  =========  =========  =======  ======  ========  ========  ========
 Design                Setup WC    Setup BC    Hold BC    Hold WC    Area     Util    Macros    Time      Memory
@@ -398,6 +401,7 @@ Design                Setup WC    Setup BC    Hold BC    Hold WC    Area     Uti
 ====================  ==========  ==========  =========  =========  =======  ======  ========  ========  ========
 tdbs_rfft_stage_0     +280.5      +800.5      +0.9       +59.3      2,134    40      2         80        7.3
 tdbs_rfft_stage_1     +540.7      +888.4      +17.3      +90.0      542      26      1         30        1.8
+tdbs_rfft_stage_2     +263.5      +808.3      +50.2      +56.7      3,804    40      0         69        9.0
 tdbs_rfft_stage_3     +580.6      +916.9      +50.8      +89.4      1,353    41      0         64        3.7
 tdbs_rfft_stage_4     +375.4      +838.6      +49.6      +60.0      2,003    40      0         86        5.1
 tdbs_rfft_stage_5     +618.5      +924.8      +50.6      +86.4      515      41      0         18        1.9
@@ -420,10 +424,11 @@ tdbs_ego_sums         +711.8      +992.1      +16.3      +39.8      2,944    41 
 tdbs_ego_solve        +203.0      +729.5      +48.8      +80.9      1,229    42      0         31        3.3
 tdbs_ego_prep         +634.8      +928.1      +24.8      +36.6      1,544    40      0         51        4.5
 tdbs_ego_kinematics   +207.0      +423.5      +45.5      +91.7      909      41      0         19        2.8
-tdbs_dbsm_unwrap      +687.9      +1,010.8    +20.9      +51.0      3,810    41      0         62        8.9
+tdbs_dbsm_unwrap      +779.6      +1,011.9    +18.1      +54.9      3,881    41      0         45        9.8
+tdbs_dbsm_rowbuf      +261.7      +718.0      +28.0      +61.3      8,141    42      16        49        11.5
 tdbs_dbsm_reader      +443.9      +528.2      +23.4      +38.2      995      43      2         9         2.2
 tdbs_dbsm_splat       +410.6      +848.9      +30.0      +43.6      352      42      0         9         1.7
-tdbs_dbsm_classify    +547.1      +912.9      +30.8      +32.2      274      45      0         6         1.4
+tdbs_dbsm_classify    +544.7      +911.9      +30.1      +31.8      275      45      0         9         1.7
 tdbs_dbsm_asin_stage  +486.9      +873.7      +49.6      +70.1      344      45      0         7         2.8
 tdbs_itfm_read        +62.1       +350.1      +30.2      +64.6      8,903    41      4         79        10.5
 ====================  ==========  ==========  =========  =========  =======  ======  ========  ========  ========
@@ -451,12 +456,11 @@ detailed routing and the final steps (two threads, beside other layouts).
 Its worst setup path at WC runs from an input to an output port. The
 detailed routing of Doppler stage 1 reached 12 GB with three threads and
 was stopped beside a second route, and Doppler stage 3 was stopped in its
-first minutes of detailed routing for the same reason; both are kept for a
-run from their global routes. Not laid out: range FFT stage 2,
-Doppler stages 1, 3 and 5, tdbs_dbf_front, tdbs_dbf_merge, both beam
-accumulators and tdbs_dbf_beam_power, tdbs_itfm_track and
-tdbs_dbsm_rowbuf, and the whole units tdbs_ctl, tdbs_cube and tdbs_grid on
-their current RTL.
+first minutes of detailed routing for the same reason. The detailed routing
+of tdbs_dbf_merge was killed by the OOM killer beside two other routes. Not
+laid out: Doppler stages 1, 3 and 5, tdbs_dbf_front, tdbs_dbf_merge, both
+beam accumulators and tdbs_dbf_beam_power, tdbs_itfm_track, and the whole
+units tdbs_cube and tdbs_grid on their current RTL.
 
 The gate-level runs of ``make gls`` start each routed netlist from X in
 Icarus and run the unit's own cocotb test against its RTL run. On the RTL before the frame-start edge fixes, tdbs_ingest
@@ -494,7 +498,7 @@ tdbs_dfft_stage_4, tdbs_dfft_stage_7     test_window_saturation,                
                                          test_saturation_and_cap
 tdbs_dbsm_reader                         test_velocity_direction,                    pass
                                          test_flush_and_soft_reset
-tdbs_dbsm_unwrap                         test_unwrap_across_span,                    pass
+tdbs_dbsm_unwrap      +779.6      +1,011.9    +18.1      +54.9      3,881    41      0         45        9.8
                                          test_velocity_direction
 tdbs_dbf_beam_rotate                     test_full_rate                              pass
 tdbs_ego_kinematics                      test_large_span, test_ego_flush,            pass
@@ -543,12 +547,18 @@ built and weaknesses found by tests, probes or reasoning.
    * - Layouts not finished
      - tdbs_ingest, tdbs_cfar and tdbs_dma are laid out clean at full size,
        tdbs_dma on the RTL before its descriptor-ring changes, tdbs_ctl on
-       its current RTL, and 30 sub-unit designs (section 2.4). tdbs_cube
+       its current RTL, and 32 sub-unit designs (section 2.4). tdbs_cube
        and tdbs_grid are not laid out on their current RTL, because a
        whole-unit detailed route takes 8 to 18.4 GB and runs alone, and the
        other layouts had the machine instead. Detailed routing of tdbs_cube
        and tdbs_grid, whose dies are two to three times wider because of
-       their RAM macros, may not fit in 24 GB. Sub-unit designs with RAM macros need a hold
+       their RAM macros, may not fit in 24 GB. One attempt at tdbs_cube on
+       its current RTL was stopped after clock tree synthesis, where the
+       flow's report showed setup at WC short by 113.0 ps on 213 endpoints
+       (TNS −14,756 ps), all on the write data output o_wr_w, which is driven
+       through the read multiplexer of the write FIFO behind 587 ps of clock
+       insertion. Registering the wide outputs of tdbs_cube and tdbs_grid is
+       the fix, and it is not in this RTL. Sub-unit designs with RAM macros need a hold
        margin in the flow (section 2.4). The minimum input delay counts only
        the BC clock insertion, while the WC insertion is larger, so the flow
        still pads some short input paths at WC.

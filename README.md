@@ -148,7 +148,7 @@ and the open issues.
 | Line and branch coverage per unit, on its unit testbenches | 90 % | at least 98.5 % of lines and 97.7 % of branches after exclusions | `make coverage-ci` |
 | Functional coverage bins | every bin | 92 of 92 | `make coverage-ci` |
 | Layout of the units below 60,000 cells | no violation | tdbs_ingest, tdbs_cfar, tdbs_dma and tdbs_ctl: all nets routed, 0 DRC, worst setup +318, +210, +174 and +320 ps (WC), worst hold +27, +9, +13 and +39 ps (BC); tdbs_dma on the RTL before its descriptor-ring changes; tdbs_cube and tdbs_grid not laid out | `make pnr pnr-report` |
-| Layout of the sub-unit designs of the six larger units | no violation | 30 of 41 designs clean (doc/known_issues.rst, section 2.4) | `make pnr pnr-report` |
+| Layout of the sub-unit designs of the six larger units | no violation | 32 of 41 designs clean (doc/known_issues.rst, section 2.4) | `make pnr pnr-report` |
 
 ## Status
 
@@ -158,7 +158,7 @@ Four unit layouts (tdbs_ingest, tdbs_cfar, tdbs_dma and tdbs_ctl) have
 finished clean at full size, tdbs_ingest and tdbs_ctl on their current RTL
 and tdbs_dma on the RTL before its descriptor-ring changes. tdbs_dma passes
 its main testbench on its routed netlist, and tdbs_ingest and tdbs_ctl did
-so on their RTL before the frame-start edge fixes. 30 of the 41
+so on their RTL before the frame-start edge fixes. 32 of the 41
 sub-unit designs of the six larger units have finished clean, among them
 every sub-unit of tdbs_ego. tdbs_cube and tdbs_grid have not been laid out
 on their current RTL. The whole block
