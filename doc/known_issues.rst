@@ -616,6 +616,16 @@ built and weaknesses found by tests, probes or reasoning.
      - ingest decides a frame start a cycle before its registered pulse,
        so ctl can see a start one cycle after ``acq_enable`` falls. ctl
        accepts the enable of the cycle before the pulse.
+   * - Zeroed chirp with no DATA beat in tdbs_itfm
+     - A chirp end that follows no DATA beat (a zeroed chirp) is accepted
+       while the half of the chirp store it closes is still being read.
+       Its level scan then overwrites that half's levels, and the read side
+       waits for a level flag that was already cleared, so tdbs_itfm hangs
+       until a soft or hardware reset. This was found by reading the RTL and
+       shown by an itfm bench case that is not yet in this tree. The fix
+       (the chirp end waits for an open half, like a DATA beat) is one line
+       in the input ready and has not been run through CI. A top-level case
+       with a lost chirp under back-pressure has not been written.
    * - Model verdicts on RING_SETUP and COMMIT
      - Once a frame has started since the last reset, the top-level model
        gives no verdict on a RING_SETUP and does not apply it unless the
