@@ -493,12 +493,15 @@ tdbs_dfft_stage_0, tdbs_dfft_stage_2     test_window_saturation,                
                                          test_flush_and_refresh,
                                          test_saturation_and_cap,
                                          test_back_to_back_full_rate
+tdbs_dfft_stage_0                        test_sizes_random_stalls                    pass
 tdbs_dfft_stage_4, tdbs_dfft_stage_7     test_window_saturation,                     pass
                                          test_flush_and_refresh,
-                                         test_saturation_and_cap
+                                         test_saturation_and_cap,
+                                         test_back_to_back_full_rate
+tdbs_rfft_stage_7                        all seven cases of its bench                pass
 tdbs_dbsm_reader                         test_velocity_direction,                    pass
                                          test_flush_and_soft_reset
-tdbs_dbsm_unwrap      +779.6      +1,011.9    +18.1      +54.9      3,881    41      0         45        9.8
+tdbs_dbsm_unwrap (before RR-37)          test_unwrap_across_span,                    pass
                                          test_velocity_direction
 tdbs_dbf_beam_rotate                     test_full_rate                              pass
 tdbs_ego_kinematics                      test_large_span, test_ego_flush,            pass
@@ -525,8 +528,12 @@ test_flush_and_soft_reset; the arcsine stage, test_velocity_direction; the
 dbf pick and beam peak, test_full_rate. The X that failed Doppler stage 0
 came from Yosys's x constants in Doppler stage 4's RTL, selected by a
 position word that the netlist had not yet written, and not from the
-netlist. ``test_sizes_random_stalls`` (about 300,000 cycles) has not run on
-any Doppler stage netlist. The netlists of the earlier sub-unit layouts
+netlist. ``test_sizes_random_stalls`` (about 300,000 cycles) has run on
+Doppler stage 0 alone (69 minutes). The row of tdbs_dbsm_unwrap is of its
+netlist before the velocity rounding fix, and its new netlist has not been
+run. Runs of the ego sums, prep, solve and pair, the dbf pick and beam peak
+and the itfm reader beside detailed routes were killed by the OOM killer and
+have no verdict. The netlists of the earlier sub-unit layouts
 (range FFT stages 0, 1, 3 to 6 and 8, the Doppler output stage and stage 6,
 the dbf calibration and log2 stages) passed every case run on them with an
 earlier form of this harness, some only their short cases. Those netlists
@@ -567,7 +574,7 @@ built and weaknesses found by tests, probes or reasoning.
        unit's testbench, with the rest of the unit written out by Yosys.
        Most sub-unit designs ran only some of their cases (section 2.4),
        because the unit benches run slowly in Icarus, and
-       ``test_sizes_random_stalls`` has not run on any Doppler stage. The
+       ``test_sizes_random_stalls`` has run on Doppler stage 0 alone. The
        rest of the unit starts at random values there, with Yosys's x
        constants written as 0, so a real X from the netlist still shows.
    * - Six units too large to lay out whole
