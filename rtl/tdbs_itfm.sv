@@ -91,11 +91,13 @@ module tdbs_itfm
         JOB_CNT_W'(s2_valid_r && s2_beat_r.kind != TOK_DATA);
     job_room = job_count + tokens_ahead < JOB_CNT_W'(JOB_DEPTH);
 
-    // a chirp closes only once the scan of the one before is done
+    // A chirp closes only once the scan of the one before is done. A chirp
+    // with no DATA beat also waits for its half, because its scan sets the
+    // levels of that half.
     if (in_beat.kind == TOK_DATA) begin
       in_ready = !full_r[wr_buf_r];
     end else if (in_beat.kind == TOK_CHIRP_END) begin
-      in_ready = job_room && !scan_owed_r;
+      in_ready = job_room && !scan_owed_r && !full_r[wr_buf_r];
     end else begin
       in_ready = job_room;
     end
@@ -296,10 +298,10 @@ module tdbs_itfm
   assert property (@(posedge i_clk) disable iff (!core_rst_n)
                    accept && in_beat.kind == TOK_DATA |-> in_beat.index < NS_W'(MAX_NS));
 
-  // beats are admitted only into an open half
+  // beats and chirp ends are admitted only into an open half
   a_admit_open :
   assert property (@(posedge i_clk) disable iff (!core_rst_n)
-                   accept && in_beat.kind == TOK_DATA |-> !full_r[wr_buf_r]);
+                   accept && in_beat.kind inside {TOK_DATA, TOK_CHIRP_END} |-> !full_r[wr_buf_r]);
 `endif
 
 endmodule

@@ -196,6 +196,38 @@ async def test_read_rate(dut):
     assert cycles <= len(expected) + 512 + 64, f"{cycles} cycles for {len(expected)} outputs"
 
 
+@cocotb.test()
+async def test_chirp_end_without_beats(dut):
+    """A zeroed chirp with no DATA beat (N = 0) closes while both halves are taken."""
+    bench = ItfmBench(dut, 29)
+    await bench.start()
+    ns = 128
+    bench.set_ctx(0, ns, 3, 0x8000)
+    rng = bench.rng
+    items, expected = [], []
+    positions = [(0, 0, True), (0, 1, True), (0, 2, False), (1, 0, True)]
+    for loop, tx, beats in positions:
+        data = [[(rng.randrange(-32768, 32768), rng.randrange(-32768, 32768))
+                 for _ in range(4)] for _ in range(ns)]
+        if beats:
+            for index, beat in enumerate(data):
+                word = 0
+                for rx, (re, im) in enumerate(beat):
+                    word |= (((im & 0xFFFF) << 16) | (re & 0xFFFF)) << (32 * rx)
+                items.append(dict(kind=TOK_DATA, tag=0, loop=loop, tx=tx, index=index,
+                                  data=word))
+        items.append(dict(kind=TOK_CHIRP_END, tag=0, loop=loop, tx=tx, zero=int(not beats)))
+        for rx in range(4):
+            for index in range(ns):
+                re, im = data[index][rx] if beats else (0, 0)
+                sample = ((im & 0xFFFF) << 16) | (re & 0xFFFF)
+                expected.append((TOK_DATA, 0, loop, tx, rx, index, int(index == ns - 1),
+                                 sample, 0))
+    items.append(dict(kind=TOK_FRAME_END, tag=0, drop=0))
+    expected.append((TOK_FRAME_END, 0, 0, 0, 0, 0, 0, 0, 0))
+    await bench.run(items, expected, 1.0, 1.0)
+
+
 # =============================================================================
 # Runner
 # =============================================================================
