@@ -183,6 +183,30 @@ async def test_whole_chirp(dut):
 
 
 @cocotb.test()
+async def test_chirp_end_without_beats_levels(dut):
+    """A zeroed chirp with no DATA beat leaves the levels of the chirp being read alone."""
+    bench = MitigBench(dut, 41)
+    await bench.start()
+    ns = 128
+    bench.set_ctx(0, ns, 3, 0x8000)
+    bench.set_mitig(0, ON_CTRL)
+    bursts = {0: [(2, 40, 8, 12 * NOISE), (3, 90, 3, 12 * NOISE)], 1: [(0, 60, 17, 12 * NOISE)],
+              3: [(1, 5, 2, 12 * NOISE)]}
+    items = []
+    for chirp, (loop, tx) in enumerate(((0, 0), (0, 1), (0, 2), (1, 0))):
+        if chirp != 2:
+            re, im = bench.chirp_data(ns, bursts.get(chirp, []))
+            for index, word in enumerate(pack_beats(re, im)):
+                items.append(dict(kind=TOK_DATA, tag=0, loop=loop, tx=tx, index=index,
+                                  data=word))
+        items.append(dict(kind=TOK_CHIRP_END, tag=0, loop=loop, tx=tx, zero=int(chirp == 2)))
+    items.append(dict(kind=TOK_FRAME_END, tag=0, drop=0))
+    expected = bench.model().run(items)
+    assert frame_end_counts(expected)[0][1] > 0, "no burst in the case"
+    await bench.run(items, expected, 1.0, 1.0)
+
+
+@cocotb.test()
 async def test_whole_chirp_all_rx(dut):
     """A burst over a whole chirp on all four RX is zeroed against the running level."""
     bench = MitigBench(dut, 43)
