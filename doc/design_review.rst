@@ -872,3 +872,16 @@ these.
        of tdbs_dbf does. The netlist is unchanged.
      - cfar unit bench and ``test_p1_flush_ready`` (pass, but do not reach
        the cycle).
+   * - RR-40
+     - A chirp end that follows no DATA beat (a zeroed chirp) was accepted
+       by tdbs_itfm while the half of the chirp store it closes was still
+       being read. Its level scan overwrote that half's levels, and the read
+       side then waited for a level flag that was already cleared, so the
+       unit hung until a reset. Found by reading the RTL.
+     - major
+     - The chirp end waits for an open half, as a DATA beat does, and the
+       admission assertion covers both tokens. No top-level case with a
+       lost chirp under back-pressure reaches it yet.
+     - itfm ``test_chirp_end_without_beats`` and
+       ``test_chirp_end_without_beats_levels`` (fail before the fix); itfm
+       bench 51 pass, ``test_top_lost.py`` and ``test_top_itfm.py`` pass.

@@ -159,7 +159,7 @@ The table gives each figure with the make target that measured it.
      - ``make coverage-ci``
    * - Whole-block timing at the slow corner before placement, 333 MHz
      - 3.0 ns
-     - worst slack +1,245.4 ps, no failing endpoint, 1,103,468 cells
+     - worst slack +1,276.0 ps, no failing endpoint, 1,105,543 cells
        (section 2.1)
      - ``make synth sta``
    * - CI run time on a clean clone
@@ -193,30 +193,35 @@ unit are removed before it runs, because the stock flow judges its own
 intermediates by the whole file list. tdbs_ctl alone takes about 1 minute 20
 seconds on one core this way (45,166 cells).
 
-``make synth sta`` was run to the end on the current RTL in a clean clone,
-with every unit and the glue synthesized afresh (23 minutes, 4.5 GB peak,
-with no layout beside it). The table gives the whole-block figures at the
+``make synth sta`` was run to the end in a clean clone of the RTL with the
+frame-start edge fixes and the dbsm velocity rounding fix, with every unit
+and the glue synthesized afresh (34 minutes, 4.5 GB peak, beside a CI run
+for its last 25 minutes and no layout). The tdbs_itfm chirp-end fix
+(design review, RR-40) came after it and was not synthesized. The table gives the whole-block figures at the
 slow corner before placement.
 
 ======================  ===========
 Figure                  Value
 ======================  ===========
-Worst slack             +1,245.4 ps
+Worst slack             +1,276.0 ps
 TNS                     0
 Failing endpoints       0
-Flop-to-flop slack      +1,245.4 ps
-Cells                   1,103,468
-Flops                   115,135
-Area                    297,926 µm²
+Flop-to-flop slack      +1,276.0 ps
+Cells                   1,105,543
+Flops                   115,231
+Area                    298,232 µm²
 Macros                  110
 ======================  ===========
 
-The worst path runs inside tdbs_ingest, from its event register to the
-expanded beat, and every port path meets the whole-block budget with more
-slack. The unit cell counts of this run match the table below, except
-tdbs_dbf (361,901 cells), whose beam stages were split into modules after
-its last synthesis alone. The earlier whole-block figures (+1,178.7 ps,
-1,056,890 cells) came from the RTL before the last unit changes.
+The worst path runs inside Doppler stage 5, from a delay-RAM read port to
+the saturation flags, and the next worst inside tdbs_ingest, from its event
+register to the expanded beat (+1,301.0 ps). Every port path meets the
+whole-block budget with more slack. The unit cell counts of this run are
+close to the table below. tdbs_dbf has 363,537 cells here, because its beam
+stages were split into modules after its last synthesis alone, tdbs_dbsm
+has 119,873 and tdbs_ingest 24,474. The earlier whole-block figures
+(+1,245.4 ps, 1,103,468 cells) came from the RTL before the frame-start
+edge fixes and the dbsm velocity rounding fix.
 
 The units changed in the last releases were also synthesized alone with the
 unit budget (``make synth sta DESIGN_NAME=<unit>``). The table gives their
@@ -623,16 +628,6 @@ built and weaknesses found by tests, probes or reasoning.
      - ingest decides a frame start a cycle before its registered pulse,
        so ctl can see a start one cycle after ``acq_enable`` falls. ctl
        accepts the enable of the cycle before the pulse.
-   * - Zeroed chirp with no DATA beat in tdbs_itfm
-     - A chirp end that follows no DATA beat (a zeroed chirp) is accepted
-       while the half of the chirp store it closes is still being read.
-       Its level scan then overwrites that half's levels, and the read side
-       waits for a level flag that was already cleared, so tdbs_itfm hangs
-       until a soft or hardware reset. This was found by reading the RTL and
-       shown by an itfm bench case that is not yet in this tree. The fix
-       (the chirp end waits for an open half, like a DATA beat) is one line
-       in the input ready and has not been run through CI. A top-level case
-       with a lost chirp under back-pressure has not been written.
    * - Model verdicts on RING_SETUP and COMMIT
      - Once a frame has started since the last reset, the top-level model
        gives no verdict on a RING_SETUP and does not apply it unless the

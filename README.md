@@ -144,7 +144,7 @@ and the open issues.
 | Noise-floor rise with one 20 dB burst a chirp | 3 dB | −0.1 dB at most | `make test` |
 | Noise-floor rise, 20 dB burst over 45 % of every chirp on all RX | 3 dB | −6.8 dB | `make test` |
 | Noise-only full-size frames flagged, 3.6 and 206 LSB RMS | under 1 % | 0 of 150 each | `make test` |
-| Whole-block slow-corner timing before placement | 3.0 ns | +1,245.4 ps, no failing endpoint, 1,103,468 cells | `make synth sta` |
+| Whole-block slow-corner timing before placement | 3.0 ns | +1,276.0 ps, no failing endpoint, 1,105,543 cells | `make synth sta` |
 | Line and branch coverage per unit, on its unit testbenches | 90 % | at least 98.5 % of lines and 97.7 % of branches after exclusions | `make coverage-ci` |
 | Functional coverage bins | every bin | 92 of 92 | `make coverage-ci` |
 | Layout of the units below 60,000 cells | no violation | tdbs_ingest, tdbs_cfar, tdbs_dma and tdbs_ctl: all nets routed, 0 DRC, worst setup +318, +210, +174 and +320 ps (WC), worst hold +27, +9, +13 and +39 ps (BC); tdbs_dma on the RTL before its descriptor-ring changes; tdbs_cube and tdbs_grid not laid out | `make pnr pnr-report` |
