@@ -628,6 +628,13 @@ built and weaknesses found by tests, probes or reasoning.
      - ingest decides a frame start a cycle before its registered pulse,
        so ctl can see a start one cycle after ``acq_enable`` falls. ctl
        accepts the enable of the cycle before the pulse.
+   * - Review findings in tdbs_dbf not acted on
+     - A reading of the dbf RTL found register names with stage-letter
+       suffixes, a local type in tdbs_dbf_beam.sv and bare widths in
+       tdbs_dbf_cal, none changed. The path from the decimation input through
+       the log2 lookup into the merged count and readies of tdbs_dbf_merge is
+       a likely timing risk, not yet laid out. The cell-map writer treats an
+       EXOKAY response as an error, which the master port never returns.
    * - Model verdicts on RING_SETUP and COMMIT
      - Once a frame has started since the last reset, the top-level model
        gives no verdict on a RING_SETUP and does not apply it unless the
