@@ -407,11 +407,13 @@ module tdbs_ctl_seq
       end
       if (overflow_hit) reason = DROP_INPUT_OVERFLOW;
 
-      if (live && !was_dropped && i_itfm_valid && (i_itfm_tag == TAG_W'(i))) begin
+      // The range counts come behind the FRAME_END token, after a drop decided
+      // at or during acquisition, and the drop record carries them
+      if (live && i_itfm_valid && (i_itfm_tag == TAG_W'(i))) begin
         rec_nxt[i].itfm_bursts             = i_itfm_count;
         rec_nxt[i].quality[Q_INTERFERENCE] = i_itfm_count != '0;
       end
-      if (live && !was_dropped && i_rfft_sat_valid && (i_rfft_sat_tag == TAG_W'(i))) begin
+      if (live && i_rfft_sat_valid && (i_rfft_sat_tag == TAG_W'(i))) begin
         rec_nxt[i].rfft_sat            = i_rfft_sat_count;
         rec_nxt[i].quality[Q_RFFT_SAT] = i_rfft_sat_count != '0;
       end

@@ -1,5 +1,5 @@
 // =============================================================================
-// tdbs_dma_age.sv : burst response time-out by slot scan
+// tdbs_dma_age.sv : burst response time-out by slot scan and on response
 // =============================================================================
 
 module tdbs_dma_age
@@ -107,6 +107,46 @@ module tdbs_dma_age
   end
 
   // ===========================================================================
+  // Answered bursts
+  // ===========================================================================
+  // A response clears its slot before the scan reaches it, so the answered
+  // burst's own age is checked too. The matched slot is registered first and
+  // its stamp read a cycle later, before any new burst can take the slot. The
+  // age is taken two cycles after the response, hence FATAL_TIMEOUT + 3.
+  logic [   SLOTS-1:0] resp_hit_r;
+  logic                resp_valid_r;
+  logic [   AGE_W-1:0] resp_stamp;
+  logic [   AGE_W-1:0] resp_stamp_r;
+  logic [   AGE_W-1:0] resp_threshold_r;
+  logic [   AGE_W-1:0] resp_age;
+  logic                resp_late;
+
+  always_comb begin
+    resp_stamp = '0;
+    for (int s = 0; s < SLOTS; s++) begin
+      resp_stamp |= resp_hit_r[s] ? slot_stamp_r[s] : '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      resp_hit_r   <= '0;
+      resp_valid_r <= 1'b0;
+    end else begin
+      resp_hit_r   <= i_resp_take ? resp_match : '0;
+      resp_valid_r <= resp_hit_r != '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    resp_stamp_r     <= resp_stamp;
+    resp_threshold_r <= AGE_W'(i_timeout) + AGE_W'(3);
+  end
+
+  assign resp_age  = i_now - resp_stamp_r;
+  assign resp_late = resp_valid_r && (resp_age >= resp_threshold_r);
+
+  // ===========================================================================
   // Scan
   // ===========================================================================
   // One slot is checked a cycle, so a late burst is seen within SLOTS cycles.
@@ -126,7 +166,7 @@ module tdbs_dma_age
       scan_r      <= scan_r + 1'b1;
       scan_busy_r <= busy_r[scan_r];
       enabled_r   <= i_timeout != '0;
-      expired_r   <= enabled_r && scan_busy_r && (age >= threshold_r);
+      expired_r   <= enabled_r && ((scan_busy_r && (age >= threshold_r)) || resp_late);
     end
   end
 

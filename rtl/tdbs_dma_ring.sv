@@ -280,7 +280,12 @@ module tdbs_dma_ring
       REC_IDLE:    if (i_rec_valid) rec_state_nxt = REC_BODY_AW;
       REC_BODY_AW: if (i_aw_ready) rec_state_nxt = REC_BODY_W;
       REC_BODY_W:  if (i_w_ready && w_count_r == 2'(BODY_BEATS - 1)) rec_state_nxt = REC_BODY_B;
-      REC_BODY_B:  if (i_b_valid) rec_state_nxt = rec_abandon ? REC_IDLE : REC_OWN_AW;
+      // A failed body ends the record with its error, so word 0 stays unwritten
+      REC_BODY_B: begin
+        if (i_b_valid) begin
+          rec_state_nxt = rec_abandon ? REC_IDLE : i_b_resp[1] ? REC_DONE : REC_OWN_AW;
+        end
+      end
       REC_OWN_AW:  if (i_aw_ready) rec_state_nxt = REC_OWN_W;
       REC_OWN_W:   if (i_w_ready) rec_state_nxt = REC_OWN_B;
       REC_OWN_B:   if (i_b_valid) rec_state_nxt = own_off_r ? REC_IDLE : REC_DONE;
