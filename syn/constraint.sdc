@@ -93,23 +93,14 @@ set_output_delay -min $output_min -clock core_clock [all_outputs]
 
 # Unit inputs that are pins of the whole block are launched outside it, with
 # no unit clock tree in front of them, so they keep the block's minimum input
-# delay. The reset pin reaches every design.
-set block_pin_inputs [dict create \
-  tdbs_ingest {i_time_ns i_axis_tvalid i_axis_tdata i_axis_tuser} \
-  tdbs_dma    {i_m_axi_awready i_m_axi_wready i_m_axi_bvalid i_m_axi_bid
-               i_m_axi_bresp i_m_axi_arready i_m_axi_rvalid i_m_axi_rid
-               i_m_axi_rdata i_m_axi_rresp i_m_axi_rlast} \
-  tdbs_ctl    {i_s_axil_awvalid i_s_axil_awaddr i_s_axil_awprot
-               i_s_axil_wvalid i_s_axil_wdata i_s_axil_wstrb i_s_axil_bready
-               i_s_axil_arvalid i_s_axil_araddr i_s_axil_arprot
-               i_s_axil_rready}]
-
-set block_pin_ports [get_ports -quiet i_rst_n]
-if {[dict exists $block_pin_inputs $design]} {
-  foreach name [dict get $block_pin_inputs $design] {
-    lappend block_pin_ports {*}[get_ports $name]
-  }
+# delay
+if {[info exists ::env(SDC_FILE)]} {
+  set sdc_dir [file dirname $::env(SDC_FILE)]
+} else {
+  set sdc_dir [file dirname $::env(STA_SDC)]
 }
+source [file join $sdc_dir block_pins.tcl]
+set block_pin_ports [block_pin_ports $design]
 if {[llength $block_pin_ports] > 0} {
   set_input_delay -min $block_input_min -clock core_clock $block_pin_ports
 }

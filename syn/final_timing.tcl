@@ -71,6 +71,19 @@ foreach check {setup hold} {
   report_class $out $check all
 }
 
+# Inputs that are pins of the whole block, which keep its minimum delay
+source [file join [file dirname $::env(SDC_FILE)] block_pins.tcl]
+set pin_ports [block_pin_ports $::env(DESIGN_NAME)]
+foreach check {setup hold} {
+  if {[llength $pin_ports] > 0} {
+    report_class $out $check pin -from $pin_ports
+  } else {
+    foreach corner $::env(CORNERS) {
+      puts $out "$check $corner pin none"
+    }
+  }
+}
+
 foreach check {setup hold} {
   report_class $out $check port -from [all_inputs] -to [all_outputs]
 }

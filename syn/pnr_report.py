@@ -13,8 +13,8 @@ import sys
 from pathlib import Path
 
 CHECKS = ("setup", "hold")
-CLASSES = ("all", "port", "input", "output", "register")
-SLACK_LINE = re.compile(r"^(setup|hold) (\w+) (all|port|input|output|register) "
+CLASSES = ("all", "pin", "port", "input", "output", "register")
+SLACK_LINE = re.compile(r"^(setup|hold) (\w+) (all|pin|port|input|output|register) "
                         r"(?:(none)|(-?\d+\.\d) (-?\d+\.\d) (\d+))$")
 AREA_LINE = re.compile(r"^Design area ([\d.]+) um\^2 ([\d.]+)% utilization\.$")
 VIOLATIONS_LINE = re.compile(r"Number of violations = (\d+)\.?$")
@@ -139,6 +139,10 @@ def main():
         print(f"TNS at {corner} (ps)          {tns:10.1f}")
     for corner in ("BC", "WC"):
         print(f"Worst hold at {corner} (ps)   {slack['hold', corner, 'all'][0]:10.1f}")
+    for corner in ("BC", "WC"):
+        pin = slack["hold", corner, "pin"]
+        shown = f"{pin[0]:10.1f}" if pin else f"{'no path':>10}"
+        print(f"Hold from block pins at {corner} (ps) {shown}")
     print(f"Area (um2)              {area:10.1f}")
     print(f"Utilization (%)         {utilization:10.1f}")
     print(f"Macros                  {macros:10d}")
