@@ -197,10 +197,10 @@ cycles. A merge rate of one cell a cycle would need a read and a
 write in every cycle, at an arbitrary word, and so 128 register files
 instead of 16 RAMs. The lower rate costs little. At 128 × 64 × 12 a pass-2
 row takes max(2·N_d, 115) cycles instead of max(N_d, 115), which adds about
-1,850 cycles to the end-of-frame latency (96,559 cycles measured by
-``make latency`` against a target of 287,626). At full size the 131,072
-cells take 262,144 cycles instead of 131,072, while the end-of-frame target
-allows about 2.35 million cycles, of which pass 1 uses about 0.8 million.
+1,850 cycles to the end-of-frame latency measured by ``make latency`` (known
+issues, section 2). At full size the 131,072 cells take 262,144 cycles
+instead of 131,072, while the end-of-frame target allows about 2.35 million
+cycles, of which pass 1 uses about 0.8 million.
 
 The cube reorder buffer writes R beats as they arrive while it releases
 others, so it keeps its register files.

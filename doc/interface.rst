@@ -195,18 +195,28 @@ accept transfers from the first cycle after ``i_rst_n`` rises.
 
 Writing 1 to ``CTRL.SOFT_RESET`` recovers from ``FATAL`` or ``RING_ERROR``
 without resetting the shared interconnect. The block stops starting frames
-and issuing requests, holds ``o_s_axis_tready`` low from the cycle after the
-write takes effect (a beat taken in the first cycle is discarded, section
-11.4), and drains the AXI4
-master: granted bursts send their remaining W beats with all strobes off, and
-every outstanding R and B response is received and discarded. When the master
-is idle, all frame state (contexts, record queue, ring indices, descriptor
-count, frame counters, ``NO_RING_COUNT``, ``FATAL``, ``RING_ERROR``,
-``RING_READY``) is reset, ``SOFT_RESET`` reads 0 again and the ring must be
-set up anew before a frame can start. Registers other than status
-keep their values, tables keep their contents, and the AXI4-Lite port keeps
-working throughout. A pending COMMIT, the table banks and any refresh in
-progress are kept across a soft reset.
+and issuing requests, holds ``o_s_axis_tready`` low from the cycle after
+``o_s_axil_bvalid`` rises for the write (a beat taken in the cycle in which it
+rises is discarded, section 11.4), and drains the AXI4 master: granted bursts
+send their remaining W beats with all strobes off, and every outstanding R and
+B response is received and discarded. No AW or AR rises more than 4 cycles
+after the write takes effect, except for the following:
+
+* a burst handed to the AXI4 master by the cycle in which ``o_s_axil_bvalid``
+  rises, which is still issued in its turn, once the interconnect's ready and
+  a free one of the 16 outstanding bursts of its channel allow it;
+* word 0 of a record in progress (section 10);
+* one burst per image, grid and list writer that closes its open burst with
+  all strobes off.
+
+When the master is idle, all frame state (contexts, record queue, ring
+indices, descriptor count, frame counters, ``NO_RING_COUNT``, ``FATAL``,
+``RING_ERROR``, ``RING_ERROR_INFO``, ``RING_READY``) is reset, ``SOFT_RESET``
+reads 0 again and the ring must be set up anew before a frame can start.
+Registers other than status keep their values, tables keep their contents,
+and the AXI4-Lite port keeps working throughout. ``IRQ_STATUS`` keeps its
+bits. A pending COMMIT, the table banks and any refresh in progress are kept
+across a soft reset.
 
 The drain is bounded by ``FATAL_TIMEOUT`` cycles from the cycle of the
 ``SOFT_RESET`` write (0 waits without a bound). If responses are still

@@ -607,11 +607,12 @@ built and weaknesses found by tests, probes or reasoning.
        cells needs more memory than the machine had beside its layouts.
    * - Reset feed-through paths
      - No unit passes a data or handshake input to an output without a
-       register. Two reset paths remain by design: dma holds
-       ``o_m_axi_bready`` and ``o_m_axi_rready`` low with ``i_rst_n``, and
-       ctl its AXI4-Lite readies. The synchronous reset is held for at
-       least two cycles, so the constraint file gives these paths a
-       maximum delay exception rather than one cycle.
+       register. Three reset paths remain by design: dma holds
+       ``o_m_axi_bready`` and ``o_m_axi_rready`` low with ``i_rst_n``, ctl
+       its AXI4-Lite readies, and the top ``o_s_axis_tready`` through one
+       gate. The synchronous reset is held for at least two cycles, so the
+       constraint file gives the dma and ctl paths a maximum delay
+       exception rather than one cycle.
    * - Doppler delay address fanout
      - The write and read pointers of each Doppler delay line drive the
        address pins of its macros. They meet in the unit synthesis before
@@ -840,8 +841,9 @@ built and weaknesses found by tests, probes or reasoning.
        32, N_tx = 1 and g = 3 it uses 496 of its 512 cycles per block.
    * - Receiver margin
      - The range FFT needs 4·N_r cycles per chirp and a few cycles at each
-       chirp boundary, so the receiver's average limit is 4·N_r + 16 cycles
-       a chirp, and two chirps in a faster burst overflow the chirp store.
+       chirp boundary, so every chirp start must come at least 4·N_r + 16
+       cycles after the one before, and two chirps closer than that can
+       overflow the chirp store even when the average rate is kept.
        Where N_r falls or the range FFT scaling changes between frames, the
        later frame must start about 9·N_r cycles after the earlier frame's
        last chirp (interface specification, section 6.1), because the

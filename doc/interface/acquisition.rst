@@ -154,4 +154,6 @@ chirp whose partner is neither received nor reported missing by FRAME_END is
 written as a half-received pair. A FRAME_END with drop set is handled like any
 other: every pair known before it is written and cube_done follows the last
 B. A frame's cube buffer, kept or dropped, is not given to another frame
-before its cube_done.
+before its cube_done. A kept frame's buffer is free once every cube read of
+its pass 1 has returned. A frame start up to 64 cycles after the last R beat
+may still see it held.

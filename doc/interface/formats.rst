@@ -18,8 +18,8 @@ tuser.LOOP       10:3        Loop index l, read on the START beat
 tuser.CRC        11          Receiver CRC error, may be set on any beat
 ===============  ==========  ================================================
 
-The receiver may deliver one beat a cycle in bursts, but on average no more
-than one chirp of N_s beats per 4·N_r + 16 cycles, where N_r is the range FFT
+The receiver may deliver one beat a cycle in bursts, but no chirp start
+less than 4·N_r + 16 cycles after the one before, where N_r is the range FFT
 size (section 7.3). The range FFT takes 4·N_r cycles a chirp and a few more
 at each chirp boundary, so a stream at exactly 4·N_r overflows the chirp store
 after some chirps. A faster stream drops the frame with INPUT_OVERFLOW.
@@ -142,24 +142,28 @@ Bytes   Size   Field
 32-35   32     LIST_CAP, entries (bits 15:0)
 64-67   32     SEQ, frame sequence number
 68-71   32     STATUS: 3:0 drop reason, 5:4 stage of a WATCHDOG drop (0 acquisition,
-               1 pass 1, 2 ego, 3 pass 2), 6 DROPPED, 7 START_KEPT,
+               1 pass 1, 2 ego, 3 pass 2), 0 for other reasons, 6 DROPPED,
+               7 START_KEPT (0 only on the counted records of section 5.6),
                31:16 quality word
 72-79   64     T_START, ``i_time_ns`` in the cycle of the chirp-start beat that began
                the frame
 80-87   64     T_LAST, ``i_time_ns`` in the cycle in which the frame ended: its last
                position's N_s-th beat, the (0, 0) chirp-start beat of the next frame,
-               the cycle in which CHIRP_GAP expired, or the cycle of the drop
+               the cycle in which CHIRP_GAP expired, or the cycle of the drop that
+               ended it (section 5.1)
 88-91   32     15:0 LIST_COUNT, 26:16 DET_COUNT
 92-95   32     EGO_SPEED, unsigned Q8.16 m/s in bits 23:0
 96-99   32     15:0 EGO_HEADING (binary angle), 31:16 EGO_HEALTH
 100-103 32     9:0 MISSING, 19:10 CRC, 29:20 SHORT_LONG
 104-107 32     9:0 DUPLICATE, 19:10 SAT_RX
-108-111 32     15:0 RFFT_SAT, 31:16 DFFT_SAT (saturating counts)
+108-111 32     15:0 RFFT_SAT, 31:16 DFFT_SAT
 112-115 32     15:0 ITFM_BURSTS, interference bursts mitigated (section 7.5)
 116-127        Zero
 ======  =====  ==================================================================
 
-A drop record has DROPPED set, the reason and the counts known when it was
-dropped, and zero in the fields of stages that did not run. It carries the
-ITFM_BURSTS and RFFT_SAT of the chirps closed before the drop. Word 0 of a
+Every count saturates at the largest value of its field. A drop record has
+DROPPED set, the reason and the counts known when it was dropped, and zero in
+the fields of stages that did not run. It carries the ITFM_BURSTS and RFFT_SAT
+of the chirps closed before the drop. A frame dropped during acquisition
+counts as missing only the positions passed over before the drop. Word 0 of a
 record is written as DONE = 1, OWN = 0, DROPPED as in STATUS.

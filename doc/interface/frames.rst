@@ -23,14 +23,15 @@ An acquiring frame ends when
 
 * its last position (l = N_l − 1, t = N_tx − 1) has received its N_s-th beat;
 * no chirp start arrives for ``CHIRP_GAP`` cycles, counted from the last chirp
-  start; or
-* a (0, 0) chirp start begins a new frame.
+  start;
+* a (0, 0) chirp start begins a new frame; or
+* it is dropped with INPUT_OVERFLOW or DESC_ERROR (section 5.4).
 
-Every position not accepted when the frame ends counts as missing. A chirp
-start in cycle c + CHIRP_GAP or later, c being the cycle of the last chirp
-start, finds the frame ended. A chirp that repeats the last index of a frame
-that ended at its last position is discarded, and counted as a duplicate of
-the next frame.
+Every position not accepted when the frame ends counts as missing, unless a
+drop ended it (section 6.7). A chirp start in cycle c + CHIRP_GAP or later,
+c being the cycle of the last chirp start, finds the frame ended. A chirp
+that repeats the last index of a frame that ended at its last position is
+discarded, and counted as a duplicate of the next frame.
 
 ``CTRL.ENABLE`` gates frame starts only. A frame that is acquiring when
 ENABLE falls is not ended or dropped by it. The frame keeps accepting and
@@ -148,7 +149,8 @@ Beat outside any chirp             Discarded, not counted
 =================================  =============================================================
 
 CRC counts a flag on any beat up to the chirp's close, long beats included.
-SAT_RX counts every over-threshold RX of every closed chirp, zeroed or not.
+Clipping is judged on the chirp's first N_s beats. SAT_RX counts every
+over-threshold RX of every closed chirp, zeroed or not.
 
 A chirp is closed (its zeroing decided) at the next chirp start, at the gap
 time-out, or, for the frame's last position, at its N_s-th beat. A sample is
@@ -159,8 +161,10 @@ threshold when its clipped-sample count in the chirp exceeds
 5.4 Drops
 ---------
 
-A drop ends the frame with a drop record. The table gives every drop reason
-with its code.
+A dropped frame's record is a drop record. An AXI error on a cube write drops
+the frame when its cube writes are complete (section 7.4). A frame that is
+still acquiring acquires to its end, and its record has the T_LAST and counts
+of that end. The table gives every drop reason with its code.
 
 ====  ==============  ==========================================================================
 Code  Reason          Cause

@@ -12,8 +12,9 @@ table, buffer or resource in the same cycle or the same interval.
        pending, the write is refused with SLVERR; otherwise it lands in the
        staged set and the frame takes the previous committed set.
    * - COMMIT write and a frame start in the same cycle
-     - The commit is pending from the next cycle and applies at the next
-       frame start.
+     - A chirp-start beat in the cycle in which the write takes effect (the
+       cycle before BVALID rises, section 5.1) or later sees it, and an
+       earlier one does not.
    * - Table write and a bank swap
      - Cannot meet: table writes are refused from the COMMIT write until the
        commit's frame start, and afterwards while the staging bank is
@@ -35,8 +36,9 @@ table, buffer or resource in the same cycle or the same interval.
        its record behind the one being written. An AXI error on a record
        write is RING_ERROR, not a drop.
    * - Doorbell write and a descriptor claim in the same cycle
-     - The claim sees the count of the cycle before; the doorbell adds
-       after it.
+     - A chirp-start beat in the cycle in which the write takes effect (the
+       cycle before BVALID rises, section 5.1) or later sees it, and an
+       earlier one does not.
    * - RING_SETUP while a frame is live
      - Refused with SLVERR. A chirp start in the cycle before the write's
        cycle counts as a live frame while ENABLE and RING_READY are 1,
@@ -65,8 +67,9 @@ table, buffer or resource in the same cycle or the same interval.
        is written either completes (word 0 written with OWN = 0 and DONE = 1,
        and IRQ.FRAME or IRQ.DROP raised) or leaves DONE = 0 in word 0 and
        raises no interrupt; bytes 64 to 127 of that descriptor may have been
-       written. Descriptor reads not yet issued are not issued. A soft reset
-       that ends with responses missing (section 3.2) changes none of this:
+       written. A descriptor read already waiting in the AXI4 master is still
+       issued (section 3.2), and no later one is. A soft reset that ends with
+       responses missing (section 3.2) changes none of this:
        a late descriptor read is answered to no frame and lets no queued
        claim read, and a late B of a record body is followed by no write of
        word 0.

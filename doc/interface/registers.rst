@@ -106,12 +106,14 @@ IRQ.FATAL          4       W1C     FATAL was set.
 IRQ.TABLE_BUSY     5       W1C     A table or staged-register write was refused.
 RING_STATUS.HEAD   7:0     RO      Index of the next descriptor to be claimed.
 RING_STATUS.TAIL   15:8    RO      Index of the next descriptor whose ownership returns to the host.
+                                   A descriptor counts as returned from the B response of its first
+                                   word, seen by the block up to 64 cycles later (section 5.5).
 RING_STATUS.COUNT  24:16   RO      Descriptors given by the host and not yet claimed (0 to 256).
 RING_DOORBELL.N    8:0     WO      Add N descriptors. A write that would make COUNT plus the
-                                   descriptors claimed and not yet returned exceed the RING_SIZE
-                                   taken at RING_SETUP, that comes while RING_READY is 0, during a
-                                   soft reset or with HARD_RESET_REQUIRED set, is refused with
-                                   SLVERR and changes nothing.
+                                   descriptors claimed and not yet returned (RING_STATUS.TAIL)
+                                   exceed the RING_SIZE taken at RING_SETUP, that comes while
+                                   RING_READY is 0, during a soft reset or with HARD_RESET_REQUIRED
+                                   set, is refused with SLVERR and changes nothing.
 RING_ERROR_INFO    7:0     RO      Descriptor index of the failing access; bit 8: 1 record write,
                                    0 descriptor read.
 FATAL_TIMEOUT      23:0    RW      Cycles a burst may wait for its response, or a request for its
