@@ -14,6 +14,11 @@ TUSER_CRC = 1 << 11
 CLIP_LO = -32768
 CLIP_HI = 32767
 COUNT_MAX = 1023
+# chirp-start spacing the receiver must keep beyond 4·N_r (interface specification, section 6.1)
+RATE_MARGIN = 16
+# A chirp-start gap this long lets the range FFT of the largest size drain
+# whatever backlog a faster stretch left, so the stream counts as legal again.
+RATE_RECOVERY = 16 * 512
 
 # quality bits
 Q_CRC = 0
@@ -75,6 +80,10 @@ class AcqFrame:
     sat_rx: int = 0
     quality: int = 0
     itfm_bursts: int = 0
+    # input rate: a chirp start came faster than section 6.1 allows while the
+    # frame acquired, or since the last recovery gap before it
+    fast_input: bool = False
+    last_chirp_cycle: int = None
     # chirp store output, [loop, tx, rx, sample] for received positions
     received: np.ndarray = None
     samples_re: np.ndarray = None
@@ -140,6 +149,12 @@ class Ingest:
         # DC estimators [rx, part] and the K in use, from the last frame start
         self.dc_acc = np.zeros((4, 2), dtype=np.int64)
         self.dc_shift = 0
+        # input rate: previous chirp start (cycle, N_r), a fault not yet
+        # recovered, and the last frame that acquired (N_r, RFFT scale, last
+        # chirp start, end)
+        self.rate_previous = None
+        self.rate_fault = False
+        self.last_acquired = None
 
     # gap time-outs
     def advance(self, cycle):
@@ -166,7 +181,10 @@ class Ingest:
         self.advance(cycle)
         start, tx, loop, crc = tuser_fields(int(tuser))
         if start:
+            self._rate_check(cycle)
             self._chirp_start(cycle, loop, tx)
+            if self.frame is not None and self.rate_fault:
+                self.frame.fast_input = True
         chirp = self.chirp
         if chirp is None:
             return
@@ -188,6 +206,34 @@ class Ingest:
 
     def acq_drop(self, cycle, reason):
         self._drop_acquiring(cycle, reason)
+
+    # input rate
+    def _rate_check(self, cycle):
+        """A chirp start closer than 4·N_r + 16 cycles to the one before, with
+        the earlier chirp's N_r, marks every frame that acquires until a
+        recovery gap. Spacing each start apart is stricter than the average
+        that the receiver must keep, so a stream judged legal here is legal."""
+        cfg = self.frame.cfg if self.frame is not None else self.ctl.upcoming_config()
+        n_r = cfg.n_r if cfg.sizes_valid() else 512
+        if self.rate_previous is not None:
+            before, before_n_r = self.rate_previous
+            spacing = cycle - before
+            if spacing >= RATE_RECOVERY:
+                self.rate_fault = False
+            elif spacing < 4 * before_n_r + RATE_MARGIN:
+                self.rate_fault = True
+        self.rate_previous = (cycle, n_r)
+
+    def _boundary_fast(self, frame, cycle):
+        """A frame whose N_r falls or whose range scaling changes must begin
+        9·N_r after the earlier frame's last chirp start and 5·N_r after its end."""
+        last = self.last_acquired
+        if last is None:
+            return False
+        n_r, scale, last_chirp, end = last
+        if frame.cfg.n_r >= n_r and frame.cfg.rfft_scale == scale:
+            return False
+        return cycle < last_chirp + 9 * n_r or cycle < end + 5 * n_r
 
     # chirp starts
     def _chirp_start(self, cycle, loop, tx):
@@ -257,6 +303,8 @@ class Ingest:
             frame.count("duplicate", Q_DUPLICATE, self.carry_duplicate)
             self.carry_duplicate = 0
         frame.setup(self.itfm_levels)
+        if self._boundary_fast(frame, cycle):
+            frame.fast_input = True
         self.frame = frame
         self._accept(frame, loop, tx)
 
@@ -265,6 +313,7 @@ class Ingest:
         pos = loop * cfg.n_tx + tx
         frame.accepted.append(pos)
         frame.received[loop, tx] = True
+        frame.last_chirp_cycle = self.last_start
         is_last = loop == cfg.n_l - 1 and tx == cfg.n_tx - 1
         self.chirp = Chirp(frame, loop, tx, is_last)
 
@@ -349,6 +398,7 @@ class Ingest:
         if kind == "last":
             self.repeat_index = (cfg.n_l - 1, cfg.n_tx - 1)
             self.repeat_gap = cfg.chirp_gap
+        self._acquired(frame, cycle)
         self.ctl.frame_end(frame)
 
     def _drop_acquiring(self, cycle, reason):
@@ -364,7 +414,11 @@ class Ingest:
         cfg = frame.cfg
         self.discard = cfg.chirp_gap
         self.discard_last = (cfg.n_l - 1, cfg.n_tx - 1)
+        self._acquired(frame, cycle)
         self.ctl.frame_end(frame)
+
+    def _acquired(self, frame, cycle):
+        self.last_acquired = (frame.cfg.n_r, frame.cfg.rfft_scale, frame.last_chirp_cycle, cycle)
 
     def finish(self, cycle):
         """Run time-outs up to `cycle` (end of stimulus)."""

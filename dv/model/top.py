@@ -227,11 +227,18 @@ class TopModel:
     frame starts that fall within WRITE_SLACK of a record write.
     `ego_start(seq)` may give the cycle of a kept frame's ego start, at which
     the block samples CAN; without it CAN is taken as it stood at the frame end.
+
+    An observed INPUT_OVERFLOW is taken for any frame by default, because
+    memory back-pressure can fill the cube staging behind a legal stream.
+    With `memory_keeps_up` the caller states that the memory never held the
+    cube writer back, so only a frame whose input broke the rate of the
+    interface specification, section 6.1, may overflow.
     """
 
     def __init__(self, time_of, oracle=None, record_cycle=None, stage_of=None, ego_start=None,
-                 record_written=None, counted_of=None):
+                 record_written=None, counted_of=None, memory_keeps_up=False):
         self.time_of = time_of
+        self.memory_keeps_up = memory_keeps_up
         self.oracle = oracle or (lambda seq: None)
         self.record_cycle = record_cycle or (lambda seq: None)
         self.record_written = record_written or (lambda seq: None)
@@ -617,7 +624,8 @@ class TopModel:
 
     def frame_end(self, frame):
         observed = self.oracle(frame.seq)
-        if frame.drop == ing.DROP_NONE and observed == ing.DROP_INPUT_OVERFLOW:
+        overflow_possible = frame.fast_input or not self.memory_keeps_up
+        if frame.drop == ing.DROP_NONE and observed == ing.DROP_INPUT_OVERFLOW and overflow_possible:
             frame.drop = ing.DROP_INPUT_OVERFLOW
         elif frame.drop == ing.DROP_NONE and frame.acquiring and observed in PROCESSING_DROPS:
             frame.drop = observed

@@ -234,8 +234,10 @@ class TopEnv:
         return " ".join(parts)
 
     # model
-    def build_model(self, since_reset=True):
-        """Feed the logs since the last reset to a TopModel, in cycle order."""
+    def build_model(self, since_reset=True, memory_keeps_up=False):
+        """Feed the logs since the last reset to a TopModel, in cycle order.
+        `memory_keeps_up` tells the model that only a stream above the input
+        rate may overflow."""
         fcov.before_model()
         start = self.reset_log[-1] if (since_reset and self.reset_log) else -1
         captures = {c.record["seq"]: c for c in self.host.captures}
@@ -244,7 +246,8 @@ class TopEnv:
         stage = lambda seq: captures[seq].record["stage"] if seq in captures else None  # noqa: E731
         counted = lambda seq: not captures[seq].record["start_kept"] if seq in captures else None  # noqa: E731
         written = self._record_writes(captures)
-        model = TopModel(self.time_of, oracle, done, stage, record_written=written.get, counted_of=counted)
+        model = TopModel(self.time_of, oracle, done, stage, record_written=written.get, counted_of=counted,
+                         memory_keeps_up=memory_keeps_up)
         events = []
         for cycle, addr, data, resp in self.reg_log:
             if cycle > start:

@@ -678,3 +678,128 @@ def test_staged_write_sees_the_frame_start_of_a_chirp_start(offset):
         assert len(model.frames) == begun
         assert resp == (OKAY if took else SLVERR)
         assert model.reg_read(REG["ALIAS_MARGIN"]) == (0x99 if took else cfg.to_regs()["ALIAS_MARGIN"])
+
+
+# =============================================================================
+# Input overflow and the input rate
+# =============================================================================
+LEGAL_128 = 4 * 128 + 16
+
+
+def overflow_model(cfg, memory_keeps_up=True):
+    """A model whose observed records report INPUT_OVERFLOW for every frame."""
+    model = make_model(cfg)
+    model.oracle = lambda seq: ing.DROP_INPUT_OVERFLOW
+    model.memory_keeps_up = memory_keeps_up
+    return model
+
+
+def feed(model, stream):
+    cycles, tusers, data = stream.arrays()
+    for c, u, d in zip(cycles, tusers, data):
+        model.beat(int(c), int(u), d)
+    return int(stream.cycle)
+
+
+def run_cfg(**kw):
+    return small_cfg(**{"n_tx": 1, "max_missing": 16, "chirp_gap": 30_000, **kw})
+
+
+@pytest.mark.parametrize("first,length", [(2, 5), (7, 8), (11, 16)])
+def test_missing_run_at_the_input_rate_keeps_the_frame(first, length):
+    """Empty chirp slots at 4·N_r + 16 cycles a chirp break no rate rule, so an
+    observed overflow is not taken and the frame is kept with its run counted."""
+    cfg = run_cfg()
+    model = overflow_model(cfg)
+    stream = Stream()
+    missing = {(l, 0) for l in range(first, first + length)}
+    stream.frame(samples_for(cfg), 1, LEGAL_128, Defects(missing=missing))
+    frames = run(model, stream)
+    f = frames[0]
+    assert not f.fast_input
+    assert f.kept and f.missing == length and f.quality == 1 << ing.Q_MISSING
+    rec = f.expect_record(with_pass1=False)
+    assert rec.dropped == 0 and rec.missing == length
+
+
+def test_missing_run_above_the_limit_drops_with_missing():
+    cfg = run_cfg()
+    model = overflow_model(cfg)
+    stream = Stream()
+    stream.frame(samples_for(cfg), 1, LEGAL_128, Defects(missing={(l, 0) for l in range(3, 20)}))
+    f = run(model, stream)[0]
+    assert f.drop == ing.DROP_MISSING and f.missing == 17
+
+
+def test_run_at_a_frame_boundary_keeps_both_frames():
+    """A frame ended by its gap, and 50 cycles later a frame that begins at
+    loop 16, both at the input rate."""
+    cfg = run_cfg(max_missing=1023, chirp_gap=2000)
+    model = overflow_model(cfg)
+    samples = samples_for(cfg)
+    stream = Stream()
+    stream.frame(samples, 1, LEGAL_128, Defects(lose_last=20))
+    stream.idle(2050 - LEGAL_128)
+    stream.frame(samples, 1, LEGAL_128, Defects(lose_first=16))
+    frames = run(model, stream)
+    assert [f.kept for f in frames] == [True, True]
+    assert [f.missing for f in frames] == [20, 16]
+    assert frames[0].end_kind == "gap" and frames[1].end_kind == "last"
+    assert frames[1].start_cycle - frames[0].end_cycle == 50
+
+
+def test_stream_above_the_rate_may_overflow():
+    cfg = run_cfg()
+    model = overflow_model(cfg)
+    stream = Stream()
+    stream.frame(samples_for(cfg), 1, LEGAL_128 - 1)
+    f = run(model, stream)[0]
+    assert f.fast_input and f.drop == ing.DROP_INPUT_OVERFLOW
+
+
+def test_recovery_gap_after_a_fast_stream():
+    """A fast frame marks the next one until a gap of 16·512 cycles."""
+    cfg = run_cfg()
+    samples = samples_for(cfg)
+    for gap, second_fast in ((ing.RATE_RECOVERY - 1, True), (ing.RATE_RECOVERY, False)):
+        model = overflow_model(cfg)
+        stream = Stream()
+        stream.frame(samples, 1, LEGAL_128 - 8)
+        stream.idle(gap - (LEGAL_128 - 8))
+        stream.frame(samples, 1, LEGAL_128)
+        frames = run(model, stream)
+        assert frames[0].fast_input and frames[1].fast_input == second_fast
+        assert frames[1].kept != second_fast
+
+
+def test_memory_back_pressure_overflow_taken_by_default():
+    cfg = run_cfg()
+    model = overflow_model(cfg, memory_keeps_up=False)
+    stream = Stream()
+    stream.frame(samples_for(cfg), 1, LEGAL_128)
+    f = run(model, stream)[0]
+    assert not f.fast_input and f.drop == ing.DROP_INPUT_OVERFLOW
+
+
+@pytest.mark.parametrize("spacing,fast", [(4 * 512 + 16, True), (9 * 512 - 1, True), (9 * 512, False)])
+def test_falling_n_r_needs_the_longer_gap(spacing, fast):
+    """After a 512-sample frame that ends at its last position, a 128-sample
+    frame must begin 9·N_r after the last chirp start (section 6.1)."""
+    big = run_cfg(n_s=512)
+    small = run_cfg()
+    model = overflow_model(big)
+    stream = Stream()
+    stream.frame(samples_for(big), 1, 4 * 512 + 16)
+    last_start = stream.cycles[-512]
+    end = feed(model, stream)
+    for addr, value in staged_writes(small):
+        model.reg_write(end, addr, value)
+    model.reg_write(end, REG["CTRL"], CTRL_ENABLE | CTRL_COMMIT)
+    second = Stream(start_cycle=last_start + spacing)
+    second.frame(samples_for(small), 1, LEGAL_128)
+    feed(model, second)
+    model.finish(second.cycle + 5000)
+    first, later = model.frames
+    assert first.kept and not first.fast_input
+    assert later.cfg.n_r == 128 and later.fast_input == fast
+    assert later.kept != fast
