@@ -82,6 +82,24 @@ whether CI runs it, and the unit tests that cover it as well.
      - ``test_top_reset.py::test_reset_in_flight``
      - yes
      - dma ``test_dma_soft``
+   * - Runs of missing chirps at the fastest legal input rate
+     - ``test_top_missing_run.py::test_missing_run`` (128 × 32 × 1, a chirp
+       start every 4·N_r + 16 = 528 cycles with the beats back to back, and
+       the slot of every missing position left empty: runs of 4, 5, 8 and 16
+       positions inside the frame with MAX_MISSING at 16, a run of 17 that
+       must drop the frame with MISSING, 16 positions lost at the start of
+       the first frame, 10 lost at the end of a frame whose successor's
+       (0, 0) takes the next slot, and a frame of positions 0 to 11 ended by
+       a CHIRP_GAP of 2,000 followed 50 cycles later by a frame that begins
+       at loop 16, with MAX_MISSING at 1,023. The port must show every beat
+       at its planned cycle. Records, cube, cell map, image, grid and list
+       must match the model, which takes no INPUT_OVERFLOW from a stream at
+       this rate while the memory keeps up. Six of the eight cases are known
+       issues, Known Issues, section 3)
+     - yes
+     - model ``test_model_frames.py`` (missing runs at the rate, a stream
+       one cycle a chirp too fast, the recovery gap, the longer gap where
+       N_r falls)
    * - Frame sizes changed at every frame boundary
      - ``test_top_probe.py::test_probe_size_sweep`` (128 × 32 × 1, 256 × 33 ×
        2, 128 × 32 × 3 and 160 × 48 × 1 back to back, each set staged and
