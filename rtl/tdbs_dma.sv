@@ -462,29 +462,31 @@ module tdbs_dma
   tdbs_dma_age #(
       .NUM_IDS(int'(RID_DESC) + 1)
   ) u_rd_age (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_addr_take(o_m_axi_arvalid && i_m_axi_arready),
-      .i_addr_id  (o_m_axi_arid),
-      .i_resp_take(i_m_axi_rvalid && i_m_axi_rlast),
-      .i_resp_id  (i_m_axi_rid),
-      .i_now      (now_r),
-      .i_timeout  (i_fatal_timeout),
-      .o_expired  (rd_expired)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_soft_reset(i_soft_reset),
+      .i_addr_take (o_m_axi_arvalid && i_m_axi_arready),
+      .i_addr_id   (o_m_axi_arid),
+      .i_resp_take (i_m_axi_rvalid && i_m_axi_rlast),
+      .i_resp_id   (i_m_axi_rid),
+      .i_now       (now_r),
+      .i_timeout   (i_fatal_timeout),
+      .o_expired   (rd_expired)
   );
 
   tdbs_dma_age #(
       .NUM_IDS(NUM_WR)
   ) u_wr_age (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_addr_take(o_m_axi_awvalid && i_m_axi_awready),
-      .i_addr_id  (o_m_axi_awid),
-      .i_resp_take(i_m_axi_bvalid),
-      .i_resp_id  (i_m_axi_bid),
-      .i_now      (now_r),
-      .i_timeout  (i_fatal_timeout),
-      .o_expired  (wr_expired)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_soft_reset(i_soft_reset),
+      .i_addr_take (o_m_axi_awvalid && i_m_axi_awready),
+      .i_addr_id   (o_m_axi_awid),
+      .i_resp_take (i_m_axi_bvalid),
+      .i_resp_id   (i_m_axi_bid),
+      .i_now       (now_r),
+      .i_timeout   (i_fatal_timeout),
+      .o_expired   (wr_expired)
   );
 
   // Address and write-data channels held without ready

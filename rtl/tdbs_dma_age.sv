@@ -14,6 +14,7 @@ module tdbs_dma_age
 ) (
     input  logic                i_clk,
     input  logic                i_rst_n,
+    input  logic                i_soft_reset,
     input  logic                i_addr_take,
     input  logic [AXI_ID_W-1:0] i_addr_id,
     input  logic                i_resp_take,
@@ -113,13 +114,15 @@ module tdbs_dma_age
   // burst's own age is checked too. The matched slot is registered first and
   // its stamp read a cycle later, before any new burst can take the slot. The
   // age is taken two cycles after the response, hence FATAL_TIMEOUT + 3.
-  logic [   SLOTS-1:0] resp_hit_r;
-  logic                resp_valid_r;
-  logic [   AGE_W-1:0] resp_stamp;
-  logic [   AGE_W-1:0] resp_stamp_r;
-  logic [   AGE_W-1:0] resp_threshold_r;
-  logic [   AGE_W-1:0] resp_age;
-  logic                resp_late;
+  // A response drained by a soft reset is not timed, because its late FATAL
+  // would land after the drain has ended and ctl has stopped masking it.
+  logic [SLOTS-1:0] resp_hit_r;
+  logic             resp_valid_r;
+  logic [AGE_W-1:0] resp_stamp;
+  logic [AGE_W-1:0] resp_stamp_r;
+  logic [AGE_W-1:0] resp_threshold_r;
+  logic [AGE_W-1:0] resp_age;
+  logic             resp_late;
 
   always_comb begin
     resp_stamp = '0;
@@ -133,7 +136,7 @@ module tdbs_dma_age
       resp_hit_r   <= '0;
       resp_valid_r <= 1'b0;
     end else begin
-      resp_hit_r   <= i_resp_take ? resp_match : '0;
+      resp_hit_r   <= (i_resp_take && !i_soft_reset) ? resp_match : '0;
       resp_valid_r <= resp_hit_r != '0;
     end
   end
@@ -164,7 +167,7 @@ module tdbs_dma_age
       expired_r   <= 1'b0;
     end else begin
       scan_r      <= scan_r + 1'b1;
-      scan_busy_r <= busy_r[scan_r];
+      scan_busy_r <= busy_r[scan_r] && !i_soft_reset;
       enabled_r   <= i_timeout != '0;
       expired_r   <= enabled_r && ((scan_busy_r && (age >= threshold_r)) || resp_late);
     end

@@ -5,10 +5,11 @@
 import random
 
 import cocotb
-from cocotb.clock import Clock
+from cocotb.handle import Immediate
 from cocotb.triggers import FallingEdge, ReadOnly
 
 from dv.common.runner import common_files, ROOT, run
+from dv.common.tb import start_clock
 
 MASK40 = (1 << 40) - 1
 WATCHDOG = 200_000
@@ -20,13 +21,14 @@ WATCHDOG = 200_000
 class AxiSlave:
     """Byte memory behind random ready, latency, reordering and interleaving."""
 
-    def __init__(self, dut, rng, latency=(20, 200), p_ready=0.7, err_ranges=()):
+    def __init__(self, dut, rng, latency=(20, 200), p_ready=0.7, err_ranges=(), err_resp=2):
         self.dut = dut
         self.rng = rng
         self.mem = {}
         self.latency = latency
         self.p_ready = p_ready
         self.err_ranges = list(err_ranges)
+        self.err_resp = err_resp
         self.aw_queue = []
         self.w_buffer = []
         self.b_pending = []
@@ -86,7 +88,7 @@ class AxiSlave:
             addr = r["addr"] + 16 * r["beat"]
             d.i_m_axi_rid.value = r["rid"]
             d.i_m_axi_rdata.value = int.from_bytes(self.read_bytes(addr, 16), "little")
-            d.i_m_axi_rresp.value = 2 if self.is_err(addr) else 0
+            d.i_m_axi_rresp.value = self.err_resp if self.is_err(addr) else 0
             d.i_m_axi_rlast.value = int(r["beat"] == r["len"])
 
     def sample(self):
@@ -132,7 +134,7 @@ class AxiSlave:
             head[3] += 1
             if last:
                 self.aw_queue.pop(0)
-                resp = 2 if self.is_err(head[1]) else 0
+                resp = self.err_resp if self.is_err(head[1]) else 0
                 self.aw_made += 1
                 when = self.cycle + self.rng.randint(*self.latency)
                 if self.aw_made in self.hold_b:
@@ -179,7 +181,10 @@ class Bench:
 
     async def start(self):
         d = self.dut
-        cocotb.start_soon(Clock(d.i_clk, 3, unit="ns").start())
+        # Reset and a low clock before the first evaluation, so that a random
+        # initial state never meets an edge outside reset
+        d.i_rst_n.value = Immediate(0)
+        start_clock(d)
         for name in INPUTS_ZERO:
             getattr(d, name).value = 0
         for name in ["i_m_axi_awready", "i_m_axi_wready", "i_m_axi_bvalid", "i_m_axi_arready",
