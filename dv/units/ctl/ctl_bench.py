@@ -139,6 +139,7 @@ class CtlBench:
         dut.i_rec_ready.value = 0
         for name in ["i_frame_end_stat", "i_cfar_stat", "i_ego", "i_p2_stat", "i_list_count",
                      "i_list_over", "i_rfft_sat_count", "i_dfft_sat_count", "i_overflow_tag",
+                     "i_itfm_tag", "i_itfm_count",
                      "i_rfft_sat_tag", "i_cube_done_tag", "i_cube_done_err", "i_rd_done_tag",
                      "i_rd_done_err", "i_dfft_sat_tag", "i_p1_done_tag", "i_p1_done_err",
                      "i_p2_done_tag", "i_p2_done_err", "i_grid_done_tag", "i_out_done_tag",
@@ -506,6 +507,8 @@ class PipeStandIn:
             bench.at(n // 2, i_overflow_valid=1, i_overflow_tag=tag)
         bench.at(n, i_frame_end_valid=1, i_frame_end_stat=pack(ACQ_STAT_FIELDS, tag=tag, **stat))
         record["end_cycle"] = bench.cycle + n
+        # The range counts follow FRAME_END through itfm and rfft, dropped or not
+        bench.at(n + 1, i_itfm_valid=1, i_itfm_tag=tag, i_itfm_count=record["stat"].get("itfm", 0))
         bench.at(n + 3, i_rfft_sat_valid=1, i_rfft_sat_tag=tag,
                  i_rfft_sat_count=record["stat"].get("rfft_sat", 0))
         cube_wait = self.acq_hold if "acq" in self.hang else 8

@@ -711,6 +711,46 @@ async def test_watchdog_and_errors(dut):
 
 
 @cocotb.test()
+async def test_drop_records_carry_range_counts(dut):
+    """A frame dropped at or during acquisition keeps the ITFM_BURSTS and RFFT_SAT that
+    arrive behind its FRAME_END, with their quality bits."""
+    bench = await make_bench(dut)
+    await bench.setup_ring(16, doorbell=16)
+    await bench.enable()
+
+    # Descriptor 2 is refused, so the third frame is dropped while it acquires
+    bench.dma.not_owned = {2}
+    cases = [
+        (dict(stat={"drop_missing": 1, "missing": 50, "crc": 2, "itfm": 5, "rfft_sat": 7}),
+         DROP_MISSING),
+        (dict(overflow=True, stat={"itfm": 1, "rfft_sat": 3}), DROP_INPUT_OVERFLOW),
+        (dict(acq_cycles=60, stat={"itfm": 9, "rfft_sat": 0}), DROP_DESC_ERROR),
+        (dict(stat={"itfm": 0, "rfft_sat": 11}), 0),
+        (dict(stat={"drop_missing": 1, "missing": 20}), DROP_MISSING),
+    ]
+    for kwargs, reason in cases:
+        start = bench.frame_start(**kwargs)
+        start["expect_reason"] = reason
+        await drain(bench)
+    check_records(bench)
+
+    for k, (kwargs, reason) in enumerate(cases):
+        stat = kwargs["stat"]
+        rec = bench.dma.records[k]
+        assert rec["itfm_bursts"] == stat.get("itfm", 0), \
+            f"frame {k} (reason {reason}): ITFM_BURSTS {rec['itfm_bursts']}"
+        assert rec["rfft_sat"] == stat.get("rfft_sat", 0), \
+            f"frame {k} (reason {reason}): RFFT_SAT {rec['rfft_sat']}"
+        # Acquisition bits only: a kept frame adds the ego bits of the stand-in
+        want = ((int(stat.get("itfm", 0) != 0) << ingest.Q_INTERFERENCE) |
+                (int(stat.get("rfft_sat", 0) != 0) << ingest.Q_RFFT_SAT) |
+                (int(stat.get("missing", 0) != 0) << ingest.Q_MISSING) |
+                (int(stat.get("crc", 0) != 0) << ingest.Q_CRC))
+        assert rec["quality"] & 0x7F == want, \
+            f"frame {k} (reason {reason}): quality {rec['quality']:#06x}, expected {want:#06x}"
+
+
+@cocotb.test()
 async def test_pose_quality(dut):
     """POSE_CAN and POSE_KEPT follow the ego result's pose source, and a result without a
     pose velocity restarts that frame's grid and sets GRID_RESTART."""
