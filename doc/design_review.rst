@@ -442,8 +442,10 @@ field at its largest and smallest legal value, and illegal fields). No data
 corruption, hang or lost beat was found in the RTL that was read. The cube
 and grid RTL were then read the same way. Three bugs of the cube writer
 were found and fixed (RR-14 to RR-16), each shown first by a failing cube
-unit case, and none in the grid. The table lists the findings of all of
-these.
+unit case, and none in the grid. The dma record writer and response
+time-out and the ctl record fields were later read against sections 5.4,
+5.5, 5.9 and 6.7 of the interface specification, which found RR-41 to
+RR-44. The table lists the findings of all of these.
 
 .. list-table:: Findings of the RTL review and the probes
    :header-rows: 1
@@ -885,3 +887,52 @@ these.
      - itfm ``test_chirp_end_without_beats`` and
        ``test_chirp_end_without_beats_levels`` (fail before the fix); itfm
        bench 51 pass, ``test_top_lost.py`` and ``test_top_itfm.py`` pass.
+   * - RR-41
+     - A record body write answered with SLVERR or DECERR still moved the
+       record writer to word 0, which was written with OWN 0 and DONE 1. The
+       host took a record whose bytes 64 to 127 were not written, while ctl
+       set RING_ERROR for the same record.
+     - critical
+     - tdbs_dma_ring ends the record at an error on the body's B and
+       reports the error to ctl as for word 0. Word 0 stays unwritten and
+       the frame stays live behind RING_ERROR.
+     - dma ``test_dma_resp.py::test_record_body_error`` (SLVERR and DECERR;
+       fails before the fix).
+   * - RR-42
+     - The response time-out checked one of 16 slots a cycle, and a
+       response frees its slot. A burst answered from h + FATAL_TIMEOUT + 1
+       to about h + FATAL_TIMEOUT + 16 set FATAL only when the scan reached
+       its slot before the response, so most such bursts set none.
+     - major
+     - tdbs_dma_age also compares the answered slot's stamp with
+       FATAL_TIMEOUT when the response arrives (matched slot registered,
+       stamp read the next cycle, compared with FATAL_TIMEOUT + 3). A
+       response at h + FATAL_TIMEOUT sets nothing and one a cycle later
+       raises the level three cycles after it. Read and write bursts use
+       the same module.
+     - dma ``test_dma_resp.py::test_timeout_bounds`` (offsets 0 to 9 on both
+       directions and across the wrap of the 25-bit stamp counter; fails
+       before the fix) and ``test_timeout_disabled_and_raised``.
+   * - RR-43
+     - With the time-out on answered bursts of RR-42, a late burst whose
+       response arrived during a soft reset drain raised the dma's FATAL
+       level three cycles later. The soft reset can end two cycles after
+       the last response, so ctl no longer masked the level and FATAL was
+       set again after the soft reset meant to clear it. The slot scan had the same
+       fault when it reached the slot in the response's cycle.
+     - major
+     - tdbs_dma_age times no response taken and no slot scanned while the
+       soft reset is high.
+     - dma ``test_dma_resp.py::test_timeout_drained_response`` (fails with
+       RR-42 alone).
+   * - RR-44
+     - The itfm burst count and the range saturation count reach ctl behind
+       the frame's FRAME_END, but were taken only for a frame not yet
+       dropped. A frame dropped with MISSING, INPUT_OVERFLOW or DESC_ERROR
+       had ITFM_BURSTS, RFFT_SAT, INTERFERENCE and RFFT_SAT quality at 0.
+     - minor
+     - tdbs_ctl_seq takes both counts for every live context, dropped or
+       not. The Doppler, CFAR, ego and output fields stay guarded, because
+       a dropped frame's later stages are flushed and report nothing.
+     - ctl ``test_ctl.py::test_drop_records_carry_range_counts`` (fails
+       before the fix).
