@@ -21,6 +21,8 @@ DECERR = 3
 MIXED = -1
 FILL = 0xCD
 FULL_STROBE = (1 << BEAT) - 1
+# cycles from a response's due cycle to its handshake when the master is ready
+RESPONSE_DELAY = 2
 
 
 def stall_generator(rng, probability):
@@ -37,6 +39,7 @@ class WriteBurst:
     last_w_cycle: int = 0
     b_cycle: int = 0
     resp: int = OKAY
+    held: bool = False
 
 
 @dataclass
@@ -49,6 +52,7 @@ class ReadBurst:
     sent: int = 0
     resp: int = OKAY
     done_cycle: int = 0
+    held: bool = False
 
 
 @dataclass
@@ -86,6 +90,11 @@ class Dram:
         self.silent_ranges = []         # never answer (lo, hi)
         self.withhold_rules = []        # [kind, lo, hi, bursts to let pass]
         self.withheld = []              # bursts whose response is never given
+        self.hold_rules = []            # [kind, lo, hi, bursts to let pass, cycles]
+        self.held = []                  # bursts answered at a set cycle
+        # After a held burst the rest of its ID goes first, one a cycle, so that
+        # each of them is answered as early as AXI ordering allows.
+        self.urgent = {"write": None, "read": None}
         self.blocked = {"write": set(), "read": set()}
         bus = AxiBus.from_prefix(dut, prefix)
         self.aw = AxiAWSink(bus.write.aw, clock, reset, False)
@@ -189,6 +198,25 @@ class Dram:
         answered either; other IDs are answered as usual."""
         self.withhold_rules.append([kind, lo, hi, skip])
 
+    def hold(self, kind, lo, hi, skip, after):
+        """Answer the burst after the first `skip` of `kind` in [lo, hi) so that its
+        B, or its last R beat, is taken `after` cycles after its address
+        handshake. The timing is exact only while the master takes B and R in
+        every cycle, and the held burst's beats then go back to back ahead of
+        other IDs. Later bursts of its ID wait behind it."""
+        self.hold_rules.append([kind, lo, hi, skip, after])
+
+    def _hold(self, kind, burst):
+        for rule in self.hold_rules:
+            if rule[0] == kind and rule[1] <= burst.addr < rule[2]:
+                if rule[3] == 0:
+                    self.hold_rules.remove(rule)
+                    self.held.append(burst)
+                    burst.held = True
+                    return rule[4]
+                rule[3] -= 1
+        return None
+
     def _withheld(self, kind, burst):
         ident = burst.awid if kind == "write" else burst.arid
         if ident in self.blocked[kind]:
@@ -255,7 +283,12 @@ class Dram:
             self.write_history.append(burst)
             if self.silent(addr) or self._withheld("write", burst):
                 continue
-            self.pending_b.setdefault(burst.awid, deque()).append((burst.last_w_cycle + self.latency, burst))
+            due = burst.last_w_cycle + self.latency
+            after = self._hold("write", burst)
+            if after is not None:
+                # the response process takes two cycles to reach the bus
+                due = burst.aw_cycle + after - RESPONSE_DELAY
+            self.pending_b.setdefault(burst.awid, deque()).append((due, burst))
             self.b_event.set()
 
     async def _b_process(self):
@@ -267,12 +300,14 @@ class Dram:
             now = self.cycle()
             ready = [q for q in self.pending_b.values() if q and q[0][0] <= now]
             if not ready:
-                # later bursts are due later still, so sleep to the earliest
+                # Later bursts are due later still, so sleep to the earliest. A held
+                # burst breaks that order, so the queues are then looked at every cycle.
                 due = min(q[0][0] for q in self.pending_b.values() if q)
-                await cycles(self.clock, max(1, due - now))
+                held = any(b.held for q in self.pending_b.values() for _, b in q)
+                await cycles(self.clock, 1 if held else max(1, due - now))
                 continue
             if not self.b.full():
-                queue = self.rng.choice(ready)
+                queue = self._first(ready, "write", lambda q: q[0][1])
                 _, burst = queue.popleft()
                 txn = self.b._transaction_obj()
                 txn.bid = burst.awid
@@ -281,6 +316,19 @@ class Dram:
                 await self.b.send(txn)
                 self.outstanding_writes -= 1
             await edge
+
+    def _first(self, ready, kind, head):
+        """The queue to answer from: a held burst, then the rest of its ID, then any."""
+        held = [q for q in ready if head(q).held]
+        if held:
+            self.urgent[kind] = head(held[0]).awid if kind == "write" else head(held[0]).arid
+            return held[0]
+        ident = self.urgent[kind]
+        same = [q for q in ready if (head(q).awid if kind == "write" else head(q).arid) == ident]
+        if same:
+            return same[0]
+        self.urgent[kind] = None
+        return self.rng.choice(ready)
 
     # read channel
     async def _read_process(self):
@@ -299,6 +347,9 @@ class Dram:
             self.read_history.append(burst)
             if self.silent(addr) or self._withheld("read", burst):
                 continue
+            after = self._hold("read", burst)
+            if after is not None:
+                burst.ready = burst.ar_cycle + after - (burst.length - 1) - RESPONSE_DELAY
             self.pending_r.setdefault(burst.arid, deque()).append(burst)
             self.r_event.set()
 
@@ -312,10 +363,11 @@ class Dram:
             ready = [q for q in self.pending_r.values() if q and q[0].ready <= now]
             if not ready:
                 due = min(q[0].ready for q in self.pending_r.values() if q)
-                await cycles(self.clock, max(1, due - now))
+                held = any(b.held for q in self.pending_r.values() for b in q)
+                await cycles(self.clock, 1 if held else max(1, due - now))
                 continue
             if not self.r.full():
-                queue = self.rng.choice(ready)
+                queue = self._first(ready, "read", lambda q: q[0])
                 burst = queue[0]
                 txn = self.r._transaction_obj()
                 txn.rid = burst.arid

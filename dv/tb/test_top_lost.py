@@ -3,9 +3,11 @@
 # =============================================================================
 
 import os
+import random
 
 import cocotb
 import pytest
+from cocotb.triggers import FallingEdge
 
 from dv.model.records import DONE, OWN
 from dv.tb import harness
@@ -159,3 +161,172 @@ def lost_case(client, seed):
 def test_lost(client, seed):
     harness.run("dv.tb.test_top_lost", "lost", extra_env={"TDBS_CASE": client, "TDBS_LOST_SEED": str(seed)},
                 name=f"lost_{client}_{seed}")
+
+
+# =============================================================================
+# Responses just past the time-out
+# =============================================================================
+class PortLog:
+    """Address and response handshakes of the master port and the first
+    cycle of o_irq, sampled mid-cycle so that each is logged in the cycle
+    whose closing edge takes it."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.addresses = []         # (cycle, kind, id, addr)
+        self.responses = []         # (cycle, kind, id, resp) of a B or a last R beat
+        self.irq = None
+        self.task = cocotb.start_soon(self._run())
+
+    async def _run(self):
+        dut = self.dut
+        edge = FallingEdge(dut.clk)
+        while True:
+            await edge
+            cycle = int(dut.cycle.value)
+            if int(dut.m_axi_awvalid.value) and int(dut.m_axi_awready.value):
+                self.addresses.append((cycle, "write", int(dut.m_axi_awid.value), int(dut.m_axi_awaddr.value)))
+            if int(dut.m_axi_arvalid.value) and int(dut.m_axi_arready.value):
+                self.addresses.append((cycle, "read", int(dut.m_axi_arid.value), int(dut.m_axi_araddr.value)))
+            if int(dut.m_axi_bvalid.value) and int(dut.m_axi_bready.value):
+                self.responses.append((cycle, "write", int(dut.m_axi_bid.value), int(dut.m_axi_bresp.value)))
+            if (int(dut.m_axi_rvalid.value) and int(dut.m_axi_rready.value)
+                    and int(dut.m_axi_rlast.value)):
+                self.responses.append((cycle, "read", int(dut.m_axi_rid.value), int(dut.m_axi_rresp.value)))
+            if self.irq is None and int(dut.irq.value):
+                self.irq = cycle
+
+    def handshake(self, kind, ident, addr):
+        return next((c for c, k, i, a in self.addresses if (k, i, a) == (kind, ident, addr)), None)
+
+    def waits(self):
+        """(handshake, response or None, kind, id, addr) of every burst, matched in
+        order within each ID."""
+        queues = {}
+        for cycle, kind, ident, addr in self.addresses:
+            queues.setdefault((kind, ident), []).append([cycle, None, kind, ident, addr])
+        taken = {}
+        for cycle, kind, ident, _ in self.responses:
+            n = taken.get((kind, ident), 0)
+            queue = queues.get((kind, ident), [])
+            if n < len(queue):
+                queue[n][1] = cycle
+            taken[(kind, ident)] = n + 1
+        return [tuple(b) for queue in queues.values() for b in queue]
+
+    def response(self, kind, ident, after):
+        return next((c for c, k, i, _ in self.responses if k == kind and i == ident and c > after), None)
+
+
+# client, cycles past FATAL_TIMEOUT at which the response is taken, seed
+LATE_CASES = {
+    "cube_write_plus1": ("cube_write", 1, 111),
+    "cube_write_plus2": ("cube_write", 2, 112),
+    "cube_write_at_limit": ("cube_write", 0, 113),
+    "grid_plus1": ("grid", 1, 114),
+    "grid_plus2": ("grid", 2, 115),
+    "grid_at_limit": ("grid", 0, 116),
+    "cube_read_plus1": ("cube_read", 1, 117),
+}
+
+
+@cocotb.test()
+async def late(dut):
+    """The response of one burst is taken FATAL_TIMEOUT + n cycles after its
+    address handshake, with the memory ready in every cycle. For n of 1 or 2
+    FATAL and IRQ.FATAL must be set FATAL_TIMEOUT + 1 to + 64 cycles after the
+    handshake; for n = 0 FATAL must never be set and the frame must match
+    the model."""
+    client, extra, seed = LATE_CASES[os.environ["TDBS_CASE"]]
+    kind, place, _ = CLIENTS[client]
+    rng = random.Random(seed)
+    limit = rng.randint(300, 800)
+    latency = rng.randint(4, 20)
+    env = TopEnv(dut, seed=seed, latency=latency, stall=0.0)
+    cfg = make_config(SCENE)
+    samples, scene = make_samples(SCENE, cfg)
+    env.watchdog(400_000, f"late {client} response")
+    report = Report(env)
+    lo, hi = window(cfg, place)
+    env.dram.hold(kind, lo, hi, 0, limit + extra)
+
+    await env.reset()
+    env.note(f"{client}: FATAL_TIMEOUT {limit}, latency {latency}, response at the limit + {extra}")
+    ports = PortLog(dut)
+    await env.write(REG["FATAL_TIMEOUT"], limit)
+    await env.write(REG["IRQ_ENABLE"], IRQ_FATAL)
+    # the host clears IRQ_STATUS, so it collects records only where FATAL must stay clear
+    if not extra:
+        env.host.start()
+    await env.host.setup()
+    await env.configure(cfg)
+    await env.can(scene.can(0)["speed"], scene.can(0)["yaw"])
+    sender = cocotb.start_soon(env.send(make_stream(SCENE, cfg, samples, 1)))
+
+    # the held response, then the whole FATAL window
+    answered = None
+    waited = 0
+    while waited < 300_000:
+        await cycles(dut.clk, 100)
+        waited += 100
+        if env.dram.held and answered is None:
+            burst = env.dram.held[0]
+            ident = burst.awid if kind == "write" else burst.arid
+            handshake = ports.handshake(kind, ident, burst.addr)
+            if handshake is not None:
+                answered = ports.response(kind, ident, handshake)
+        if answered is not None and env.cycle() > answered + FATAL_SLACK + 100:
+            break
+    if answered is None:
+        env.fail(f"{client}: no burst in {lo:#x}-{hi:#x} was held and answered")
+        env.check()
+    stamp = burst.aw_cycle if kind == "write" else burst.ar_cycle
+    if stamp != handshake:
+        report.fail(f"{client}: memory stamped the handshake in cycle {stamp}, the port shows {handshake}")
+    if answered - handshake != limit + extra:
+        report.fail(f"{client}: response {answered - handshake} cycles after the handshake, the case "
+                    f"needs {limit + extra}, so it tested nothing")
+    env.note(f"{client} {kind} at {burst.addr:#x}: handshake {handshake}, response {answered}, irq {ports.irq}")
+
+    if extra:
+        # o_irq follows FATAL by a cycle
+        delay = None if ports.irq is None else ports.irq - 1 - handshake
+        if delay is None or not limit + 1 <= delay <= limit + FATAL_SLACK:
+            report.fail(f"{client}: response {extra} cycles past the limit, FATAL "
+                        f"{'never set' if delay is None else f'{delay} cycles after the handshake'}, "
+                        f"expected {limit + 1} to {limit + FATAL_SLACK}")
+        status, _ = await env.read(REG["STATUS"])
+        irq, _ = await env.read(REG["IRQ_STATUS"])
+        if not status & STATUS_FATAL or not irq & IRQ_FATAL:
+            report.fail(f"{client}: STATUS {status:#x} IRQ_STATUS {irq:#x}, expected FATAL in both")
+        sender.cancel()
+    else:
+        await sender
+        if not await env.wait_records(1, 300_000):
+            env.check()
+        await env.idle(2_000)
+        status, _ = await env.read(REG["STATUS"])
+        irq, _ = await env.read(REG["IRQ_STATUS"])
+        # the case holds only if no other burst waited past the limit
+        over = [(h, r, k, i, hex(a)) for h, r, k, i, a in ports.waits()
+                if (r if r is not None else env.cycle()) - h > limit and h != handshake]
+        if over:
+            report.fail(f"{client}: other bursts waited past the limit, so the case tested nothing: {over[:4]}")
+        if ports.irq is not None or status & STATUS_FATAL or irq & IRQ_FATAL:
+            report.fail(f"{client}: response at the limit, yet o_irq rose in cycle {ports.irq}, "
+                        f"STATUS {status:#x} IRQ_STATUS {irq:#x}")
+        model = env.build_model()
+        model.expect_pass2()
+        check_records(env, model, report)
+        if [f.kept for f in model.started()] != [True]:
+            report.fail(f"{client}: model frames {[(f.seq, f.drop) for f in model.started()]}, expected one kept")
+    ports.task.cancel()
+    env.check()
+    if not report.ok():
+        raise CheckFailure("\n".join(report.lines[:30]))
+
+
+@needs(FULL)
+@pytest.mark.parametrize("case", list(LATE_CASES))
+def test_fatal_late_response(case):
+    harness.run("dv.tb.test_top_lost", "late", extra_env={"TDBS_CASE": case}, name=f"late_{case}")
