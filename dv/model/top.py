@@ -116,11 +116,16 @@ class FrameModel(ing.AcqFrame):
             rec.unknown |= PASS2_FIELDS
 
     # expected data of a kept frame
-    def expect_cube(self, base):
-        if "cube" not in self._expect:
+    def _range_bins(self):
+        if "bins" not in self._expect:
             re, im, sat = rfft_frame(self.cfg, self.samples_re, self.samples_im)
             self._expect["bins"] = (re, im)
             self._expect["rfft_sat"] = sat
+        return self._expect["bins"]
+
+    def expect_cube(self, base):
+        self._range_bins()
+        if "cube" not in self._expect:
             self._expect["cube"] = {}
         if base not in self._expect["cube"]:
             re, im = self._expect["bins"]
@@ -128,7 +133,9 @@ class FrameModel(ing.AcqFrame):
         return self._expect["cube"][base]
 
     def rfft_sat(self):
-        self.expect_cube(0)
+        """Range saturations of the chirps closed so far; a chirp not closed
+        before a drop holds zeros here."""
+        self._range_bins()
         return self._expect["rfft_sat"]
 
     def expect_pass1(self):
@@ -161,14 +168,16 @@ class FrameModel(ing.AcqFrame):
                     rec.start_kept = 0
                     rec.t_start = 0
             else:
-                rec.unknown |= {"rfft_sat"}
-                rec.quality_unknown |= 1 << ing.Q_RFFT_SAT
-                # the burst count reaches ctl on the frame's FRAME_END through itfm
-                if self.cfg.itfm_ctrl & 1:
-                    rec.unknown |= {"itfm_bursts"}
-                    rec.quality_unknown |= 1 << ing.Q_INTERFERENCE
-            if self.drop in (ing.DROP_INPUT_OVERFLOW, ing.DROP_DESC_ERROR, ing.DROP_AXI_ERROR,
-                             ing.DROP_WATCHDOG, ing.DROP_BUSY):
+                # the range and burst counts of the chirps closed before the drop
+                rec.rfft_sat = self.rfft_sat()
+                if rec.rfft_sat:
+                    rec.quality |= 1 << ing.Q_RFFT_SAT
+            if self.drop == ing.DROP_INPUT_OVERFLOW and self.end_kind == "drop":
+                # dropped at the cycle of its T_LAST, so only the chirp counts are unknown
+                rec.unknown |= {"missing", "crc", "short_long", "duplicate", "sat_rx", "stage"}
+                rec.quality_unknown |= 0xFFFF & ~((1 << ing.Q_RFFT_SAT) | (1 << ing.Q_INTERFERENCE))
+            elif self.drop in (ing.DROP_INPUT_OVERFLOW, ing.DROP_DESC_ERROR, ing.DROP_AXI_ERROR,
+                               ing.DROP_WATCHDOG, ing.DROP_BUSY):
                 rec.unknown |= {"missing", "crc", "short_long", "duplicate", "sat_rx", "t_last",
                                 "rfft_sat", "stage", "itfm_bursts"}
                 rec.quality_unknown |= 0xFFFF
@@ -227,12 +236,15 @@ class TopModel:
     frame starts that fall within WRITE_SLACK of a record write.
     `ego_start(seq)` may give the cycle of a kept frame's ego start, at which
     the block samples CAN; without it CAN is taken as it stood at the frame end.
+    `overflow_at(seq)` may give the cycle of an INPUT_OVERFLOW drop (its
+    T_LAST), from which the frame's later beats are discarded.
     """
 
     def __init__(self, time_of, oracle=None, record_cycle=None, stage_of=None, ego_start=None,
-                 record_written=None, counted_of=None):
+                 record_written=None, counted_of=None, overflow_at=None):
         self.time_of = time_of
         self.oracle = oracle or (lambda seq: None)
+        self.overflow_at = overflow_at or (lambda seq: None)
         self.record_cycle = record_cycle or (lambda seq: None)
         self.record_written = record_written or (lambda seq: None)
         self.counted_of = counted_of or (lambda seq: None)
@@ -449,6 +461,7 @@ class TopModel:
 
     # stream
     def beat(self, cycle, tuser, data):
+        self._overflow_by(cycle)
         if int(tuser) & ing.TUSER_START and self.may_start():
             self.armed_start = cycle
         self.ingest.beat(cycle, tuser, data)
@@ -456,7 +469,16 @@ class TopModel:
     def overflow(self, cycle):
         self.ingest.overflow(cycle)
 
+    def _overflow_by(self, cycle):
+        frame = self.ingest.frame
+        if frame is None:
+            return
+        drop = self.overflow_at(frame.seq)
+        if drop is not None and drop <= cycle:
+            self.ingest.overflow(drop)
+
     def finish(self, cycle):
+        self._overflow_by(cycle)
         self.ingest.finish(cycle)
 
     # frame start (called by ingest)

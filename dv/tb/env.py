@@ -13,6 +13,7 @@ from cocotb.triggers import Event, FallingEdge, RisingEdge
 from cocotbext.axi import AxiLiteBus, AxiLiteMaster, AxiStreamBus, AxiStreamFrame, AxiStreamSource
 
 from dv.common.tb import CLOCK_NS, start_clock
+from dv.model.ingest import DROP_INPUT_OVERFLOW
 from dv.tb.regs import CTRL_SOFT_RESET, REG
 from dv.model.top import TopModel, staged_writes
 from dv.scene.stream import unpack_tdata
@@ -244,7 +245,10 @@ class TopEnv:
         stage = lambda seq: captures[seq].record["stage"] if seq in captures else None  # noqa: E731
         counted = lambda seq: not captures[seq].record["start_kept"] if seq in captures else None  # noqa: E731
         written = self._record_writes(captures)
-        model = TopModel(self.time_of, oracle, done, stage, record_written=written.get, counted_of=counted)
+        overflows = {seq: (c.record["t_last"] - TIME_BASE) // TIME_STEP for seq, c in captures.items()
+                     if c.record["dropped"] and c.record["reason"] == DROP_INPUT_OVERFLOW and c.record["t_last"]}
+        model = TopModel(self.time_of, oracle, done, stage, record_written=written.get, counted_of=counted,
+                         overflow_at=overflows.get)
         events = []
         for cycle, addr, data, resp in self.reg_log:
             if cycle > start:

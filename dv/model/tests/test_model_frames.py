@@ -10,6 +10,8 @@ from dv.model.config import REG, Config
 from dv.model.records import Descriptor
 from dv.model.top import (CTRL_COMMIT, CTRL_ENABLE, CTRL_RING_SETUP, OKAY, SLVERR, WRITE_SLACK, TopModel,
                           staged_writes)
+from dv.model.cube import rfft_frame
+from dv.scene.impair import interference_burst
 from dv.scene.scene import Scene, quantize
 from dv.scene.objects import point
 from dv.scene.stream import Defects, Stream, chirp_period
@@ -89,6 +91,69 @@ def test_missing_above_limit_drops():
     missing = {(l, 0) for l in range(3, 13)}
     _, frames, _, _ = one_frame(Defects(missing=missing))
     assert frames[0].drop == ing.DROP_MISSING and frames[0].missing == 10
+
+
+def loud_samples(cfg, seed=5):
+    """A point loud enough to saturate an unscaled range FFT, with bursts in loops 2 and 9."""
+    scene = Scene(seed=seed, noise_rms=20.0)
+    scene.add(point(12.0, 3.0))
+    scene.amplitude = 2000.0
+    raw = scene.chirps(cfg.n_s, cfg.n_l, cfg.n_tx)
+    interference_burst(raw, 2, 0, 1, 30, 16, 20000.0)
+    interference_burst(raw, 9, 1, 3, 70, 24, 20000.0)
+    return quantize(raw)
+
+
+def loud_frame(max_missing, missing=frozenset(), overflow_at=None):
+    cfg = small_cfg(rfft_scale=0, max_missing=max_missing, itfm_ctrl=0x0008_6021)
+    model = make_model(cfg)
+    if overflow_at is not None:
+        model.overflow_at = {0: overflow_at}.get
+    samples = loud_samples(cfg)
+    stream = Stream()
+    stream.frame(samples, cfg.n_tx, chirp_period(cfg.n_s), Defects(missing=set(missing)))
+    return run(model, stream)[0], stream
+
+
+def test_missing_drop_carries_range_and_burst_counts():
+    """A frame dropped with MISSING at its end reports the RFFT_SAT and
+    ITFM_BURSTS of all its chirps, as the same frame kept does."""
+    kept, _ = loud_frame(1, {(6, 1)})
+    dropped, _ = loud_frame(0, {(6, 1)})
+    assert kept.kept and dropped.drop == ing.DROP_MISSING
+    want = kept.expect_record(with_pass1=False)
+    rec = dropped.expect_record(with_pass1=False)
+    assert want.rfft_sat > 0 and want.itfm_bursts > 0
+    assert not {"rfft_sat", "itfm_bursts"} & rec.unknown
+    assert (rec.rfft_sat, rec.itfm_bursts) == (want.rfft_sat, want.itfm_bursts)
+    bits = (1 << ing.Q_RFFT_SAT) | (1 << ing.Q_INTERFERENCE)
+    assert rec.quality & bits == bits and not rec.quality_unknown & bits
+
+
+def test_overflow_drop_counts_chirps_closed_before_it():
+    """An INPUT_OVERFLOW drop at a known cycle counts the chirps closed before
+    it; the chirp open at the drop and every later one are left out."""
+    _, stream = loud_frame(0)
+    starts = [c for c, u in zip(stream.cycles, stream.tusers) if u & ing.TUSER_START]
+    # in the middle of position 24 (loop 12, TX 0), which closes position 23
+    frame, _ = loud_frame(0, overflow_at=starts[24] + 40)
+    assert frame.drop == ing.DROP_INPUT_OVERFLOW and frame.end_kind == "drop"
+    assert frame.t_last == time_of(starts[24] + 40)
+    rec = frame.expect_record(with_pass1=False)
+    assert not {"rfft_sat", "itfm_bursts", "t_last"} & rec.unknown
+
+    cfg = frame.cfg
+    full, _ = loud_frame(0)
+    re = full.samples_re.copy()
+    im = full.samples_im.copy()
+    for pos in range(24, cfg.n_l * cfg.n_tx):
+        re[pos // cfg.n_tx, pos % cfg.n_tx] = 0
+        im[pos // cfg.n_tx, pos % cfg.n_tx] = 0
+    _, _, closed = rfft_frame(cfg, re, im)
+    assert 0 < closed < full.rfft_sat()
+    assert rec.rfft_sat == closed
+    # the burst in loop 9 is in a closed chirp, and none is later
+    assert rec.itfm_bursts == full.itfm_bursts > 0
 
 
 def test_duplicate_backward_short_long_crc():
