@@ -269,6 +269,60 @@ no record and ``RING_READY`` clear, and after a hardware reset the next frame
 must match the model. A second case of the same run checks that the expired
 drain also clears ``FATAL``.
 
+4.1 Responses at the time-out
+-----------------------------
+
+``test_top_lost.py::test_fatal_late_response`` answers one burst of a
+128 × 32 × 1 frame at a set number of cycles after its address handshake,
+with the memory ready in every cycle. Each case draws ``FATAL_TIMEOUT`` from
+300 to 800 and the memory latency from 4 to 20 cycles from its own seed. The
+memory model sends the held response ahead of other IDs and the later bursts
+of its ID right behind it. A monitor samples the master port in the middle
+of each cycle and confirms that the response was taken exactly as planned,
+which also shows the handshake cycle stamped by the memory model. The table
+lists the cases.
+
+.. list-table:: Response time-out cases
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - Case
+     - Held response
+     - Taken
+   * - ``cube_write_plus1``, ``_plus2``
+     - B of the first cube write (ID 0)
+     - ``FATAL_TIMEOUT`` + 1 and + 2
+   * - ``grid_plus1``, ``_plus2``
+     - B of the first grid write (ID 3)
+     - ``FATAL_TIMEOUT`` + 1 and + 2
+   * - ``cube_read_plus1``
+     - Last R beat of the first cube read
+     - ``FATAL_TIMEOUT`` + 1
+   * - ``cube_write_at_limit``, ``grid_at_limit``
+     - As above
+     - ``FATAL_TIMEOUT``
+
+A response past the limit must set ``FATAL`` and ``IRQ.FATAL`` from
+``FATAL_TIMEOUT`` + 1 to + 64 cycles after the handshake, taken from the
+first cycle of ``o_irq`` less one. A response at the limit must leave
+``o_irq``, ``FATAL`` and ``IRQ.FATAL`` clear, and the frame must match the
+model. Those two cases also check that no other burst waited longer than the
+limit, since that burst would set ``FATAL`` by right.
+
+4.2 Record write errors
+-----------------------
+
+``test_top_axi_error.py::test_record_error_keeps_frame_live`` gives the
+record of the first 128 × 32 × 1 frame, in a ring of four descriptors, an
+error response on its body (SLVERR or DECERR) or on its word 0 (SLVERR).
+``RING_ERROR``, ``IRQ.RING_ERROR`` and ``RING_ERROR_INFO`` = 0x100 must be
+set, and ``IRQ.FRAME`` and ``IRQ.DROP`` must stay clear. After a body error
+word 0 must never be written, and after a word 0 error it must be written
+once. Word 0 must keep OWN without DONE in both cases, ``STATUS.LIVE`` must
+stay above 0 and a RING_SETUP must be refused. A soft reset must then clear
+the error and the live frame, and the next frame in a new ring must match the
+model.
+
 5. Output skid after a flush
 ============================
 
@@ -680,3 +734,36 @@ with what it must show.
        ``test_stress_gap_last_beat`` sends the last beat of the second chirp
        2 cycles before to 4 cycles after the same boundary, from which the
        chirp must be short (section 5.3).
+
+11. Counts of dropped frames
+============================
+
+``test_top_acq.py::test_drop_record_counts`` checks that a frame dropped at
+or during its acquisition reports the range saturations and interference
+bursts of the chirps closed before the drop (interface specification,
+section 6.7). Both cases run 128 × 32 × 1 frames of a point with the range
+FFT unscaled, so that it saturates, mitigation on (``ITFM_CTRL`` 0x86021) and
+bursts in loops 2, 9 and 17. The record must match the model, which must
+expect RFFT_SAT and ITFM_BURSTS above 0 with both quality bits set. The table
+lists the cases with the model's counts.
+
+.. list-table:: Dropped-frame count cases
+   :header-rows: 1
+   :widths: 20 56 12 12
+
+   * - Case
+     - Stream
+     - RFFT_SAT
+     - Bursts
+   * - ``missing``
+     - Loop 14 not sent and ``MAX_MISSING`` 0, so the frame is dropped with
+       MISSING at its last position
+     - 1,920
+     - 3
+   * - ``overflow``
+     - Loops 0 to 11 at the normal rate, then zero chirps back to back, so
+       the frame is dropped with INPUT_OVERFLOW. The drop cycle is taken from
+       the record's T_LAST. The chirps near the drop hold zeros, so the counts
+       do not depend on its exact cycle.
+     - 744
+     - 2
