@@ -77,8 +77,24 @@ module tdbs_cube_wr
   logic       [          1:0][MAX_PAIRS-1:0][MAX_TX-1:0] map_r;
   logic       [          1:0][MAX_PAIRS-1:0][MAX_TX-1:0] map_nxt;
 
+  // MISSING run position
+  logic                                                  run_active_r;
+  logic                                                  run_active_nxt;
+  logic       [   LOOP_W-1:0]                            run_loop_r;
+  logic       [   LOOP_W-1:0]                            run_loop_nxt;
+  logic       [     TX_W-1:0]                            run_tx_r;
+  logic       [     TX_W-1:0]                            run_tx_nxt;
+  logic       [     TX_W-1:0]                            run_done_r;
+  logic       [     TX_W-1:0]                            run_done_nxt;
+  logic       [     TX_W-1:0]                            run_next;
+  logic       [     NS_W-1:0]                            run_count;
+  logic                                                  run_final;
+  logic       [   LOOP_W-1:0]                            pos_loop;
+  logic       [     TX_W-1:0]                            pos_tx;
+
   // frame lookups
   logic                                                  in_buf;
+  logic       [    NTX_W-1:0]                            in_ntx;
   logic       [     NL_W-1:0]                            in_last_loop;
   logic       [   PAIR_W-1:0]                            in_pair;
   logic                                                  in_odd;
@@ -147,14 +163,24 @@ module tdbs_cube_wr
   // ===========================================================================
   // Input decode
   // ===========================================================================
+  // A MISSING run changes the pair state only at the first position of each
+  // TX, after which no TX has an even chirp waiting. Its first min(count, N_tx)
+  // positions are taken one a cycle and the rest are skipped.
   always_comb begin
+    pos_loop     = run_active_r ? run_loop_r : in.loop;
+    pos_tx       = run_active_r ? run_tx_r : in.tx;
+    run_count    = in.sample[NS_W-1:0];
+    run_next     = run_done_r + 1'b1;
+
     in_buf       = i_ctx[in.tag].cube_buf;
+    in_ntx       = i_ctx[in.tag].cfg.n_tx;
     in_last_loop = i_ctx[in.tag].cfg.n_loops - 1'b1;
-    in_pair      = in.loop[LOOP_W-1:1];
-    in_odd       = in.loop[0];
-    in_last_even = !in_odd && NL_W'(in.loop) == in_last_loop;
-    in_tx        = in.tx;
+    in_pair      = pos_loop[LOOP_W-1:1];
+    in_odd       = pos_loop[0];
+    in_last_even = !in_odd && NL_W'(pos_loop) == in_last_loop;
+    in_tx        = pos_tx;
     in_pos       = stage_pos(in.bin, i_ctx[in.tag].log2_nr);
+    run_final    = NS_W'(run_next) >= run_count || NTX_W'(run_next) >= in_ntx;
 
     is_data      = in.kind == TOK_DATA;
     is_missing   = in.kind == TOK_MISSING;
@@ -307,7 +333,44 @@ module tdbs_cube_wr
     map_r       <= map_nxt;
   end
 
-  assign in_ready      = accept;
+  // run position
+  always_comb begin
+    run_active_nxt = run_active_r;
+    run_loop_nxt   = run_loop_r;
+    run_tx_nxt     = run_tx_r;
+    run_done_nxt   = run_done_r;
+    if (i_soft_reset) begin
+      run_active_nxt = 1'b0;
+      run_done_nxt   = '0;
+    end else if (accept && is_missing) begin
+      run_active_nxt = !run_final;
+      run_done_nxt   = run_final ? '0 : run_next;
+      if (NTX_W'(pos_tx + 1'b1) >= in_ntx) begin
+        run_tx_nxt   = '0;
+        run_loop_nxt = pos_loop + 1'b1;
+      end else begin
+        run_tx_nxt   = pos_tx + 1'b1;
+        run_loop_nxt = pos_loop;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      run_active_r <= 1'b0;
+      run_done_r   <= '0;
+    end else begin
+      run_active_r <= run_active_nxt;
+      run_done_r   <= run_done_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    run_loop_r <= run_loop_nxt;
+    run_tx_r   <= run_tx_nxt;
+  end
+
+  assign in_ready      = accept && (!is_missing || run_final || i_soft_reset);
   assign o_map_written = map_r[i_map_buf][i_map_pair];
 
   // ===========================================================================
@@ -522,6 +585,25 @@ module tdbs_cube_wr
   // Jobs of an abandoned frame stay at the head of the queue until dropped
   a_stale_jobs_queued :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) stale_jobs_r <= job_count);
+
+  // a run holds its token until its last needed position
+  a_run_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   run_active_r && !i_soft_reset |-> in_valid && is_missing);
+
+  a_run_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   in_valid && is_missing && !i_soft_reset |-> run_count != '0);
+
+  a_run_short :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   run_active_r |-> NTX_W'(run_done_r) < in_ntx);
+
+  // skipped positions would find no even chirp waiting
+  a_run_skip_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   accept && is_missing && run_final && !i_soft_reset &&
+                   NS_W'(run_next) < run_count |-> (even_known_nxt & even_valid_nxt) == '0);
 
   a_no_job_in_soft_reset :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_soft_reset |-> !job_push);

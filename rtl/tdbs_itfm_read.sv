@@ -66,19 +66,13 @@ module tdbs_itfm_read
   // Read sequencer
   // ===========================================================================
   // Every issue becomes exactly one output, so one count of issued and not
-  // yet delivered items bounds the output queue.
+  // yet delivered items bounds the output queue. A MISSING run is issued as
+  // one token whatever its length, because rfft spends an output cycle on
+  // every token it passes.
   logic [        RX_W-1:0] rd_rx_r;
   logic [        RX_W-1:0] rd_rx_nxt;
   logic [        NS_W-1:0] rd_index_r;
   logic [        NS_W-1:0] rd_index_nxt;
-  logic [      LOOP_W-1:0] miss_loop_r;
-  logic [      LOOP_W-1:0] miss_loop_nxt;
-  logic [        TX_W-1:0] miss_tx_r;
-  logic [        TX_W-1:0] miss_tx_nxt;
-  logic [        NS_W-1:0] miss_done_r;
-  logic [        NS_W-1:0] miss_done_nxt;
-  logic                    miss_started_r;
-  logic                    miss_started_nxt;
   logic [   OUT_CNT_W-1:0] pending_r;
   logic [   OUT_CNT_W-1:0] pending_nxt;
 
@@ -86,10 +80,8 @@ module tdbs_itfm_read
   logic                    issue;
   logic                    deliver;
   logic [        NS_W-1:0] job_samples;
-  logic [       NTX_W-1:0] job_ntx;
   logic                    last_sample;
-  logic [      LOOP_W-1:0] tok_loop;
-  logic [        TX_W-1:0] tok_tx;
+  logic [        NS_W-1:0] issue_index;
 
   // issue stage register (RAM read in flight)
   logic                    p1_valid_r;
@@ -102,27 +94,18 @@ module tdbs_itfm_read
 
   logic [      NUM_RX-1:0] store_ren;
   logic [STORE_ADDR_W-1:0] store_raddr;
-  logic [      WORD_W-1:0] store_rdata      [NUM_RX];
+  logic [      WORD_W-1:0] store_rdata  [NUM_RX];
 
   always_comb begin
     job_samples = i_ctx[job.tag].cfg.n_samples;
-    job_ntx = i_ctx[job.tag].cfg.n_tx;
     deliver = o_smp_valid && i_smp_ready;
     credit = pending_r < OUT_CNT_W'(OUT_DEPTH);
     issue = job_valid && credit && (job.kind != TOK_CHIRP_END || i_level_ready[job.buffer]);
     last_sample = rd_index_r == job_samples - 1'b1;
     pending_nxt = pending_r + OUT_CNT_W'(issue) - OUT_CNT_W'(deliver);
 
-    // position of the next token of a MISSING run
-    tok_loop = miss_started_r ? miss_loop_r : job.loop;
-    tok_tx = miss_started_r ? miss_tx_r : job.tx;
-
     rd_rx_nxt = rd_rx_r;
     rd_index_nxt = rd_index_r;
-    miss_loop_nxt = miss_loop_r;
-    miss_tx_nxt = miss_tx_r;
-    miss_done_nxt = miss_done_r;
-    miss_started_nxt = miss_started_r;
     job_pop = 1'b0;
     o_release = 1'b0;
     o_release_bank = job.buffer;
@@ -141,27 +124,18 @@ module tdbs_itfm_read
             rd_index_nxt = rd_index_r + 1'b1;
           end
         end
-        TOK_MISSING: begin
-          miss_started_nxt = 1'b1;
-          miss_done_nxt    = miss_done_r + 1'b1;
-          if (TX_W'(tok_tx + 1'b1) >= TX_W'(job_ntx)) begin
-            miss_tx_nxt   = '0;
-            miss_loop_nxt = tok_loop + 1'b1;
-          end else begin
-            miss_tx_nxt   = tok_tx + 1'b1;
-            miss_loop_nxt = tok_loop;
-          end
-          if (miss_done_r + 1'b1 >= job.count) begin
-            job_pop          = 1'b1;
-            miss_started_nxt = 1'b0;
-            miss_done_nxt    = '0;
-          end
-        end
         default: begin
           job_pop = 1'b1;
         end
       endcase
     end
+
+    // a run's position count goes on in index
+    case (job.kind)
+      TOK_CHIRP_END: issue_index = rd_index_r;
+      TOK_MISSING:   issue_index = job.count;
+      default:       issue_index = '0;
+    endcase
 
     store_ren   = '0;
     store_raddr = {job.buffer, rd_index_r[IDX_W-1:0]};
@@ -172,23 +146,15 @@ module tdbs_itfm_read
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      rd_rx_r        <= '0;
-      rd_index_r     <= '0;
-      miss_loop_r    <= '0;
-      miss_tx_r      <= '0;
-      miss_done_r    <= '0;
-      miss_started_r <= 1'b0;
-      pending_r      <= '0;
-      p1_valid_r     <= 1'b0;
+      rd_rx_r    <= '0;
+      rd_index_r <= '0;
+      pending_r  <= '0;
+      p1_valid_r <= 1'b0;
     end else begin
-      rd_rx_r        <= rd_rx_nxt;
-      rd_index_r     <= rd_index_nxt;
-      miss_loop_r    <= miss_loop_nxt;
-      miss_tx_r      <= miss_tx_nxt;
-      miss_done_r    <= miss_done_nxt;
-      miss_started_r <= miss_started_nxt;
-      pending_r      <= pending_nxt;
-      p1_valid_r     <= issue;
+      rd_rx_r    <= rd_rx_nxt;
+      rd_index_r <= rd_index_nxt;
+      pending_r  <= pending_nxt;
+      p1_valid_r <= issue;
     end
   end
 
@@ -196,10 +162,10 @@ module tdbs_itfm_read
     p1_smp_r       <= '0;
     p1_smp_r.kind  <= job.kind == TOK_CHIRP_END ? TOK_DATA : job.kind;
     p1_smp_r.tag   <= job.tag;
-    p1_smp_r.loop  <= job.kind == TOK_MISSING ? tok_loop : job.loop;
-    p1_smp_r.tx    <= job.kind == TOK_MISSING ? tok_tx : job.tx;
+    p1_smp_r.loop  <= job.loop;
+    p1_smp_r.tx    <= job.tx;
     p1_smp_r.rx    <= job.kind == TOK_CHIRP_END ? rd_rx_r : '0;
-    p1_smp_r.index <= job.kind == TOK_CHIRP_END ? rd_index_r : '0;
+    p1_smp_r.index <= issue_index;
     p1_smp_r.last  <= job.kind == TOK_CHIRP_END && last_sample;
     p1_smp_r.drop  <= job.kind == TOK_FRAME_END && job.drop;
     p1_zero_r      <= job.zero || job.kind != TOK_CHIRP_END;
@@ -393,6 +359,11 @@ module tdbs_itfm_read
   a_missing_run :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    i_job_push && i_job.kind == TOK_MISSING |-> i_job.count != '0);
+
+  // a MISSING run leaves the job queue in the cycle it is issued
+  a_run_one_issue :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   issue && job.kind == TOK_MISSING |-> job_pop);
 `endif
 
 endmodule

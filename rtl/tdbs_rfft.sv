@@ -33,7 +33,7 @@ module tdbs_rfft
   localparam int unsigned SMP_W = $bits(smp_t);
   localparam int unsigned BIN_ENTRY_W = $bits(rbin_t) + COUNT_W;
   localparam int unsigned META_W = TAG_W + LOOP_W + TX_W + RX_W;
-  localparam int unsigned TOKEN_W = $bits(tok_e) + TAG_W + LOOP_W + TX_W + 1 + BLK_W;
+  localparam int unsigned TOKEN_W = $bits(tok_e) + TAG_W + LOOP_W + TX_W + NS_W + 1 + BLK_W;
 
   localparam logic [COUNT_W-1:0] COUNT_MAX = '1;
 
@@ -105,6 +105,7 @@ module tdbs_rfft
   logic [                TAG_W-1:0] tok_tag;
   logic [               LOOP_W-1:0] tok_loop;
   logic [                 TX_W-1:0] tok_tx;
+  logic [                 NS_W-1:0] tok_run;
   logic                             tok_drop;
   logic [                BLK_W-1:0] tok_snap;
 
@@ -112,8 +113,10 @@ module tdbs_rfft
   logic [                BLK_W-1:0] out_blocks_r;
 
   assign tok_push = in_valid && in_token && tok_ready;
-  assign tok_wdata = {in_smp.kind, in_smp.tag, in_smp.loop, in_smp.tx, in_smp.drop, in_blocks_r};
-  assign {tok_kind, tok_tag, tok_loop, tok_tx, tok_drop, tok_snap} = tok_rdata;
+  assign tok_wdata = {
+    in_smp.kind, in_smp.tag, in_smp.loop, in_smp.tx, in_smp.index, in_smp.drop, in_blocks_r
+  };
+  assign {tok_kind, tok_tag, tok_loop, tok_tx, tok_run, tok_drop, tok_snap} = tok_rdata;
 
   tdbs_fifo #(
       .WIDTH(TOKEN_W),
@@ -394,6 +397,10 @@ module tdbs_rfft
       push_bin.loop = tok_loop;
       push_bin.tx   = tok_tx;
       push_bin.drop = tok_drop;
+      // a MISSING run stays one token, its position count in sample[9:0]
+      if (tok_kind == TOK_MISSING) begin
+        push_bin.sample = CPLX_W'(tok_run);
+      end
       if (tok_kind == TOK_FRAME_END) begin
         tok_sat = sat_acc_r[tok_tag];
       end
@@ -500,6 +507,16 @@ module tdbs_rfft
 
   a_one_push :
   assert property (@(posedge i_clk) disable iff (!core_rst_n) !(data_push && tok_go));
+
+  a_run_count :
+  assert property (@(posedge i_clk) disable iff (!core_rst_n)
+                   tok_push && in_smp.kind == TOK_MISSING |-> in_smp.index != '0);
+
+  // a run leaves with its count and nothing else in the sample
+  a_run_count_out :
+  assert property (@(posedge i_clk) disable iff (!core_rst_n)
+                   o_bin_valid && o_bin.kind == TOK_MISSING |->
+                   o_bin.sample[NS_W-1:0] != '0 && o_bin.sample[CPLX_W-1:NS_W] == '0);
 
   // at most QUEUE_DEPTH transforms in flight, so the 3-bit counts never alias
   a_blocks_bound :

@@ -20,12 +20,14 @@ ingest → itfm          ing_beat_t    DATA beats of a chirp (index = sample num
                                      which are discarded. A frame dropped at its start sends nothing.
 itfm → rfft            smp_t         Per closed chirp: RX 0 to 3 in turn, samples 0 to N_s − 1, zeroing
                                      and weighting applied, ``last`` on sample N_s − 1 of each RX.
-                                     MISSING runs are expanded to one token a position. MISSING and
-                                     FRAME_END tokens pass in order; FRAME_END carries the frame's
-                                     interference burst count in ``sample[15:0]``.
+                                     MISSING and FRAME_END tokens pass in order. A MISSING run stays one
+                                     token, its position count in ``index``. FRAME_END carries the
+                                     frame's interference burst count in ``sample[15:0]``.
 rfft → cube            rbin_t        Per RX: the N_r bins in bit-reversed order, ``bin`` holding the
                                      natural bin number, ``last`` on the RX's final bin. Tokens pass in
-                                     order.
+                                     order, each in one cycle. A MISSING run stays one token, its
+                                     position count in ``sample[9:0]``. The cube writer takes a run in
+                                     at most N_tx cycles.
 cube → dfft            col_smp_t     Section 8.1 order; ``first``/``last`` mark a column's first and last
                                      sample.
 dfft → cfar, dbf       dop_smp_t     Bit-reversed Doppler position, then range offset, then channel;

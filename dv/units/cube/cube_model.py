@@ -129,17 +129,25 @@ class CubeFrame:
     # rfft -> cube stream
     # -------------------------------------------------------------------------
     def bin_stream(self):
+        # consecutive missing positions go as one run, its count in sample[9:0]
+        run = None
         for index, (l, t) in enumerate(self.positions()):
             if self.cut is not None and index >= self.cut:
                 break
             if not self.received[l, t]:
-                yield bin_word(KIND_MISSING, self.tag, l, t)
+                run = run or [l, t, 0]
+                run[2] += 1
                 continue
+            if run:
+                yield bin_word(KIND_MISSING, self.tag, run[0], run[1], sample=run[2])
+                run = None
             for rx in range(NUM_RX):
                 for p in range(self.n_r):
                     k = bit_reverse(p, self.log2_nr)
                     yield bin_word(KIND_DATA, self.tag, l, t, rx, k, int(p == self.n_r - 1), 0,
                                    self.samples[l, t][rx][k])
+        if run:
+            yield bin_word(KIND_MISSING, self.tag, run[0], run[1], sample=run[2])
         yield bin_word(KIND_FRAME_END, self.tag, drop=int(self.drop))
 
     # -------------------------------------------------------------------------

@@ -272,14 +272,8 @@ class ItfmModel:
         return out
 
     def _missing(self, item):
-        out = []
-        tag, loop, tx = item["tag"], item["loop"], item["tx"]
-        for _ in range(item["index"]):
-            out.append((TOK_MISSING, tag, loop, tx, 0, 0, 0, 0, 0))
-            tx += 1
-            if tx >= self.ntx[tag]:
-                tx, loop = 0, loop + 1
-        return out
+        # a run stays one token, its position count in index
+        return [(TOK_MISSING, item["tag"], item["loop"], item["tx"], 0, item["index"], 0, 0, 0)]
 
     def _frame_end(self, item):
         self.beats = {}

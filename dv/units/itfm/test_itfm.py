@@ -71,8 +71,8 @@ class ItfmBench:
             if rng.random() < 0.3:
                 count = rng.randrange(1, 6)
                 items.append(dict(kind=TOK_MISSING, tag=tag, loop=loop, tx=tx, index=count))
+                expected.append((TOK_MISSING, tag, loop, tx, 0, count, 0, 0, 0))
                 for _ in range(count):
-                    expected.append((TOK_MISSING, tag, loop, tx, 0, 0, 0, 0, 0))
                     tx += 1
                     if tx >= ntx:
                         tx, loop = 0, loop + 1

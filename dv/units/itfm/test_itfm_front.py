@@ -34,10 +34,16 @@ class Frame:
     first_loop: int = 0
     lose_last: int = 0
     chirp_gap: int = GAP
+    margin: int = 96
+    skip: tuple = ()
+
+    @property
+    def slots(self):
+        return range(self.first_loop, self.n_l - self.lose_last)
 
     @property
     def loops(self):
-        return range(self.first_loop, self.n_l - self.lose_last)
+        return [loop for loop in self.slots if loop not in self.skip]
 
     @property
     def chirps(self):
@@ -95,16 +101,19 @@ class FrontBench:
         dut.i_cfg_gap.value = frame.chirp_gap
 
     def schedule(self, frames, gaps):
-        """Chirp starts by cycle: each frame's chirps 4·N_r + 96 cycles apart,
-        and gaps[k] cycles from the last chirp start of frame k to the first
-        of frame k + 1. Beats come one a cycle from the chirp start."""
+        """Chirp starts by cycle: each frame's chirp slots 4·N_r + margin cycles
+        apart, skipped loops leaving their slots empty, and gaps[k] cycles from
+        the last slot of frame k to the first chirp of frame k + 1. Beats come
+        one a cycle from the chirp start."""
         starts = []
         cycle = 0
         for k, frame in enumerate(frames):
-            for loop in frame.loops:
-                starts.append((cycle, k, loop))
-                last = loop == frame.loops[-1]
-                cycle += gaps[k] if last and k < len(gaps) else chirp_period(frame.n_s)
+            for loop in frame.slots:
+                if loop not in frame.skip:
+                    starts.append((cycle, k, loop))
+                last = loop == frame.slots[-1]
+                cycle += gaps[k] if last and k < len(gaps) else chirp_period(frame.n_s,
+                                                                             frame.margin)
         return starts
 
     def observe(self):

@@ -53,16 +53,27 @@ class Frame:
         self.items = []
         self.blocks = []
         loop = 0
-        for _ in range(chirps):
+        for _ in range(chirps or 0):
             tx = rng.randrange(3)
             if rng.random() < missing:
-                self.items.append(("tok", TOK_MISSING, tag, loop, tx, 0))
-            x = rng_block(rng, 4, n_samples, amplitude)
-            for rx in range(4):
-                self.items.append(("blk", len(self.blocks)))
-                self.blocks.append((loop, tx, rx, x[0][rx], x[1][rx]))
+                self.run(loop, tx, rng.randrange(1, 769))
+            self.chirp(rng, loop, tx, amplitude)
             loop = (loop + 1) % 256
-        self.items.append(("tok", TOK_FRAME_END, tag, 0, 0, int(drop)))
+        if chirps is not None:
+            self.end(drop)
+
+    def chirp(self, rng, loop, tx, amplitude):
+        x = rng_block(rng, 4, self.n_samples, amplitude)
+        for rx in range(4):
+            self.items.append(("blk", len(self.blocks)))
+            self.blocks.append((loop, tx, rx, x[0][rx], x[1][rx]))
+
+    def run(self, loop, tx, count):
+        """A MISSING token standing for `count` positions."""
+        self.items.append(("tok", TOK_MISSING, self.tag, loop, tx, 0, count))
+
+    def end(self, drop=False):
+        self.items.append(("tok", TOK_FRAME_END, self.tag, 0, 0, int(drop), 0))
 
     def expected(self, windows):
         """(stream items, saturation count) from the model."""
@@ -76,8 +87,9 @@ class Frame:
         stream = []
         for item in self.items:
             if item[0] == "tok":
-                _, kind, tag, loop, tx, drop = item
-                stream.append((kind, tag, loop, tx, 0, 0, 0, 0, drop))
+                # a run's position count rides in sample[9:0]
+                _, kind, tag, loop, tx, drop, count = item
+                stream.append((kind, tag, loop, tx, 0, 0, 0, count, drop))
                 continue
             index = item[1]
             loop, tx, rx = self.blocks[index][:3]
@@ -91,9 +103,9 @@ class Frame:
         """Input items in stream order as dictionaries of port values."""
         for item in self.items:
             if item[0] == "tok":
-                _, kind, tag, loop, tx, drop = item
-                yield dict(kind=kind, tag=tag, loop=loop, tx=tx, rx=0, index=0, last=0, sample=0,
-                           drop=drop)
+                _, kind, tag, loop, tx, drop, count = item
+                yield dict(kind=kind, tag=tag, loop=loop, tx=tx, rx=0, index=count, last=0,
+                           sample=0, drop=drop)
                 continue
             loop, tx, rx, x_re, x_im = self.blocks[item[1]]
             for i in range(self.n_samples):
