@@ -576,6 +576,45 @@ async def test_read_rate(dut):
 
 
 @cocotb.test()
+async def test_missing_runs(dut):
+    """Runs of missing positions inside frames and across a frame boundary, starting on odd
+    loops while even chirps of every TX wait for their partners: the cube holds zero chirps
+    for them, and a run costs the input at most one cycle a TX."""
+    bench = Bench(dut, 26, p_gap=0.0, p_col_ready=1.0)
+    await bench.start()
+    rng = bench.rng
+    single = {(l, 0) for l in range(2, 18)}
+    first = CubeFrame(rng, 0, 0, 128, 32, 1, BASES, missing=single)
+    runs = [(3, 0, 3), (5, 1, 12), (11, 1, 2), (14, 2, 40), (31, 1, 2)]
+    gaps = set()
+    for loop, tx, count in runs:
+        index = 3 * loop + tx
+        gaps |= {divmod(p, 3) for p in range(index, index + count)}
+    second = CubeFrame(rng, 1, 1, 128, 32, 3, BASES, missing=gaps)
+    third = CubeFrame(rng, 2, 0, 128, 32, 3, (0x12_0000_0000, 0x12_0010_0000),
+                      missing={divmod(p, 3) for p in range(0, 40)})
+    frames = (first, second, third)
+    counts = []
+    for frame in frames:
+        counts += [(frame.n_tx, w >> 27 & 0x3FF) for w in frame.bin_stream() if w & 3 == 2]
+    assert [c for _, c in counts] == [16, 3, 12, 2, 40, 2, 40], f"model runs {counts}"
+    # the second frame's trailing run, its FRAME_END and the third's leading run meet
+    for group in ((first,), (second, third)):
+        for frame in group:
+            bench.use_frame(frame)
+        await bench.tick()
+        await write_frames(bench, list(group))
+        bench.check_clean()
+        for frame in group:
+            check_image(bench, frame)
+        for frame in group:
+            await read_frame(bench, frame)
+    bound = 2 + sum(min(n_tx, count) for n_tx, count in counts)
+    dut._log.info(f"write: {bench.bins_sent} bins, {bench.bin_stalls} stall cycles")
+    assert bench.bin_stalls <= bound, f"{bench.bin_stalls} stall cycles, bound {bound}"
+
+
+@cocotb.test()
 async def test_soft_reset(dut):
     """Soft reset in mid-frame on both sides, then a clean frame."""
     bench = Bench(dut, 17)

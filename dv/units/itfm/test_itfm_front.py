@@ -280,6 +280,40 @@ async def test_smaller_size_with_stalls(dut):
     bench.check(frames)
 
 
+@cocotb.test()
+async def test_missing_run_in_frame(dut):
+    """128 x 32 x 1 at one chirp per 4·N_r + 16 cycles, with H positions from p0 not
+    sent and their slots left empty. The frame is kept with every received chirp."""
+    bench = FrontBench(dut, 37)
+    await bench.start()
+    for start, length in ((2, 5), (2, 16), (7, 9), (11, 5), (11, 16)):
+        bench.reset_counts()
+        await bench.restart()
+        frames = [Frame(128, margin=16, skip=tuple(range(start, start + length)),
+                        chirp_gap=30_000)]
+        await bench.run(frames, [])
+        dut._log.info(f"run of {length} from {start}: longest store stall {bench.longest_stall}")
+        bench.check(frames)
+
+
+@cocotb.test()
+async def test_missing_runs_at_boundary(dut):
+    """Frame A gets positions 0 to 11 and ends by its CHIRP_GAP of 2,000 cycles. Frame
+    B starts soon after at loop 16 and runs to loop 31, one chirp per 4·N_r + 16 cycles,
+    so A's trailing run, its FRAME_END and B's leading run meet. Both are kept."""
+    bench = FrontBench(dut, 38)
+    await bench.start()
+    for after in (1, 50, 120):
+        bench.reset_counts()
+        await bench.restart()
+        frames = [Frame(128, margin=16, lose_last=20, chirp_gap=2000),
+                  Frame(128, margin=16, first_loop=16, chirp_gap=2000)]
+        await bench.run(frames, [2000 + after])
+        dut._log.info(f"B {after} cycles after A's end: longest store stall "
+                      f"{bench.longest_stall}")
+        bench.check(frames)
+
+
 # =============================================================================
 # Runner
 # =============================================================================

@@ -312,6 +312,38 @@ async def test_read_rate_mitig(dut):
 
 
 @cocotb.test()
+async def test_missing_runs(dut):
+    """Runs of missing positions inside a frame and at a frame boundary leave as one token
+    each, so the chirps around them are read at one sample a cycle."""
+    bench = MitigBench(dut, 73)
+    await bench.start()
+    ns = 128
+    for tag, ntx in ((0, 1), (1, 3)):
+        bench.set_ctx(tag, ns, ntx, 0x8000)
+        bench.set_mitig(tag, ON_CTRL)
+
+    def chirp(tag, loop, tx):
+        return chirp_items(tag, loop, tx, *bench.chirp_data(ns, []))
+
+    def run(tag, loop, tx, count):
+        return [dict(kind=TOK_MISSING, tag=tag, loop=loop, tx=tx, index=count)]
+
+    # 128 x 32 x 1: chirps 0, 1, 18 and 24, runs of 16, 5 and a trailing 7
+    items = chirp(0, 0, 0) + chirp(0, 1, 0) + run(0, 2, 0, 16) + chirp(0, 18, 0)
+    items += run(0, 19, 0, 5) + chirp(0, 24, 0) + run(0, 25, 0, 7)
+    items.append(dict(kind=TOK_FRAME_END, tag=0, drop=0))
+    # 3 TX: a leading run of 48, the chirp at (16, 0), a run of 700 and the last chirp
+    items += run(1, 0, 0, 48) + chirp(1, 16, 0) + run(1, 16, 1, 700) + chirp(1, 249, 2)
+    items.append(dict(kind=TOK_FRAME_END, tag=1, drop=0))
+    expected = bench.model().run(items)
+    runs = [e for e in expected if e[0] == TOK_MISSING]
+    assert [e[5] for e in runs] == [16, 5, 7, 48, 700], "the model splits a run"
+    cycles = await bench.run(items, expected, 1.0, 1.0)
+    dut._log.info("%d outputs in %d cycles", len(expected), cycles)
+    assert cycles <= len(expected) + ns + 64, f"{cycles} cycles for {len(expected)} outputs"
+
+
+@cocotb.test()
 async def test_soft_reset(dut):
     """A soft reset in mid-frame clears the chirp in progress; the next frame is exact."""
     bench = MitigBench(dut, 53)

@@ -385,6 +385,41 @@ async def test_throughput(dut):
 
 
 @cocotb.test()
+async def test_missing_runs(dut):
+    """MISSING runs of any length take one output cycle each, also a trailing run, FRAME_END
+    and the next frame's leading run while a transform is in the pipeline."""
+    rng = random.Random(808)
+    bench = RfftBench(dut, rng)
+    await bench.start()
+    await bench.load_window(0, hann_window())
+    for n_samples in (128, 512):
+        bench.set_ctx(0, n_samples, 0x0FF, 0)
+        bench.set_ctx(1, n_samples, 0x0FF, 0)
+        first = Frame(rng, 0, n_samples, 0x0FF, 0, chirps=None, amplitude=(-8000, 8000))
+        second = Frame(rng, 1, n_samples, 0x0FF, 0, chirps=None, amplitude=(-8000, 8000))
+        for loop, count in ((0, 0), (1, 0), (2, 16), (18, 0), (19, 5), (24, 0)):
+            if count:
+                first.run(loop, 0, count)
+            else:
+                first.chirp(rng, loop, 0, (-8000, 8000))
+        first.run(25, 0, 7)
+        first.end()
+        second.run(0, 0, 16)
+        for loop in range(16, 20):
+            second.chirp(rng, loop, 0, (-8000, 8000))
+        second.run(20, 0, 235)
+        second.chirp(rng, 255, 0, (-8000, 8000))
+        second.end()
+        cycles = await stream_frames(bench, [first, second], p_valid=1.0, p_ready=1.0)
+        blocks = len(first.blocks) + len(second.blocks)
+        tokens = sum(item[0] == "tok" for f in (first, second) for item in f.items)
+        bound = blocks * n_samples + 2 * n_samples + tokens + 64
+        dut._log.info("N_s=%d: %d blocks and %d tokens in %d cycles (bound %d)", n_samples,
+                      blocks, tokens, cycles, bound)
+        assert cycles <= bound, f"N_s={n_samples}: {cycles} cycles, bound {bound}"
+
+
+@cocotb.test()
 async def test_window_refresh(dut):
     """Refresh of bank 1 from bank 0 while bank 0 is read, then a frame on bank 1."""
     rng = random.Random(505)
