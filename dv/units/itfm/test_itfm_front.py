@@ -34,10 +34,16 @@ class Frame:
     first_loop: int = 0
     lose_last: int = 0
     chirp_gap: int = GAP
+    margin: int = 96
+    skip: tuple = ()
+
+    @property
+    def slots(self):
+        return range(self.first_loop, self.n_l - self.lose_last)
 
     @property
     def loops(self):
-        return range(self.first_loop, self.n_l - self.lose_last)
+        return [loop for loop in self.slots if loop not in self.skip]
 
     @property
     def chirps(self):
@@ -95,16 +101,19 @@ class FrontBench:
         dut.i_cfg_gap.value = frame.chirp_gap
 
     def schedule(self, frames, gaps):
-        """Chirp starts by cycle: each frame's chirps 4·N_r + 96 cycles apart,
-        and gaps[k] cycles from the last chirp start of frame k to the first
-        of frame k + 1. Beats come one a cycle from the chirp start."""
+        """Chirp starts by cycle: each frame's chirp slots 4·N_r + margin cycles
+        apart, skipped loops leaving their slots empty, and gaps[k] cycles from
+        the last slot of frame k to the first chirp of frame k + 1. Beats come
+        one a cycle from the chirp start."""
         starts = []
         cycle = 0
         for k, frame in enumerate(frames):
-            for loop in frame.loops:
-                starts.append((cycle, k, loop))
-                last = loop == frame.loops[-1]
-                cycle += gaps[k] if last and k < len(gaps) else chirp_period(frame.n_s)
+            for loop in frame.slots:
+                if loop not in frame.skip:
+                    starts.append((cycle, k, loop))
+                last = loop == frame.slots[-1]
+                cycle += gaps[k] if last and k < len(gaps) else chirp_period(frame.n_s,
+                                                                             frame.margin)
         return starts
 
     def observe(self):
@@ -269,6 +278,40 @@ async def test_smaller_size_with_stalls(dut):
     await bench.start()
     frames = await run_case(bench, (512, 0), (128, 0), 9 * 512, p_ready=0.98)
     bench.check(frames)
+
+
+@cocotb.test()
+async def test_missing_run_in_frame(dut):
+    """128 x 32 x 1 at one chirp per 4·N_r + 16 cycles, with H positions from p0 not
+    sent and their slots left empty. The frame is kept with every received chirp."""
+    bench = FrontBench(dut, 37)
+    await bench.start()
+    for start, length in ((2, 5), (2, 16), (7, 9), (11, 5), (11, 16)):
+        bench.reset_counts()
+        await bench.restart()
+        frames = [Frame(128, margin=16, skip=tuple(range(start, start + length)),
+                        chirp_gap=30_000)]
+        await bench.run(frames, [])
+        dut._log.info(f"run of {length} from {start}: longest store stall {bench.longest_stall}")
+        bench.check(frames)
+
+
+@cocotb.test()
+async def test_missing_runs_at_boundary(dut):
+    """Frame A gets positions 0 to 11 and ends by its CHIRP_GAP of 2,000 cycles. Frame
+    B starts soon after at loop 16 and runs to loop 31, one chirp per 4·N_r + 16 cycles,
+    so A's trailing run, its FRAME_END and B's leading run meet. Both are kept."""
+    bench = FrontBench(dut, 38)
+    await bench.start()
+    for after in (1, 50, 120):
+        bench.reset_counts()
+        await bench.restart()
+        frames = [Frame(128, margin=16, lose_last=20, chirp_gap=2000),
+                  Frame(128, margin=16, first_loop=16, chirp_gap=2000)]
+        await bench.run(frames, [2000 + after])
+        dut._log.info(f"B {after} cycles after A's end: longest store stall "
+                      f"{bench.longest_stall}")
+        bench.check(frames)
 
 
 # =============================================================================

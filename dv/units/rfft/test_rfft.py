@@ -53,16 +53,27 @@ class Frame:
         self.items = []
         self.blocks = []
         loop = 0
-        for _ in range(chirps):
+        for _ in range(chirps or 0):
             tx = rng.randrange(3)
             if rng.random() < missing:
-                self.items.append(("tok", TOK_MISSING, tag, loop, tx, 0))
-            x = rng_block(rng, 4, n_samples, amplitude)
-            for rx in range(4):
-                self.items.append(("blk", len(self.blocks)))
-                self.blocks.append((loop, tx, rx, x[0][rx], x[1][rx]))
+                self.run(loop, tx, rng.randrange(1, 769))
+            self.chirp(rng, loop, tx, amplitude)
             loop = (loop + 1) % 256
-        self.items.append(("tok", TOK_FRAME_END, tag, 0, 0, int(drop)))
+        if chirps is not None:
+            self.end(drop)
+
+    def chirp(self, rng, loop, tx, amplitude):
+        x = rng_block(rng, 4, self.n_samples, amplitude)
+        for rx in range(4):
+            self.items.append(("blk", len(self.blocks)))
+            self.blocks.append((loop, tx, rx, x[0][rx], x[1][rx]))
+
+    def run(self, loop, tx, count):
+        """A MISSING token standing for `count` positions."""
+        self.items.append(("tok", TOK_MISSING, self.tag, loop, tx, 0, count))
+
+    def end(self, drop=False):
+        self.items.append(("tok", TOK_FRAME_END, self.tag, 0, 0, int(drop), 0))
 
     def expected(self, windows):
         """(stream items, saturation count) from the model."""
@@ -76,8 +87,9 @@ class Frame:
         stream = []
         for item in self.items:
             if item[0] == "tok":
-                _, kind, tag, loop, tx, drop = item
-                stream.append((kind, tag, loop, tx, 0, 0, 0, 0, drop))
+                # a run's position count rides in sample[9:0]
+                _, kind, tag, loop, tx, drop, count = item
+                stream.append((kind, tag, loop, tx, 0, 0, 0, count, drop))
                 continue
             index = item[1]
             loop, tx, rx = self.blocks[index][:3]
@@ -91,9 +103,9 @@ class Frame:
         """Input items in stream order as dictionaries of port values."""
         for item in self.items:
             if item[0] == "tok":
-                _, kind, tag, loop, tx, drop = item
-                yield dict(kind=kind, tag=tag, loop=loop, tx=tx, rx=0, index=0, last=0, sample=0,
-                           drop=drop)
+                _, kind, tag, loop, tx, drop, count = item
+                yield dict(kind=kind, tag=tag, loop=loop, tx=tx, rx=0, index=count, last=0,
+                           sample=0, drop=drop)
                 continue
             loop, tx, rx, x_re, x_im = self.blocks[item[1]]
             for i in range(self.n_samples):
@@ -370,6 +382,41 @@ async def test_throughput(dut):
         dut._log.info("N_s=%d: %d blocks in %d cycles (bound %d)", n_samples, blocks, cycles,
                       bound)
         assert cycles <= bound, f"N_s={n_samples}: {cycles} cycles for {blocks} blocks"
+
+
+@cocotb.test()
+async def test_missing_runs(dut):
+    """MISSING runs of any length take one output cycle each, also a trailing run, FRAME_END
+    and the next frame's leading run while a transform is in the pipeline."""
+    rng = random.Random(808)
+    bench = RfftBench(dut, rng)
+    await bench.start()
+    await bench.load_window(0, hann_window())
+    for n_samples in (128, 512):
+        bench.set_ctx(0, n_samples, 0x0FF, 0)
+        bench.set_ctx(1, n_samples, 0x0FF, 0)
+        first = Frame(rng, 0, n_samples, 0x0FF, 0, chirps=None, amplitude=(-8000, 8000))
+        second = Frame(rng, 1, n_samples, 0x0FF, 0, chirps=None, amplitude=(-8000, 8000))
+        for loop, count in ((0, 0), (1, 0), (2, 16), (18, 0), (19, 5), (24, 0)):
+            if count:
+                first.run(loop, 0, count)
+            else:
+                first.chirp(rng, loop, 0, (-8000, 8000))
+        first.run(25, 0, 7)
+        first.end()
+        second.run(0, 0, 16)
+        for loop in range(16, 20):
+            second.chirp(rng, loop, 0, (-8000, 8000))
+        second.run(20, 0, 235)
+        second.chirp(rng, 255, 0, (-8000, 8000))
+        second.end()
+        cycles = await stream_frames(bench, [first, second], p_valid=1.0, p_ready=1.0)
+        blocks = len(first.blocks) + len(second.blocks)
+        tokens = sum(item[0] == "tok" for f in (first, second) for item in f.items)
+        bound = blocks * n_samples + 2 * n_samples + tokens + 64
+        dut._log.info("N_s=%d: %d blocks and %d tokens in %d cycles (bound %d)", n_samples,
+                      blocks, tokens, cycles, bound)
+        assert cycles <= bound, f"N_s={n_samples}: {cycles} cycles, bound {bound}"
 
 
 @cocotb.test()
