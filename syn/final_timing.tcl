@@ -72,7 +72,7 @@ foreach check {setup hold} {
 }
 
 # Inputs that are pins of the whole block, which keep its minimum delay
-source [file join [file dirname $::env(SDC_FILE)] block_pins.tcl]
+source [file join [file dirname $::env(POST_FINAL_REPORT_TCL)] block_pins.tcl]
 set pin_ports [block_pin_ports $::env(DESIGN_NAME)]
 foreach check {setup hold} {
   if {[llength $pin_ports] > 0} {
