@@ -118,7 +118,7 @@ def split_cube_writes(env, model, kept):
     bursts = frame_writes(env, WID_CUBE)
     out = {}
     acquired = [f for f in model.started() if f.acquiring or f.drop == ing.DROP_DESC_ERROR]
-    by_seq = {f.seq: f for f in acquired + list(kept)} if kept else {}
+    by_seq = {f.seq: f for f in acquired + list(kept)}
     order = [by_seq[seq] for seq in sorted(by_seq)]
     partial = {f.seq for f in order if f.drop in PARTIAL_CUBE}
     if len(partial) > 1:

@@ -16,7 +16,7 @@ from dv.tb.checks import Report, check_all, drop_name
 from dv.tb.env import CheckFailure, TopEnv
 from dv.tb.regs import IRQ_ALL, REG
 from dv.tb.scenario import BASES, make_config, make_samples
-from dv.tb.units import FULL, known, needs
+from dv.tb.units import FULL, needs
 
 # Chirp starts at the fastest legal rate for N_r = 128, beats back to back
 PERIOD = 4 * 128 + 16
@@ -47,11 +47,6 @@ EXPECTED = {
     "frame_end_h10":    [(ing.DROP_NONE, 10), (ing.DROP_NONE, 0)],
     "boundary_a12_b16": [(ing.DROP_NONE, 20), (ing.DROP_NONE, 16)],
 }
-
-# Cases that fail on the current design, each with a frame dropped with INPUT_OVERFLOW
-FAILING = {"inside_p2_h5", "inside_p7_h8", "inside_p11_h16", "inside_p3_h17", "frame_end_h10",
-           "boundary_a12_b16"}
-
 
 def make_case(name):
     spec = CASES[name]
@@ -141,13 +136,8 @@ async def missing_run(dut):
         raise CheckFailure("\n".join(report.lines[:40]))
 
 
-def case_param(name):
-    marks = [known("missing_run")] if name in FAILING else []
-    return pytest.param(name, marks=marks, id=name)
-
-
 @needs(FULL)
-@pytest.mark.parametrize("name", [case_param(n) for n in CASES])
+@pytest.mark.parametrize("name", CASES)
 def test_missing_run(name):
     harness.run("dv.tb.test_top_missing_run", "missing_run", extra_env={"TDBS_CASE": name},
                 name=f"missing_run_{name}")

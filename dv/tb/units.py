@@ -16,8 +16,6 @@ LANDED = set(UNITS)
 # Known mismatches, each written up with inputs, expected and seen values. A test
 # listed here runs and is reported as an expected failure until the issue is fixed.
 KNOWN = {
-    "missing_run": "runs of missing chirps overflow the input: a run of 5 or more empty chirp slots at "
-                   "4·N_r + 16 cycles a chirp drops the frame with INPUT_OVERFLOW (test_top_missing_run.py)",
 }
 
 REGISTERS = ("ctl",)
