@@ -162,9 +162,21 @@ plan as it then stood.
        frame that should be kept.
      - major
      - Pairs whose two chirps are missing are not written and read as zeros;
-       only a half-missing pair writes a zero slot (section 6.2).
-     - Cube unit testbench with wholly missing pairs; top-level full-size
-       case with the first 60 positions missing, run by ``make test-long``.
+       only a half-missing pair writes a zero slot (section 6.2). A run of
+       missing positions passes itfm and the range FFT as one token with
+       its count, and the cube writer spends at most N_tx cycles on it, so a
+       run inside a frame or across a frame boundary costs the range path a
+       few cycles whatever its length (section 11.1).
+     - Cube unit testbench with wholly missing pairs and with runs
+       (``test_cube.py::test_missing_runs``); range FFT and itfm runs
+       (``test_rfft.py::test_missing_runs``,
+       ``test_itfm_mitig.py::test_missing_runs``); the ingest, itfm and
+       range FFT chain at the fastest legal chirp rate with runs inside a
+       frame and at a frame boundary (``test_itfm_front.py``); top-level
+       ``test_top_missing_run.py`` (eight cases at 4·N_r + 16 cycles a
+       chirp, six of which dropped the frame with INPUT_OVERFLOW before the
+       runs became one token); top-level full-size case with the first 60
+       positions missing, run by ``make test-long``.
    * - R2-3
      - A table update begun while a commit was pending took effect half
        written at the frame start, with no error.
@@ -897,7 +909,8 @@ RR-44. The table lists the findings of all of these.
        reports the error to ctl as for word 0. Word 0 stays unwritten and
        the frame stays live behind RING_ERROR.
      - dma ``test_dma_resp.py::test_record_body_error`` (SLVERR and DECERR;
-       fails before the fix).
+       fails before the fix); top-level
+       ``test_top_axi_error.py::test_record_error_keeps_frame_live``.
    * - RR-42
      - The response time-out checked one of 16 slots a cycle, and a
        response frees its slot. A burst answered from h + FATAL_TIMEOUT + 1
@@ -912,7 +925,10 @@ RR-44. The table lists the findings of all of these.
        the same module.
      - dma ``test_dma_resp.py::test_timeout_bounds`` (offsets 0 to 9 on both
        directions and across the wrap of the 25-bit stamp counter; fails
-       before the fix) and ``test_timeout_disabled_and_raised``.
+       before the fix) and ``test_timeout_disabled_and_raised``; top-level
+       ``test_top_lost.py::test_fatal_late_response`` (cube write, grid write
+       and cube read bursts answered at h + FATAL_TIMEOUT + 1 or + 2, and at
+       the limit).
    * - RR-43
      - With the time-out on answered bursts of RR-42, a late burst whose
        response arrived during a soft reset drain raised the dma's FATAL
@@ -935,4 +951,5 @@ RR-44. The table lists the findings of all of these.
        not. The Doppler, CFAR, ego and output fields stay guarded, because
        a dropped frame's later stages are flushed and report nothing.
      - ctl ``test_ctl.py::test_drop_records_carry_range_counts`` (fails
-       before the fix).
+       before the fix); top-level ``test_top_acq.py::test_drop_record_counts``
+       (MISSING and INPUT_OVERFLOW drops).

@@ -125,6 +125,16 @@ HOLD_SLACK_MARGIN.tdbs_dfft_stage_6 = 20
 # too
 $(foreach d,dbsm_reader dbsm_rowbuf itfm_read dbf_merge,$(eval HOLD_SLACK_MARGIN.tdbs_$(d) = 30))
 
+# The block-pin inputs of tdbs_dma need more hold buffers than the resizer's
+# default allowance of 20 % of the design
+HOLD_BUFFER_PERCENT.tdbs_dma = 45
+
+ifneq ($(HOLD_BUFFER_PERCENT.$(DESIGN_NICKNAME)),)
+export HOLD_BUFFER_PERCENT  = $(HOLD_BUFFER_PERCENT.$(DESIGN_NICKNAME))
+export PRE_CTS_TCL          = $(SYN_DIR)/hold_buffers.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(SYN_DIR)/hold_buffers.tcl
+endif
+
 ifneq ($(HOLD_SLACK_MARGIN.$(DESIGN_NICKNAME)),)
 export HOLD_SLACK_MARGIN = $(HOLD_SLACK_MARGIN.$(DESIGN_NICKNAME))
 endif
