@@ -37,8 +37,9 @@ module tdbs_cube_wr_out
 
   localparam int unsigned WQ_DEPTH = 32;
   localparam int unsigned WQ_CNT_W = $clog2(WQ_DEPTH + 1);
+  localparam int unsigned WQ_FIFO_CNT_W = $clog2(WQ_DEPTH);
   localparam int unsigned AQ_DEPTH = 4;
-  localparam int unsigned AQ_CNT_W = $clog2(AQ_DEPTH + 1);
+  localparam int unsigned AQ_FIFO_CNT_W = $clog2(AQ_DEPTH);
   localparam int unsigned DQ_DEPTH = 4;
   localparam int unsigned DQ_CNT_W = $clog2(DQ_DEPTH + 1);
   localparam int unsigned SEQ_CNT_W = 16;
@@ -65,78 +66,86 @@ module tdbs_cube_wr_out
   // ===========================================================================
   // Write-out engine
   // ===========================================================================
-  state_e                   state_r;
-  state_e                   state_nxt;
-  job_t                     cur_r;
-  job_t                     cur_nxt;
-  logic   [ AXI_ADDR_W-1:0] addr_r;
-  logic   [ AXI_ADDR_W-1:0] addr_nxt;
-  logic   [ AXI_ADDR_W-1:0] base_r;
-  logic   [ AXI_ADDR_W-1:0] base_nxt;
-  logic   [   STRIDE_W-1:0] stride_r;
-  logic   [   STRIDE_W-1:0] stride_nxt;
-  logic   [      COL_W-1:0] col_r;
-  logic   [      COL_W-1:0] col_nxt;
-  logic   [      COL_W-1:0] col_last_r;
-  logic   [      COL_W-1:0] col_last_nxt;
-  logic   [ BEAT_LEN_W-1:0] beat_r;
-  logic   [ BEAT_LEN_W-1:0] beat_nxt;
-  logic   [  SEQ_CNT_W-1:0] burst_seq_r;
-  logic   [  SEQ_CNT_W-1:0] burst_seq_nxt;
-  logic   [  SEQ_CNT_W-1:0] marker_seq_r;
-  logic   [  SEQ_CNT_W-1:0] marker_seq_nxt;
-  logic   [   WQ_CNT_W-1:0] wq_space_r;
-  logic   [   WQ_CNT_W-1:0] wq_space_nxt;
-  logic                     stage_stall;
-  logic   [    LOG2N_W-1:0] log2_nr_r;
-  logic   [    LOG2N_W-1:0] log2_nr_nxt;
-  logic                     stale_run_r;
-  logic                     stale_run_nxt;
+  state_e                     state_r;
+  state_e                     state_nxt;
+  job_t                       cur_r;
+  job_t                       cur_nxt;
+  logic   [   AXI_ADDR_W-1:0] addr_r;
+  logic   [   AXI_ADDR_W-1:0] addr_nxt;
+  logic   [   AXI_ADDR_W-1:0] base_r;
+  logic   [   AXI_ADDR_W-1:0] base_nxt;
+  logic   [     STRIDE_W-1:0] stride_r;
+  logic   [     STRIDE_W-1:0] stride_nxt;
+  logic   [        COL_W-1:0] col_r;
+  logic   [        COL_W-1:0] col_nxt;
+  logic   [        COL_W-1:0] col_last_r;
+  logic   [        COL_W-1:0] col_last_nxt;
+  logic   [   BEAT_LEN_W-1:0] beat_r;
+  logic   [   BEAT_LEN_W-1:0] beat_nxt;
+  logic   [    SEQ_CNT_W-1:0] burst_seq_r;
+  logic   [    SEQ_CNT_W-1:0] burst_seq_nxt;
+  logic   [    SEQ_CNT_W-1:0] marker_seq_r;
+  logic   [    SEQ_CNT_W-1:0] marker_seq_nxt;
+  logic   [     WQ_CNT_W-1:0] wq_space_r;
+  logic   [     WQ_CNT_W-1:0] wq_space_nxt;
+  logic                       stage_stall;
+  logic   [      LOG2N_W-1:0] log2_nr_r;
+  logic   [      LOG2N_W-1:0] log2_nr_nxt;
+  logic                       stale_run_r;
+  logic                       stale_run_nxt;
 
   // setup arithmetic
-  logic   [       NL_W-1:0] job_loops;
-  logic   [      NTX_W-1:0] job_ntx;
-  logic   [    LOG2N_W-1:0] job_log2_nr;
-  logic   [ AXI_ADDR_W-1:0] job_base;
-  logic   [GROUP_CNT_W-1:0] groups;
-  logic   [ TILE_CNT_W-1:0] tiles;
-  logic   [GROUP_CNT_W-1:0] tile_group;
-  logic   [ TILE_CNT_W-1:0] tile_pair;
-  logic   [   OFFSET_W-1:0] pair_offset;
+  logic   [         NL_W-1:0] job_loops;
+  logic   [        NTX_W-1:0] job_ntx;
+  logic   [      LOG2N_W-1:0] job_log2_nr;
+  logic   [   AXI_ADDR_W-1:0] job_base;
+  logic   [  GROUP_CNT_W-1:0] groups;
+  logic   [   TILE_CNT_W-1:0] tiles;
+  logic   [  GROUP_CNT_W-1:0] tile_group;
+  logic   [   TILE_CNT_W-1:0] tile_pair;
+  logic   [     OFFSET_W-1:0] pair_offset;
 
   // issue
-  logic                     burst_start;
-  logic                     issue;
-  logic                     issue_zero;
-  logic                     issue_last;
-  logic                     rd_valid_r;
-  logic                     rd_zero_r;
-  logic                     rd_last_r;
+  logic                       burst_start;
+  logic                       issue;
+  logic                       issue_zero;
+  logic                       issue_last;
+  logic                       rd_valid_r;
+  logic                       rd_zero_r;
+  logic                       rd_last_r;
 
   // done queue
-  logic                     done_push;
-  logic                     done_in_ready;
-  done_t                    done_in;
-  logic                     done_valid;
-  logic                     done_pop;
-  done_t                    done_out;
+  logic                       done_push;
+  logic                       done_in_ready;
+  done_t                      done_in;
+  logic                       done_valid;
+  logic                       done_pop;
+  done_t                      done_out;
 
   // address queue
-  logic   [   AQ_CNT_W-1:0] aq_count;
-  logic   [   WQ_CNT_W-1:0] wq_count;
-  logic   [   DQ_CNT_W-1:0] dq_count;
-  logic                     aq_push;
-  logic                     aq_in_ready;
-  logic                     aq_valid;
-  logic                     aq_pop;
-  logic   [ AXI_ADDR_W-1:0] aq_out;
+  logic   [AQ_FIFO_CNT_W-1:0] aq_count;
+  logic   [WQ_FIFO_CNT_W-1:0] wq_count;
+  logic   [     DQ_CNT_W-1:0] dq_count;
+  logic                       aq_push;
+  logic                       aq_in_ready;
+  logic                       aq_fifo_valid;
+  logic                       aq_load;
+  logic   [   AXI_ADDR_W-1:0] aq_fifo_out;
+  logic                       aq_valid_r;
+  logic                       aq_valid_nxt;
+  logic                       aq_pop;
+  logic   [   AXI_ADDR_W-1:0] aq_out_r;
 
   // write queue
-  logic                     wq_pop;
-  logic                     wq_valid;
-  logic                     wq_in_ready;
-  logic   [ AXI_DATA_W-1:0] wq_in;
-  logic   [ AXI_DATA_W-1:0] wq_out;
+  logic                       wq_in_ready;
+  logic   [   AXI_DATA_W-1:0] wq_in;
+  logic                       wq_fifo_valid;
+  logic                       wq_load;
+  logic   [   AXI_DATA_W-1:0] wq_fifo_out;
+  logic                       wq_valid_r;
+  logic                       wq_valid_nxt;
+  logic                       wq_pop;
+  logic   [   AXI_DATA_W-1:0] wq_out_r;
 
   function automatic logic [TILE_CNT_W-1:0] times_ntx(input logic [GROUP_CNT_W-1:0] value,
                                                       input logic [NTX_W-1:0] n_tx);
@@ -306,35 +315,58 @@ module tdbs_cube_wr_out
   // ===========================================================================
   assign wq_in = rd_zero_r ? '0 : i_stage_rdata;
 
+  // The address and write queues end in a head register, so the AXI ports
+  // are driven from flops rather than through the FIFO read multiplexer. The
+  // head is one of the queue's entries, which keeps the depth unchanged.
   tdbs_fifo #(
       .WIDTH(AXI_ADDR_W),
-      .DEPTH(AQ_DEPTH)
+      .DEPTH(AQ_DEPTH - 1)
   ) u_addr_fifo (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_valid(aq_push),
       .o_ready(aq_in_ready),
       .i_data (addr_r),
-      .o_valid(aq_valid),
-      .i_ready(aq_pop),
-      .o_data (aq_out),
+      .o_valid(aq_fifo_valid),
+      .i_ready(aq_load),
+      .o_data (aq_fifo_out),
       .o_count(aq_count)
   );
 
   tdbs_fifo #(
       .WIDTH(AXI_DATA_W),
-      .DEPTH(WQ_DEPTH)
+      .DEPTH(WQ_DEPTH - 1)
   ) u_w_fifo (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_valid(rd_valid_r),
       .o_ready(wq_in_ready),
       .i_data (wq_in),
-      .o_valid(wq_valid),
-      .i_ready(wq_pop),
-      .o_data (wq_out),
+      .o_valid(wq_fifo_valid),
+      .i_ready(wq_load),
+      .o_data (wq_fifo_out),
       .o_count(wq_count)
   );
+
+  // queue heads
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      aq_valid_r <= 1'b0;
+      wq_valid_r <= 1'b0;
+    end else begin
+      aq_valid_r <= aq_valid_nxt;
+      wq_valid_r <= wq_valid_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (aq_load) begin
+      aq_out_r <= aq_fifo_out;
+    end
+    if (wq_load) begin
+      wq_out_r <= wq_fifo_out;
+    end
+  end
 
   tdbs_fifo #(
       .WIDTH($bits(done_t)),
@@ -369,10 +401,16 @@ module tdbs_cube_wr_out
   logic [BEAT_LEN_W-1:0] w_beat_r;
   logic [BEAT_LEN_W-1:0] w_beat_nxt;
   logic                  aw_hold_r;
-  logic                  w_wait_r;
+  logic                  aw_hold_nxt;
+  logic                  aw_valid_r;
+  logic                  aw_valid_nxt;
+  logic                  w_valid_r;
+  logic                  w_valid_nxt;
+  logic                  w_last_r;
+  logic                  w_last_nxt;
   logic                  soft_r;
-  logic                  strb_off;
   logic                  strb_off_r;
+  logic                  strb_off_nxt;
   logic [ SEQ_CNT_W-1:0] retire_r;
   logic [ SEQ_CNT_W-1:0] retire_nxt;
   logic                  err_r;
@@ -384,40 +422,34 @@ module tdbs_cube_wr_out
   logic                  done_err_nxt;
 
   logic                  dropping;
+  logic                  dropping_nxt;
   logic                  aw_fire;
   logic                  w_fire;
-  logic                  w_last;
   logic                  discard;
   logic                  discard_last;
   logic                  b_err;
   logic [ SEQ_CNT_W-1:0] done_left;
   logic                  push_last;
 
-  // The AW and W side sees the soft reset a cycle late, so no input reaches
-  // these outputs without a register. Valid and payload stay apart from the
-  // ready logic below. Bursts left without an AW by a soft reset are still
-  // dropped after it ends.
+  // Every AW and W output is a flop, loaded from the next state of the
+  // queue heads and counters. Bursts left without an AW by a soft reset are
+  // still dropped after it ends.
   assign dropping      = soft_r || stale_bursts_r != '0;
-  assign o_wr_aw_valid = aq_valid && ready_bursts_r != '0 && (!dropping || aw_hold_r);
-  assign o_wr_aw.addr  = aq_out;
+  assign o_wr_aw_valid = aw_valid_r;
+  assign o_wr_aw.addr  = aq_out_r;
   assign o_wr_aw.len   = LAST_BEAT;
-  assign w_last        = w_beat_r == LAST_BEAT;
-  assign o_wr_w_valid  = wq_valid && w_credit_r != '0;
-  assign o_wr_w.data   = wq_out;
-  assign o_wr_w.strb   = strb_off ? '0 : '1;
-  assign o_wr_w.last   = w_last;
-
-  // Strobes are fixed when a beat is first offered, so a soft reset that
-  // begins while the beat waits leaves it unchanged
-  assign strb_off      = w_wait_r ? strb_off_r : soft_r;
+  assign o_wr_w_valid  = w_valid_r;
+  assign o_wr_w.data   = wq_out_r;
+  assign o_wr_w.strb   = strb_off_r ? '0 : '1;
+  assign o_wr_w.last   = w_last_r;
 
   always_comb begin
     aw_fire = o_wr_aw_valid && i_wr_aw_ready;
     w_fire = o_wr_w_valid && i_wr_w_ready;
 
     // Complete bursts whose AW was never raised are dropped on a soft reset
-    discard = dropping && w_credit_r == '0 && ready_bursts_r != '0 && !aw_hold_r && wq_valid;
-    discard_last = discard && w_last;
+    discard = dropping && w_credit_r == '0 && ready_bursts_r != '0 && !aw_hold_r && wq_valid_r;
+    discard_last = discard && w_last_r;
 
     // Bursts without an AW at a soft reset, other than one held on the bus
     open_bursts_nxt = open_bursts_r + CREDIT_W'(burst_start) - CREDIT_W'(aw_fire) -
@@ -434,9 +466,26 @@ module tdbs_cube_wr_out
 
     ready_bursts_nxt = ready_bursts_r + CREDIT_W'(push_last) - CREDIT_W'(aw_fire) -
         CREDIT_W'(discard_last);
-    w_credit_nxt = w_credit_r + CREDIT_W'(aw_fire) - CREDIT_W'(w_fire && w_last);
+    w_credit_nxt = w_credit_r + CREDIT_W'(aw_fire) - CREDIT_W'(w_fire && w_last_r);
     w_beat_nxt = wq_pop ? w_beat_r + 1'b1 : w_beat_r;
     wq_space_nxt = wq_space_r - (burst_start ? WQ_BURST : '0) + WQ_CNT_W'(wq_pop);
+
+    // queue heads
+    aq_load = aq_fifo_valid && (!aq_valid_r || aq_pop);
+    aq_valid_nxt = aq_load || (aq_valid_r && !aq_pop);
+    wq_load = wq_fifo_valid && (!wq_valid_r || wq_pop);
+    wq_valid_nxt = wq_load || (wq_valid_r && !wq_pop);
+
+    // port registers
+    dropping_nxt = i_soft_reset || stale_bursts_nxt != '0;
+    aw_hold_nxt = o_wr_aw_valid && !i_wr_aw_ready;
+    aw_valid_nxt = aq_valid_nxt && ready_bursts_nxt != '0 && (!dropping_nxt || aw_hold_nxt);
+    w_valid_nxt = wq_valid_nxt && w_credit_nxt != '0;
+    w_last_nxt = w_beat_nxt == LAST_BEAT;
+
+    // Strobes are fixed when a beat is first offered, so a soft reset that
+    // begins while the beat waits leaves it unchanged
+    strb_off_nxt = (o_wr_w_valid && !i_wr_w_ready) ? strb_off_r : i_soft_reset;
 
     b_err = i_wr_b_valid && i_wr_b_resp != RESP_OKAY;
     retire_nxt = retire_r + SEQ_CNT_W'(i_wr_b_valid) + SEQ_CNT_W'(discard_last);
@@ -478,7 +527,9 @@ module tdbs_cube_wr_out
       w_beat_r       <= '0;
       wq_space_r     <= WQ_CNT_W'(WQ_DEPTH);
       aw_hold_r      <= 1'b0;
-      w_wait_r       <= 1'b0;
+      aw_valid_r     <= 1'b0;
+      w_valid_r      <= 1'b0;
+      w_last_r       <= 1'b0;
       soft_r         <= 1'b0;
       strb_off_r     <= 1'b0;
       retire_r       <= '0;
@@ -492,10 +543,12 @@ module tdbs_cube_wr_out
       w_credit_r     <= w_credit_nxt;
       w_beat_r       <= w_beat_nxt;
       wq_space_r     <= wq_space_nxt;
-      aw_hold_r      <= o_wr_aw_valid && !i_wr_aw_ready;
-      w_wait_r       <= o_wr_w_valid && !i_wr_w_ready;
+      aw_hold_r      <= aw_hold_nxt;
+      aw_valid_r     <= aw_valid_nxt;
+      w_valid_r      <= w_valid_nxt;
+      w_last_r       <= w_last_nxt;
       soft_r         <= i_soft_reset;
-      strb_off_r     <= strb_off;
+      strb_off_r     <= strb_off_nxt;
       retire_r       <= retire_nxt;
       err_r          <= err_nxt;
       done_valid_r   <= done_valid_nxt;
@@ -536,6 +589,21 @@ module tdbs_cube_wr_out
   a_w_no_bubble :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    o_wr_w_valid && !(i_wr_w_ready && o_wr_w.last) |=> o_wr_w_valid);
+
+  // The port registers hold what the queue heads and counters offer
+  a_aw_valid_port :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_wr_aw_valid == (aq_valid_r && ready_bursts_r != '0 && (!dropping || aw_hold_r)));
+
+  a_w_valid_port :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_wr_w_valid == (wq_valid_r && w_credit_r != '0));
+
+  a_w_last_port :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wr_w.last == (w_beat_r == LAST_BEAT));
+
+  a_aq_head_pop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) aq_pop |-> aq_valid_r);
 
   a_w_after_aw :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wr_w_valid |-> w_credit_r != '0);
