@@ -580,8 +580,9 @@ built and weaknesses found by tests, probes or reasoning.
        flow's report showed setup at WC short by 113.0 ps on 213 endpoints
        (TNS −14,756 ps), all on the write data output o_wr_w, which is driven
        through the read multiplexer of the write FIFO behind 587 ps of clock
-       insertion. Registering the wide outputs of tdbs_cube and tdbs_grid is
-       the fix, and it is not in this RTL. Sub-unit designs with RAM macros need a hold
+       insertion. The AW and W outputs of tdbs_cube are now driven from
+       flops, and the wide outputs of tdbs_grid are not yet registered.
+       Sub-unit designs with RAM macros need a hold
        margin in the flow (section 2.4). The minimum input delay counts only
        the BC clock insertion, while the WC insertion is larger, so the flow
        still pads some short input paths at WC.
