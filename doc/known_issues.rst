@@ -556,17 +556,6 @@ built and weaknesses found by tests, probes or reasoning.
 
    * - Item
      - Reason
-   * - Runs of missing chirps overflow the input
-     - With a chirp start every 4·N_r + 16 cycles at 128 × 32 × 1, a run of
-       five or more empty chirp slots inside a frame drops the frame with
-       INPUT_OVERFLOW (reason 2). The interface specification, sections
-       5.3 and 6.1, keeps it with MISSING counted, or drops it with MISSING
-       above MAX_MISSING. The frame after a run of 10 at a frame end, and a
-       frame that begins at loop 16 50 cycles after the frame before ended
-       by its CHIRP_GAP, are dropped the same way. A run of four, and 16
-       positions lost at the start of the first frame after reset, are
-       kept. Six cases of ``test_top_missing_run.py`` are marked as known
-       issues until the design is repaired.
    * - Layouts not finished
      - tdbs_ingest, tdbs_cfar and tdbs_dma are laid out clean at full size,
        tdbs_dma on the RTL before its descriptor-ring changes, tdbs_ctl on
