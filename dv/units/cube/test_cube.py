@@ -826,6 +826,36 @@ async def test_soft_reset_error(dut):
 
 
 @cocotb.test()
+async def test_missing_run_resets(dut):
+    """A soft reset and then a hardware reset while the writer is inside a MISSING run,
+    each followed by frames with runs starting on odd and even loops, written whole."""
+    bench = Bench(dut, 27, p_gap=0.0)
+    await bench.start()
+    rng = bench.rng
+    running = dut.u_dut.u_wr.run_active_r
+    for hard in (False, True):
+        frame = CubeFrame(rng, 0, 0, 128, 32, 3, BASES,
+                          missing={divmod(p, 3) for p in range(31, 70)})
+        bench.use_frame(frame)
+        bench.queue_bins(frame)
+        await bench.run_until(lambda: int(running.value) == 1, 100_000, "a run in progress")
+        if hard:
+            await bench.hard_reset()
+        else:
+            await soft_reset_as_ctl(bench)
+            bench.mem.errors = [e for e in bench.mem.errors if e != "strobes off"]
+        assert int(running.value) == 0, "run still active after the reset"
+        after = []
+        for index, (start, count) in enumerate(((4, 5), (7, 7))):
+            after.append(CubeFrame(rng, 1 + index, (1 + index) % 2, 128, 33, 3, BASES,
+                                   missing={divmod(p, 3)
+                                            for p in range(3 * start + index, 3 * start + index
+                                                           + count)}))
+        await write_and_read(bench, after)
+    bench.check_clean()
+
+
+@cocotb.test()
 async def test_reset_in_traffic(dut):
     """Hardware reset while one frame is written and another read, then new traffic at once."""
     bench = Bench(dut, 18)
