@@ -2,8 +2,9 @@
 # block_pins.tcl : unit inputs that are pins of the whole block
 # =============================================================================
 
-# The reset pin reaches every design
-set block_pin_inputs [dict create \
+# The reset pin reaches every design. The final report sources this file
+# inside a procedure, so the list is global.
+set ::block_pin_inputs [dict create \
   tdbs_ingest {i_time_ns i_axis_tvalid i_axis_tdata i_axis_tuser} \
   tdbs_dma    {i_m_axi_awready i_m_axi_wready i_m_axi_bvalid i_m_axi_bid
                i_m_axi_bresp i_m_axi_arready i_m_axi_rvalid i_m_axi_rid
@@ -14,10 +15,9 @@ set block_pin_inputs [dict create \
                i_s_axil_rready}]
 
 proc block_pin_ports {design} {
-  global block_pin_inputs
   set ports [get_ports -quiet i_rst_n]
-  if {[dict exists $block_pin_inputs $design]} {
-    foreach name [dict get $block_pin_inputs $design] {
+  if {[dict exists $::block_pin_inputs $design]} {
+    foreach name [dict get $::block_pin_inputs $design] {
       lappend ports {*}[get_ports $name]
     }
   }
