@@ -197,7 +197,12 @@ seconds on one core this way (45,166 cells).
 frame-start edge fixes and the dbsm velocity rounding fix, with every unit
 and the glue synthesized afresh (34 minutes, 4.5 GB peak, beside a CI run
 for its last 25 minutes and no layout). The tdbs_itfm chirp-end fix
-(design review, RR-40) came after it and was not synthesized. The table gives the whole-block figures at the
+(design review, RR-40), the repairs of RR-41 to RR-44, the single-token
+MISSING runs (R2-2) and the registered cube write outputs came after it,
+and the whole block has not been synthesized with them. The units that
+were laid out again with them (tdbs_ingest, tdbs_dma, tdbs_ctl) are timed in
+section 2.4, and tdbs_cube was synthesized and timed alone (+499.4 ps, no
+failing endpoint, 49,501 cells). The table gives the whole-block figures at the
 slow corner before placement.
 
 ======================  ===========
@@ -352,42 +357,55 @@ stage's ±64-cycle boundary is tested at ±(64 + 16) cycles on a small frame
 ``syn/config.mk`` and ``syn/constraint.sdc``. A unit gets 1,800 ps of each
 3,000 ps cycle outside it on every port, and a minimum input delay of 165 ps
 that counts the driving unit's clock insertion (about 170 ps at BC) and its
-clock-to-output, less 40 ps of skew between the trees of two units.
-``make pnr-report`` reads the routed timing of ``syn/final_timing.tcl``,
-the flow's final reports and both routed databases. The first table gives
-the figures it printed for the four whole units that finished at full size.
-tdbs_ingest and tdbs_ctl were laid out on their current RTL, tdbs_ingest with
-the DC estimate kept across frames and tdbs_ctl with its start decision off
-the frame-start path (design review, RR-29). tdbs_cfar has not changed
-since, and tdbs_dma was laid out on the RTL before its descriptor-ring
-changes (design review, RR-19 and RR-20).
+clock-to-output, less 40 ps of skew between the trees of two units. Unit
+inputs that are pins of the whole block keep the block's minimum input
+delay of 60 ps instead, because no unit clock tree launches them: the reset
+pin in every design, the ADC stream and time inputs of tdbs_ingest, the
+AXI4 response and ready inputs of tdbs_dma and the AXI4-Lite inputs of
+tdbs_ctl (``syn/block_pins.tcl``). ``make pnr-report`` reads the routed
+timing of ``syn/final_timing.tcl``, the flow's final reports and both
+routed databases, and gives the paths from block pins as a class of their
+own (pin hold in the first table). The first table gives the figures it
+printed for the four whole units that finished at full size. tdbs_ingest, tdbs_dma and tdbs_ctl were laid
+out on their current RTL and constraints. tdbs_cfar has not changed since
+its layout, which gave its reset pin the unit minimum input delay, so its
+hold from that pin at 60 ps has not been checked.
 
 =====================  ===============  ===============  ===============  ===============
 Figure                 tdbs_ingest      tdbs_cfar        tdbs_dma         tdbs_ctl
 =====================  ===============  ===============  ===============  ===============
-Worst setup, WC (ps)   +318.0           +209.8           +174.1           +320.2
-Worst setup, BC (ps)   +824.8           +679.3           +701.4           +815.3
+Worst setup, WC (ps)   +313.9           +209.8           +138.3           +172.3
+Worst setup, BC (ps)   +819.4           +679.3           +664.4           +697.2
 TNS, WC and BC         0                0                0                0
-Worst hold, BC (ps)    +26.5            +9.1             +13.3            +39.0
-Worst hold, WC (ps)    +45.0            +58.1            +74.4            +90.0
-Area (µm²)             3,285            8,996            7,651            7,313
-Utilization            42 %             41 %             45 %             44 %
+Worst hold, BC (ps)    +26.6            +9.1             +4.0             +41.2
+Worst hold, WC (ps)    +51.7            +58.1            +74.5            +76.1
+Pin hold, BC (ps)      +45.4            not checked      +75.3            +77.6
+Pin hold, WC (ps)      +82.5            not checked      +170.8           +159.2
+Area (µm²)             3,366            8,996            8,031            7,344
+Utilization            43 %             41 %             46 %             44 %
 Macros                 0                3                12               0
 Router DRC             0                0                0                0
-Flow time              62 minutes       97 minutes       158 minutes      69 minutes
-Flow peak memory       7.9 GB           13.7 GB          16.5 GB          18.6 GB
+Flow time              20 minutes       97 minutes       60 minutes       52 minutes
+Flow peak memory       9.2 GB           13.7 GB          16.9 GB          18.1 GB
 =====================  ===============  ===============  ===============  ===============
 
-The worst setup path of each runs from an input port (tdbs_ingest,
-tdbs_ctl) or to an output port (tdbs_cfar, tdbs_dma) under the unit budget.
-Register-to-register setup slack is +717 ps (tdbs_ingest), +1,318 ps
-(tdbs_cfar), +1,355 ps (tdbs_dma) and +1,333 ps (tdbs_ctl) at WC. Flow times
-are wall-clock on a machine shared with other layouts and tests. tdbs_ingest
-and tdbs_ctl were laid out again on the RTL with the frame-start edge fixes
-(design review, RR-34), tdbs_ingest with three threads beside sub-unit
-layouts and tdbs_ctl with eight threads and no other layout beside it. The
-detailed routing of tdbs_ctl took the 18.6 GB. Neither routed netlist has
-been run under its bench since that change.
+The worst setup path of tdbs_ingest runs from an input port, of tdbs_ctl
+from an AXI4-Lite pin, and of tdbs_cfar and tdbs_dma to an output port,
+each under the unit budget. Register-to-register setup slack is +720 ps
+(tdbs_ingest), +1,318 ps (tdbs_cfar), +1,320 ps (tdbs_dma) and +1,336 ps
+(tdbs_ctl) at WC. Flow times are the flow's own elapsed times summed over
+its steps, on a machine shared with other layouts and tests. tdbs_ingest
+ran with eight threads, beside the early steps of tdbs_ctl, and tdbs_ctl
+and tdbs_dma took eight threads for detailed routing with no other route
+beside them. The AXI4 ready and response pins of tdbs_dma reach about 4,000
+flops, up to 292 ps short of hold at BC behind the unit's clock tree before
+repair. The resizer's default allowance of 20 % of the design ran out
+after 8,725 hold buffers at clock tree synthesis (worst −171.9 ps left),
+so ``syn/config.mk`` gives tdbs_dma an allowance of 45 %. Its repair then
+inserted 10,605 hold buffers (10.7 % of the area) and met hold. Every
+other design laid out before the block-pin delays gave its reset pin the
+unit minimum of 165 ps, and its hold from that pin at 60 ps has not been
+checked.
 
 The second table gives the 32 sub-unit layouts that finished clean, each a
 module of its unit's RTL with the parameters of its instance (README, Physical

@@ -144,10 +144,10 @@ and the open issues.
 | Noise-floor rise with one 20 dB burst a chirp | 3 dB | −0.1 dB at most | `make test` |
 | Noise-floor rise, 20 dB burst over 45 % of every chirp on all RX | 3 dB | −6.8 dB | `make test` |
 | Noise-only full-size frames flagged, 3.6 and 206 LSB RMS | under 1 % | 0 of 150 each | `make test` |
-| Whole-block slow-corner timing before placement | 3.0 ns | +1,276.0 ps, no failing endpoint, 1,105,543 cells | `make synth sta` |
+| Whole-block slow-corner timing before placement | 3.0 ns | +1,276.0 ps, no failing endpoint, 1,105,543 cells, on the RTL before the latest repairs | `make synth sta` |
 | Line and branch coverage per unit, on its unit testbenches | 90 % | at least 98.5 % of lines and 97.7 % of branches after exclusions | `make coverage-ci` |
 | Functional coverage bins | every bin | 92 of 92 | `make coverage-ci` |
-| Layout of the units below 60,000 cells | no violation | tdbs_ingest, tdbs_cfar, tdbs_dma and tdbs_ctl: all nets routed, 0 DRC, worst setup +318, +210, +174 and +320 ps (WC), worst hold +27, +9, +13 and +39 ps (BC); tdbs_dma on the RTL before its descriptor-ring changes; tdbs_cube and tdbs_grid not laid out | `make pnr pnr-report` |
+| Layout of the units below 60,000 cells | no violation | tdbs_ingest, tdbs_cfar, tdbs_dma and tdbs_ctl: all nets routed, 0 DRC, worst setup +313.9, +209.8, +138.3 and +172.3 ps (WC), worst hold +26.6, +9.1, +4.0 and +41.2 ps (BC), hold from block pins +45.4, not checked, +75.3 and +77.6 ps (BC); tdbs_cube and tdbs_grid not laid out | `make pnr pnr-report` |
 | Layout of the sub-unit designs of the six larger units | no violation | 32 of 41 designs clean (doc/known_issues.rst, section 2.4) | `make pnr pnr-report` |
 
 ## Status
@@ -155,18 +155,18 @@ and the open issues.
 This is not a release. Every unit runs at the top level under the top-level
 testbench, and every feature listed above is exercised by a top-level test.
 Four unit layouts (tdbs_ingest, tdbs_cfar, tdbs_dma and tdbs_ctl) have
-finished clean at full size, tdbs_ingest and tdbs_ctl on their current RTL
-and tdbs_dma on the RTL before its descriptor-ring changes. tdbs_dma passes
-its main testbench on its routed netlist, and tdbs_ingest and tdbs_ctl did
-so on their RTL before the frame-start edge fixes. 32 of the 41
-sub-unit designs of the six larger units have finished clean, among them
-every sub-unit of tdbs_ego. tdbs_cube and tdbs_grid have not been laid out
-on their current RTL. The whole block
-is synthesized and timed on the current RTL, and its netlist leaves reset
-from X with every control output known; no frame has run on the whole
-netlist. The
-figures of each layout are in doc/known_issues.rst (section 2.4,
-`make pnr-report`), which also lists every other weakness.
+finished clean at full size, tdbs_ingest, tdbs_dma and tdbs_ctl on their
+current RTL with the block's minimum input delay on their block pins.
+tdbs_ingest and tdbs_ctl pass their unit benches on their routed netlists.
+32 of the 41 sub-unit designs of the six larger units have finished clean,
+among them every sub-unit of tdbs_ego, all laid out before the block-pin
+delays. tdbs_cube and tdbs_grid have not been laid out on their current
+RTL. The whole block was synthesized and timed on the RTL before the
+repairs of missing-chirp runs, record-body errors, answered-burst time-outs
+and registered cube outputs, and its netlist leaves reset from X with every
+control output known; no frame has run on the whole netlist. The figures of
+each layout are in doc/known_issues.rst (section 2.4, `make pnr-report`),
+which also lists every other weakness.
 
 ## Physical design
 
