@@ -100,6 +100,33 @@ whether CI runs it, and the unit tests that cover it as well.
      - model ``test_model_frames.py`` (missing runs at the rate, a stream
        one cycle a chirp too fast, the recovery gap, the longer gap where
        N_r falls)
+   * - Random runs of missing chirps at the fastest legal input rate
+     - ``test_top_missing_random.py::test_missing_random`` (six cases on
+       seeds 401 to 406, each of random N_s from 128 to 256, N_l from 32 to
+       64 and N_tx of 2 or 3 in its first set, with a chirp start every
+       4·N_r + 16 cycles. Every frame holds one to three runs inside it, and
+       may lose a run at its start or end. A run is shorter than N_tx, equal
+       to it or up to 3·N_tx + 4 long. ``mixed_a`` and ``mixed_b`` send three
+       frames back to back, ``boundary`` three frames joined by runs across
+       their boundaries, each ended by CHIRP_GAP before the next frame begins
+       at its first received chirp. ``size_fall`` commits a set of 128
+       samples while the last of two frames of 129 to 256 samples acquires
+       and begins the next frame at the gap of the interface specification,
+       section 6.1. ``size_rise`` goes from 128 samples up, with the next
+       frame one chirp period of the earlier N_r after the last chirp start.
+       ``soft_reset`` writes a soft reset with ENABLE cleared in the middle
+       of a run of 12 and checks the frames before it and two frames after
+       the ring is set up again. CHIRP_GAP lies half a period beyond the
+       longest inside run, MAX_MISSING drops only the frame with the most
+       missing positions, and the memory latency (20 to 200 cycles) and
+       stalls (0 to 30 %) change at random. Each frame's outcome and MISSING
+       count must match the specification, sections 5.1 and 5.3, the port
+       must show every beat of a case sent as one stream at its planned
+       cycle, and records, cube, cell
+       map, image, grid and list must match the model, which takes no
+       INPUT_OVERFLOW)
+     - yes
+     - none
    * - Frame sizes changed at every frame boundary
      - ``test_top_probe.py::test_probe_size_sweep`` (128 × 32 × 1, 256 × 33 ×
        2, 128 × 32 × 3 and 160 × 48 × 1 back to back, each set staged and
