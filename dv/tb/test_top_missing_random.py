@@ -127,7 +127,7 @@ def plan_case(name):
     # the largest count drops its frame and the next one sits at or just under the limit
     max_missing = sorted(counts)[-2] + rng.randint(0, 1)
     return {"name": name, "seed": spec["seed"], "sizes": sizes, "segments": segments,
-            "gap_periods": longest + 1, "chirp_gap": (longest + 1) * max(periods) + min(periods) // 2,
+            "chirp_gap": (longest + 1) * max(periods) + min(periods) // 2,
             "max_missing": max_missing, "latency": rng.randrange(*LATENCY), "stall": rng.randrange(*STALL)}
 
 
@@ -162,11 +162,21 @@ def build_stream(plan, index, samples, stream=None):
                      Defects(missing=missing, lose_first=runs["first"], lose_last=runs["last"]))
         if k == len(frames) - 1:
             break
-        slots = runs["last"]
-        if runs["last"] and frames[k + 1]["first"]:
-            slots = max(slots + frames[k + 1]["first"], plan["gap_periods"])
-        stream.idle(slots * period)
+        stream.idle(after_frame(plan, period, runs["last"], frames[k + 1]["first"]))
     return stream
+
+
+def after_frame(plan, period, last, first):
+    """Idle cycles between a frame's last received chirp slot and the next
+    frame's first chirp. A frame that loses its end ends by CHIRP_GAP when the
+    next one also loses its start, and no chirp start falls within 64 cycles
+    of the CHIRP_GAP boundary."""
+    since = (last + (first if last else 0) + 1) * period
+    if last and first:
+        since = max(since, plan["chirp_gap"] + 64)
+    if abs(since - plan["chirp_gap"]) < 64:
+        since = plan["chirp_gap"] + 64
+    return since - period
 
 
 def segment_gap(plan, index):
@@ -176,10 +186,7 @@ def segment_gap(plan, index):
     n_r = 1 << (earlier["n_s"] - 1).bit_length()
     last = plan["segments"][index][-1]
     if (1 << (later["n_s"] - 1).bit_length()) >= n_r:
-        slots = last["last"]
-        if last["last"] and plan["segments"][index + 1][0]["first"]:
-            slots = max(slots + plan["segments"][index + 1][0]["first"], plan["gap_periods"])
-        return slots * period_of(earlier["n_s"])
+        return after_frame(plan, period_of(earlier["n_s"]), last["last"], plan["segments"][index + 1][0]["first"])
     # a fall of N_r waits for the earlier frame's end and its range FFTs
     if last["last"]:
         end = plan["chirp_gap"]
@@ -246,7 +253,8 @@ async def missing_random(dut):
     await env.write(REG["IRQ_ENABLE"], IRQ_ALL)
     await env.host.setup()
     cocotb.start_soon(jitter(env, random.Random(plan["seed"] + 1),
-                             {"latency": (LATENCY[0], plan["latency"] + 1), "stall": (STALL[0], plan["stall"] + 1)}))
+                             {"latency": (plan["latency"] // 2, plan["latency"] + 1),
+                              "stall": (plan["stall"] // 2, plan["stall"] + 1)}))
 
     if spec.get("sizes"):
         await sizes_changing(env, report, plan)
