@@ -94,8 +94,7 @@ whether CI runs it, and the unit tests that cover it as well.
        at loop 16, with MAX_MISSING at 1,023. The port must show every beat
        at its planned cycle. Records, cube, cell map, image, grid and list
        must match the model, which takes no INPUT_OVERFLOW from a stream at
-       this rate while the memory keeps up. Six of the eight cases are known
-       issues, Known Issues, section 3)
+       this rate while the memory keeps up)
      - yes
      - model ``test_model_frames.py`` (missing runs at the rate, a stream
        one cycle a chirp too fast, the recovery gap, the longer gap where
