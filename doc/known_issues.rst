@@ -575,24 +575,25 @@ built and weaknesses found by tests, probes or reasoning.
    * - Item
      - Reason
    * - Layouts not finished
-     - tdbs_ingest, tdbs_cfar and tdbs_dma are laid out clean at full size,
-       tdbs_dma on the RTL before its descriptor-ring changes, tdbs_ctl on
-       its current RTL, and 32 sub-unit designs (section 2.4). tdbs_cube
-       and tdbs_grid are not laid out on their current RTL, because a
-       whole-unit detailed route takes 8 to 18.4 GB and runs alone, and the
-       other layouts had the machine instead. Detailed routing of tdbs_cube
-       and tdbs_grid, whose dies are two to three times wider because of
-       their RAM macros, may not fit in 24 GB. One attempt at tdbs_cube on
-       its current RTL was stopped after clock tree synthesis, where the
-       flow's report showed setup at WC short by 113.0 ps on 213 endpoints
-       (TNS −14,756 ps), all on the write data output o_wr_w, which is driven
+     - tdbs_ingest, tdbs_dma and tdbs_ctl are laid out clean at full size on
+       their current RTL and constraints, tdbs_cfar on an earlier
+       constraint, and 32 sub-unit designs (section 2.4). tdbs_grid is not
+       laid out on its current RTL, because a whole-unit detailed route
+       takes 8 to 18 GB and runs alone, and other layouts had the machine
+       instead. Its wide outputs are not registered. tdbs_cube missed
+       setup at WC after clock tree synthesis in both attempts on its
+       current RTL. In the first the write data output ``o_wr_w``, driven
        through the read multiplexer of the write FIFO behind 587 ps of clock
-       insertion. The AW and W outputs of tdbs_cube are now driven from
-       flops, and the wide outputs of tdbs_grid are not yet registered.
-       Sub-unit designs with RAM macros need a hold
-       margin in the flow (section 2.4). The minimum input delay counts only
-       the BC clock insertion, while the WC insertion is larger, so the flow
-       still pads some short input paths at WC.
+       insertion, was short by 113.0 ps on 213 endpoints. With the AW and W
+       outputs driven from flops, the second attempt was short by 109.8 ps
+       on 48 endpoints, all on the column output ``o_col``, which comes the
+       same way through the read multiplexer of the reader's pair FIFO, and
+       the repair left a hold violation of −125.1 ps at BC on the reader's
+       error flag. Registering ``o_col`` is the next step. Sub-unit designs
+       with RAM macros need a hold margin in the flow (section 2.4). The
+       minimum input delay counts only the BC clock insertion, while the WC
+       insertion is larger, so the flow still pads some short input paths
+       at WC.
    * - Gate-level runs of the sub-unit layouts
      - ``make gls DESIGN_NAME=<design>`` runs a sub-unit netlist inside its
        unit's testbench, with the rest of the unit written out by Yosys.
