@@ -416,7 +416,12 @@ Each ran with two threads beside three or four other layouts, except
 tdbs_rfft_stage_2, tdbs_dbsm_rowbuf, tdbs_dbsm_unwrap and tdbs_dbsm_classify,
 which ran with three threads beside one or two others. tdbs_dbsm_unwrap and
 tdbs_dbsm_classify were laid out again after the velocity rounding fix
-(design review, RR-37). Area includes the RAM macros.
+(design review, RR-37). tdbs_itfm_read was laid out again on the RTL that
+issues a MISSING run as one token (design review, R2-2), with six threads
+for its detailed route and the block-pin delay on its reset pin (hold from
+it +113.0 ps at BC). Its worst setup path at WC is a feed-through from an
+input to an output port, held to the sub-unit's 600 ps. Area includes the
+RAM macros.
 
 ====================  ==========  ==========  =========  =========  =======  ======  ========  ========  ========
 Design                Setup WC    Setup BC    Hold BC    Hold WC    Area     Util    Macros    Time      Memory
@@ -453,7 +458,7 @@ tdbs_dbsm_reader      +443.9      +528.2      +23.4      +38.2      995      43 
 tdbs_dbsm_splat       +410.6      +848.9      +30.0      +43.6      352      42      0         9         1.7
 tdbs_dbsm_classify    +544.7      +911.9      +30.1      +31.8      275      45      0         9         1.7
 tdbs_dbsm_asin_stage  +486.9      +873.7      +49.6      +70.1      344      45      0         7         2.8
-tdbs_itfm_read        +62.1       +350.1      +30.2      +64.6      8,903    41      4         79        10.5
+tdbs_itfm_read        +16.0       +332.6      +27.5      +60.4      8,860    41      4         33        11.2
 ====================  ==========  ==========  =========  =========  =======  ======  ========  ========  ========
 
 Detailed routing left the data and address pins of RAM macros short of hold
@@ -473,33 +478,27 @@ gate-level run and gave the same figures as before.
 
 The kernel stopped the detailed routing of Doppler stage 7 for memory beside
 three other routes, and its row is the second run of detailed routing alone.
-The detailed routing of tdbs_itfm_read was stopped the same way at 9 GB,
-and its row is the run resumed from its global route, whose time counts
-detailed routing and the final steps (two threads, beside other layouts).
-Its worst setup path at WC runs from an input to an output port. The
-detailed routing of Doppler stage 1 reached 12 GB with three threads and
+The detailed routing of Doppler stage 1 reached 12 GB with three threads and
 was stopped beside a second route, and Doppler stage 3 was stopped in its
 first minutes of detailed routing for the same reason. The detailed routing
 of tdbs_dbf_merge was killed by the OOM killer beside two other routes. Not
 laid out: Doppler stages 1, 3 and 5, tdbs_dbf_front, tdbs_dbf_merge, both
 beam accumulators and tdbs_dbf_beam_power, tdbs_itfm_track, and the whole
-units tdbs_cube and tdbs_grid on their current RTL.
+units tdbs_cube and tdbs_grid on their current RTL (section 3, layouts not
+finished).
 
 The gate-level runs of ``make gls`` start each routed netlist from X in
-Icarus and run the unit's own cocotb test against its RTL run. On the RTL before the frame-start edge fixes, tdbs_ingest
-passes all 19 cases of its bench on its routed netlist (8 minutes with two
-jobs). tdbs_cfar passes its two short cases (test_detection_cap and
-test_flush, with ``GLS_TESTCASE``); its two long cases (about 300,000 cycles)
-were not run, because Icarus simulates the netlist at about 6 cycles a second.
-tdbs_ctl passes all 17 cases of its bench on its routed netlist (14 in
-one run of 21 minutes with five jobs, the three that read a frame context in
-a second run). The bench first failed every case at its first sample, because
-it read every data output and the whole context array as numbers while the
-netlist holds unwritten data registers unknown. It now requires only the
-control outputs and the context in use to be known. tdbs_dma passes all
-five cases of its main bench (test_dma) on its routed netlist of the earlier
-RTL, and its flush, held-flush and soft-reset benches
-were not run on it.
+Icarus and run the unit's own cocotb test against its RTL run. On their
+current layouts, tdbs_ingest passes all 20 cases of its bench, tdbs_ctl all
+18 cases of its bench and tdbs_dma all five cases of its main bench
+(test_dma), each on its routed netlist with three jobs or fewer beside the
+other layouts. The dma flush, held-flush, soft-reset and response benches
+were not run on the netlist. The ctl bench requires only the control
+outputs and the context in use to be known, because the netlist holds
+unwritten data registers unknown. tdbs_cfar passes its two short cases
+(test_detection_cap and test_flush, with ``GLS_TESTCASE``) on its earlier
+layout; its two long cases (about 300,000 cycles) were not run, because
+Icarus simulates the netlist at about 6 cycles a second.
 
 A sub-unit design runs inside its unit's bench with the rest of the unit
 written out by Yosys. That rest starts its registers and memories at random
