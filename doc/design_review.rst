@@ -953,3 +953,18 @@ RR-44. The table lists the findings of all of these.
      - ctl ``test_ctl.py::test_drop_records_carry_range_counts`` (fails
        before the fix); top-level ``test_top_acq.py::test_drop_record_counts``
        (MISSING and INPUT_OVERFLOW drops).
+   * - RR-45
+     - The constraint file gave every data input of a unit design the unit
+       minimum input delay of 165 ps, which counts a driving unit's clock
+       tree. The ADC stream and time inputs of ingest, the AXI4 response and
+       ready inputs of dma, the AXI4-Lite inputs of ctl and the reset pin
+       of every design are pins of the block, which promises only 60 ps, so
+       their hold margin was about 105 ps smaller than the layouts showed.
+     - major
+     - These inputs keep the block's minimum input delay in every unit
+       design (``syn/block_pins.tcl``), and the final timing report gives
+       their paths as a class of their own. tdbs_dma needed a larger
+       hold-buffer allowance to meet it.
+     - Layouts of tdbs_ingest, tdbs_dma, tdbs_ctl and tdbs_itfm_read
+       (``make pnr pnr-report``, Known Issues, section 2.4). Designs laid out
+       before it have not been checked at 60 ps on their reset pin.
