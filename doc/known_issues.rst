@@ -521,6 +521,9 @@ tdbs_dfft_stage_4, tdbs_dfft_stage_7     test_window_saturation,                
                                          test_saturation_and_cap,
                                          test_back_to_back_full_rate
 tdbs_rfft_stage_7                        all seven cases of its bench                pass
+tdbs_itfm_read                           test_chirp_end_without_beats,               pass
+                                         test_read_rate,
+                                         test_store_and_tokens
 tdbs_dbsm_reader                         test_velocity_direction,                    pass
                                          test_flush_and_soft_reset
 tdbs_dbsm_unwrap (before RR-37)          test_unwrap_across_span,                    pass
@@ -553,9 +556,8 @@ position word that the netlist had not yet written, and not from the
 netlist. ``test_sizes_random_stalls`` (about 300,000 cycles) has run on
 Doppler stage 0 alone (69 minutes). The row of tdbs_dbsm_unwrap is of its
 netlist before the velocity rounding fix, and its new netlist has not been
-run. Runs of the ego sums, prep, solve and pair, the dbf pick and beam peak
-and the itfm reader beside detailed routes were killed by the OOM killer and
-have no verdict. The netlists of the earlier sub-unit layouts
+run. Runs of the ego sums, prep, solve and pair and the dbf pick and beam peak
+beside detailed routes were killed by the OOM killer and have no verdict. The netlists of the earlier sub-unit layouts
 (range FFT stages 0, 1, 3 to 6 and 8, the Doppler output stage and stage 6,
 the dbf calibration and log2 stages) passed every case run on them with an
 earlier form of this harness, some only their short cases. Those netlists
