@@ -159,17 +159,17 @@ The table gives each figure with the make target that measured it.
      - ``make coverage-ci``
    * - Whole-block timing at the slow corner before placement, 333 MHz
      - 3.0 ns
-     - worst slack +1,276.0 ps, no failing endpoint, 1,105,543 cells
-       (section 2.1)
+     - worst slack +1,276.0 ps, no failing endpoint, 1,105,543 cells, on
+       the RTL before the latest repairs (section 2.1)
      - ``make synth sta``
    * - CI run time on a clean clone
      - 90 minutes
-     - 29 minutes on 8 cores in all, with 153 core-minutes of user and
-       system time as the run printed it per step: coverage-ci 14.8 minutes
-       (109.1 core-minutes, the 20 new stress cases among them), the
-       mutants 9.3 minutes (34.0), ``make formal`` 4.3 minutes (8.5), lint
-       and elab 0.6 minutes. On two cores that is at least 77 minutes
-       (section 3)
+     - 25 minutes on 8 cores in all, beside a detailed route for its last
+       few minutes, with 122 core-minutes of user and system time as the
+       run printed it per step: coverage-ci 11.6 minutes (83.6
+       core-minutes), the mutants 8.9 minutes (31.0), ``make formal`` 4.4
+       minutes (8.6), venv, lint and elab 0.5 minutes. On two cores that is
+       at least 61 minutes (section 3)
      - ``bash .ci/run``
 
 2.1 Synthesis and timing
