@@ -165,11 +165,11 @@ The table gives each figure with the make target that measured it.
    * - CI run time on a clean clone
      - 90 minutes
      - 25 minutes on 8 cores in all, beside a detailed route for its last
-       few minutes, with 122 core-minutes of user and system time as the
+       few minutes, with 124 core-minutes of user and system time as the
        run printed it per step: coverage-ci 11.6 minutes (83.6
        core-minutes), the mutants 8.9 minutes (31.0), ``make formal`` 4.4
-       minutes (8.6), venv, lint and elab 0.5 minutes. On two cores that is
-       at least 61 minutes (section 3)
+       minutes (8.6), venv, lint and elab 0.5 minutes (0.8). On two cores
+       that is at least 62 minutes (section 3)
      - ``bash .ci/run``
 
 2.1 Synthesis and timing
@@ -714,8 +714,8 @@ built and weaknesses found by tests, probes or reasoning.
        30 to 56 minutes. Simulation covers the rest.
    * - CI on two cores
      - The two-core CI time is derived, not measured on a two-core
-       machine: 153 core-minutes in the 8-core run, so at least 77 minutes,
-       close to the 90-minute goal.
+       machine: 124 core-minutes in the 8-core run, so at least 62 minutes,
+       within the 90-minute goal.
        An earlier simulation of the test scheduling from measured test
        times gave about 13 minutes above the bound. The unit and top-level sessions
        of the coverage step now run side by side, so each session's slowest
