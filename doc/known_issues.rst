@@ -587,10 +587,16 @@ built and weaknesses found by tests, probes or reasoning.
        through the read multiplexer of the write FIFO behind 587 ps of clock
        insertion, was short by 113.0 ps on 213 endpoints. With the AW and W
        outputs driven from flops, the second attempt was short by 109.8 ps
-       on 48 endpoints, all on the column output ``o_col``, which comes the
-       same way through the read multiplexer of the reader's pair FIFO, and
-       the repair left a hold violation of −125.1 ps at BC on the reader's
-       error flag. Registering ``o_col`` is the next step. Sub-unit designs
+       on 48 endpoints after clock tree synthesis, all on the column output
+       ``o_col``, which comes the same way through the read multiplexer of
+       the reader's pair FIFO, with a hold violation of −125.1 ps at BC left
+       on the reader's error flag. The repair after global routing brought
+       it to −26.3 ps at WC (TNS −156.7 ps, still on ``o_col``) with hold
+       met (+5.7 ps at BC), which is its best figure. Its detailed route
+       was then killed by the kernel for memory at 24.3 GB with three
+       threads and nothing else running, so tdbs_cube does not route on a
+       24 GB machine as it is floorplanned. Registering ``o_col`` and a
+       smaller die are the next steps. Sub-unit designs
        with RAM macros need a hold margin in the flow (section 2.4). The
        minimum input delay counts only the BC clock insertion, while the WC
        insertion is larger, so the flow still pads some short input paths

@@ -147,7 +147,7 @@ and the open issues.
 | Whole-block slow-corner timing before placement | 3.0 ns | +1,276.0 ps, no failing endpoint, 1,105,543 cells, on the RTL before the latest repairs | `make synth sta` |
 | Line and branch coverage per unit, on its unit testbenches | 90 % | at least 98.5 % of lines and 97.7 % of branches after exclusions | `make coverage-ci` |
 | Functional coverage bins | every bin | 92 of 92 | `make coverage-ci` |
-| Layout of the units below 60,000 cells | no violation | tdbs_ingest, tdbs_cfar, tdbs_dma and tdbs_ctl: all nets routed, 0 DRC, worst setup +313.9, +209.8, +138.3 and +172.3 ps (WC), worst hold +26.6, +9.1, +4.0 and +41.2 ps (BC), hold from block pins +45.4, not checked, +75.3 and +77.6 ps (BC); tdbs_cube and tdbs_grid not laid out | `make pnr pnr-report` |
+| Layout of the units below 60,000 cells | no violation | tdbs_ingest, tdbs_cfar, tdbs_dma and tdbs_ctl: all nets routed, 0 DRC, worst setup +313.9, +209.8, +138.3 and +172.3 ps (WC), worst hold +26.6, +9.1, +4.0 and +41.2 ps (BC), hold from block pins +45.4, not checked, +75.3 and +77.6 ps (BC); tdbs_cube −26.3 ps WC after global routing, missed (detailed route beyond 24 GB); tdbs_grid not laid out | `make pnr pnr-report` |
 | Layout of the sub-unit designs of the six larger units | no violation | 32 of 41 designs clean (doc/known_issues.rst, section 2.4) | `make pnr pnr-report` |
 
 ## Status
@@ -160,8 +160,10 @@ current RTL with the block's minimum input delay on their block pins.
 tdbs_ingest and tdbs_ctl pass their unit benches on their routed netlists.
 32 of the 41 sub-unit designs of the six larger units have finished clean,
 among them every sub-unit of tdbs_ego, all laid out before the block-pin
-delays. tdbs_cube and tdbs_grid have not been laid out on their current
-RTL. The whole block was synthesized and timed on the RTL before the
+delays. tdbs_cube missed setup by 26.3 ps at WC after global routing, on
+its column output, and its detailed route does not fit in the machine's
+24 GB; tdbs_grid has not been laid out on its current RTL. The whole block
+was synthesized and timed on the RTL before the
 repairs of missing-chirp runs, record-body errors, answered-burst time-outs
 and registered cube outputs, and its netlist leaves reset from X with every
 control output known; no frame has run on the whole netlist. The figures of
@@ -223,7 +225,7 @@ the part of each large unit that its designs leave out in the unit synthesis.
 | tdbs_cfar | tdbs_cfar (whole) | 1 | 35,886 | 4,600 | 3 |
 | tdbs_dma | tdbs_dma (whole) | 1 | 40,132 | 5,603 | 12 |
 | tdbs_ctl | tdbs_ctl (whole) | 1 | 45,515 | 6,618 | 0 |
-| tdbs_cube | tdbs_cube (whole) | 1 | 47,998 | 6,460 | 12 |
+| tdbs_cube | tdbs_cube (whole) | 1 | 49,501 | 6,588 | 12 |
 | tdbs_grid | tdbs_grid (whole) | 1 | 53,015 | 6,389 | 16 |
 | tdbs_ego, 79,458 cells | tdbs_ego_pair | 1 | 10,848 | 1,356 | 0 |
 | | tdbs_ego_sums | 1 | 21,276 | 2,868 | 0 |
