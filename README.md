@@ -218,13 +218,15 @@ and area is standard-cell area, with the RAM macros counted apart. Whole
 units are counted in the unit synthesis of `make synth`, sub-units in
 `make synth DESIGN_NAME=<module>` (with `DESIGN_NICKNAME` for a stage), and
 the part of each large unit that its designs leave out in the unit synthesis.
+tdbs_ingest, tdbs_dma, tdbs_ctl and tdbs_itfm_read are counted in the
+synthesis step of their current layouts (`make pnr`), which is the same run.
 
 | Unit | Design | Instances | Cells | Area (µm²) | RAM macros |
 |---|---|---:|---:|---:|---:|
-| tdbs_ingest | tdbs_ingest (whole) | 1 | 23,762 | 3,082 | 0 |
+| tdbs_ingest | tdbs_ingest (whole) | 1 | 24,474 | 3,159 | 0 |
 | tdbs_cfar | tdbs_cfar (whole) | 1 | 35,886 | 4,600 | 3 |
-| tdbs_dma | tdbs_dma (whole) | 1 | 40,132 | 5,603 | 12 |
-| tdbs_ctl | tdbs_ctl (whole) | 1 | 45,515 | 6,618 | 0 |
+| tdbs_dma | tdbs_dma (whole) | 1 | 41,418 | 5,787 | 12 |
+| tdbs_ctl | tdbs_ctl (whole) | 1 | 46,184 | 6,661 | 0 |
 | tdbs_cube | tdbs_cube (whole) | 1 | 49,501 | 6,588 | 12 |
 | tdbs_grid | tdbs_grid (whole) | 1 | 53,015 | 6,389 | 16 |
 | tdbs_ego, 79,458 cells | tdbs_ego_pair | 1 | 10,848 | 1,356 | 0 |
@@ -234,7 +236,7 @@ the part of each large unit that its designs leave out in the unit synthesis.
 | | tdbs_ego_kinematics | 1 | 6,810 | 882 | 0 |
 | | left out: own logic of tdbs_ego and tdbs_ego_fit, detection and fit-list RAMs | | 19,277 | | 6 |
 | tdbs_itfm, 66,749 cells | tdbs_itfm_track | 1 | 40,541 | 5,115 | 0 |
-| | tdbs_itfm_read | 1 | 22,162 | 3,029 | 4 |
+| | tdbs_itfm_read | 1 | 21,908 | 2,990 | 4 |
 | | left out: own logic of tdbs_itfm | | 3,855 | | 0 |
 | tdbs_dbsm, 110,302 cells | tdbs_dbsm_unwrap | 1 | 23,360 | 3,010 | 0 |
 | | tdbs_dbsm_rowbuf | 1 | 23,549 | 3,272 | 16 |
