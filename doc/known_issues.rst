@@ -7,9 +7,11 @@ Talavera-DBS Known Issues
 
 Every unit has RTL and its own testbench, and the units run together in the
 top-level testbench. The block is not yet a release: four of the six
-units that fit the machine whole are laid out, and 32 of the 41 sub-unit
-designs of the six larger units. The whole block is synthesized and timed
-on the current RTL before placement. This document
+units below 60,000 cells are laid out whole, tdbs_cube misses setup and
+its detailed route does not fit in 24 GB, and 32 of the 41 sub-unit
+designs of the six larger units are laid out. The whole block is
+synthesized and timed before placement on the RTL before the latest
+repairs. This document
 lists the measured results with the make target that measured them, and every
 open failure, missed or unmeasured target and weakness, one line and one
 reason each.
