@@ -90,6 +90,7 @@ elab:
 	mkdir -p $(BUILD)/elab
 	TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
 	$(SLANG) -q -Werror -Wunassigned-variable -Wundriven-net -f $(SYN_LIST) --top $(TOP)
+	TMPDIR=/tmp python3 syn/block_pin_check.py $(YOSYS) $(SYN_LIST) syn/block_pins.tcl $(BUILD)/elab
 
 # =============================================================================
 # Tests

@@ -18,8 +18,16 @@ set data_inputs [all_inputs -no_clocks]
 # =============================================================================
 # Whole-block budget
 # =============================================================================
+# The block's minimum input delay and the unit inputs launched from its pins
+if {[info exists ::env(SDC_FILE)]} {
+  set sdc_dir [file dirname $::env(SDC_FILE)]
+} else {
+  set sdc_dir [file dirname $::env(STA_SDC)]
+}
+source [file join $sdc_dir block_pins.tcl]
+
 set block_input_max  600
-set block_input_min  60
+set block_input_min  $::block_input_min
 set block_output_max 600
 set block_output_min 30
 
@@ -91,15 +99,8 @@ set_input_delay  -min $input_min  -clock core_clock $data_inputs
 set_output_delay -max $output_max -clock core_clock [all_outputs]
 set_output_delay -min $output_min -clock core_clock [all_outputs]
 
-# Unit inputs that are pins of the whole block are launched outside it, with
-# no unit clock tree in front of them, so they keep the block's minimum input
-# delay
-if {[info exists ::env(SDC_FILE)]} {
-  set sdc_dir [file dirname $::env(SDC_FILE)]
-} else {
-  set sdc_dir [file dirname $::env(STA_SDC)]
-}
-source [file join $sdc_dir block_pins.tcl]
+# Unit inputs launched from pins of the whole block have no unit clock tree
+# in front of them, so they keep the block's minimum input delay
 set block_pin_ports [block_pin_ports $design]
 if {[llength $block_pin_ports] > 0} {
   set_input_delay -min $block_input_min -clock core_clock $block_pin_ports

@@ -71,9 +71,14 @@ foreach check {setup hold} {
   report_class $out $check all
 }
 
-# Inputs that are pins of the whole block, which keep its minimum delay
+# Inputs launched from pins of the whole block. They are set to the block's
+# minimum delay here, whatever the layout's own constraints gave them, so that
+# the class holds the list as it is now.
 source [file join [file dirname $::env(POST_FINAL_REPORT_TCL)] block_pins.tcl]
 set pin_ports [block_pin_ports $::env(DESIGN_NAME)]
+if {[llength $pin_ports] > 0} {
+  set_input_delay -min $::block_input_min -clock core_clock $pin_ports
+}
 foreach check {setup hold} {
   if {[llength $pin_ports] > 0} {
     report_class $out $check pin -from $pin_ports
