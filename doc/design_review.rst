@@ -457,7 +457,9 @@ were found and fixed (RR-14 to RR-16), each shown first by a failing cube
 unit case, and none in the grid. The dma record writer and response
 time-out and the ctl record fields were later read against sections 5.4,
 5.5, 5.9 and 6.7 of the interface specification, which found RR-41 to
-RR-44. The table lists the findings of all of these.
+RR-44. RR-45 and RR-46 came from reading the minimum input delays of the
+constraint file against the block's ports and the top. The table lists the
+findings of all of these.
 
 .. list-table:: Findings of the RTL review and the probes
    :header-rows: 1
@@ -968,3 +970,20 @@ RR-44. The table lists the findings of all of these.
      - Layouts of tdbs_ingest, tdbs_dma, tdbs_ctl and tdbs_itfm_read
        (``make pnr pnr-report``, Known Issues, section 2.4). Designs laid out
        before it have not been checked at 60 ps on their reset pin.
+   * - RR-46
+     - tdbs_top makes the chirp start of ctl from ``i_s_axis_tvalid``,
+       ``o_s_axis_tready`` and the start bit of ``i_s_axis_tuser`` in one
+       gate, and ctl registers it at once. The block-pin list named only
+       unit ports that are block pins by name, so this input kept the unit
+       minimum of 165 ps. At the block's 60 ps its hold slack at BC after
+       clock tree synthesis was −81.7 ps, and the final report's pin class
+       left the path out.
+     - major
+     - The list holds every unit input that a block pin drives with no flop
+       between, and ``make elab`` checks it against the forward cone of the
+       block's inputs in the elaborated top (``syn/block_pin_check.py``).
+       The final timing report sets the block's minimum input delay on the
+       listed ports before it reports their class.
+     - ``make elab``; ``dv/syn/test_block_pin_check.py`` (the check fails on
+       a list without the chirp start); layout of tdbs_ctl (``make pnr
+       pnr-report``, Known Issues, section 2.4).

@@ -363,45 +363,49 @@ clock-to-output, less 40 ps of skew between the trees of two units. Unit
 inputs that are pins of the whole block keep the block's minimum input
 delay of 60 ps instead, because no unit clock tree launches them: the reset
 pin in every design, the ADC stream and time inputs of tdbs_ingest, the
-AXI4 response and ready inputs of tdbs_dma and the AXI4-Lite inputs of
-tdbs_ctl (``syn/block_pins.tcl``). ``make pnr-report`` reads the routed
-timing of ``syn/final_timing.tcl``, the flow's final reports and both
-routed databases, and gives the paths from block pins as a class of their
-own (pin hold in the first table). The first table gives the figures it
-printed for the four whole units that finished at full size. tdbs_ingest, tdbs_dma and tdbs_ctl were laid
-out on their current RTL and constraints. tdbs_cfar has not changed since
+AXI4 response and ready inputs of tdbs_dma, and the AXI4-Lite inputs and
+the chirp start of tdbs_ctl, which the top makes from the ADC stream's
+valid, ready and start bit in one gate (``syn/block_pins.tcl``, checked
+against the elaborated top by ``make elab``). ``make pnr-report`` reads the
+routed timing of ``syn/final_timing.tcl``, the flow's final reports and both
+routed databases, and gives the paths from these inputs, timed at 60 ps, as
+a class of their own (pin hold in the first table). The chirp start's path
+has +89.2 ps of hold at BC in the routed tdbs_ctl. The first table gives
+the figures it printed for the four whole units that finished at full size.
+tdbs_ingest, tdbs_dma and tdbs_ctl were laid out on their current RTL and
+constraints. tdbs_cfar has not changed since
 its layout, which gave its reset pin the unit minimum input delay, so its
 hold from that pin at 60 ps has not been checked.
 
 =====================  ===============  ===============  ===============  ===============
 Figure                 tdbs_ingest      tdbs_cfar        tdbs_dma         tdbs_ctl
 =====================  ===============  ===============  ===============  ===============
-Worst setup, WC (ps)   +313.9           +209.8           +138.3           +172.3
-Worst setup, BC (ps)   +819.4           +679.3           +664.4           +697.2
+Worst setup, WC (ps)   +313.9           +209.8           +138.3           +182.5
+Worst setup, BC (ps)   +819.4           +679.3           +664.4           +706.5
 TNS, WC and BC         0                0                0                0
-Worst hold, BC (ps)    +26.6            +9.1             +4.0             +41.2
-Worst hold, WC (ps)    +51.7            +58.1            +74.5            +76.1
-Pin hold, BC (ps)      +45.4            not checked      +75.3            +77.6
-Pin hold, WC (ps)      +82.5            not checked      +170.8           +159.2
-Area (µm²)             3,366            8,996            8,031            7,344
+Worst hold, BC (ps)    +26.6            +9.1             +4.0             +40.1
+Worst hold, WC (ps)    +51.7            +58.1            +74.5            +73.1
+Pin hold, BC (ps)      +45.4            not checked      +75.3            +79.6
+Pin hold, WC (ps)      +82.5            not checked      +170.8           +162.5
+Area (µm²)             3,366            8,996            8,031            7,345
 Utilization            43 %             41 %             46 %             44 %
 Macros                 0                3                12               0
 Router DRC             0                0                0                0
-Flow time              20 minutes       97 minutes       60 minutes       52 minutes
+Flow time              20 minutes       97 minutes       60 minutes       94 minutes
 Flow peak memory       9.2 GB           13.7 GB          16.9 GB          18.1 GB
 =====================  ===============  ===============  ===============  ===============
 
 The worst setup path of tdbs_ingest runs from an input port, of tdbs_ctl
-from an AXI4-Lite pin, and of tdbs_cfar and tdbs_dma to an output port,
-each under the unit budget. Register-to-register setup slack is +720 ps
-(tdbs_ingest), +1,318 ps (tdbs_cfar), +1,320 ps (tdbs_dma) and +1,336 ps
+from the reset pin, and of tdbs_cfar and tdbs_dma to an output port, each
+under the unit budget. Register-to-register setup slack is +720 ps
+(tdbs_ingest), +1,318 ps (tdbs_cfar), +1,320 ps (tdbs_dma) and +1,329 ps
 (tdbs_ctl) at WC. Flow times are the flow's own elapsed times summed over
 its steps, on a machine shared with other layouts and tests. tdbs_ingest
-ran with eight threads, beside the early steps of tdbs_ctl, and tdbs_ctl
-and tdbs_dma took eight threads for detailed routing with no other route
-beside them. The AXI4 ready and response pins of tdbs_dma reach about 4,000
-flops, up to 292 ps short of hold at BC behind the unit's clock tree before
-repair. The resizer's default allowance of 20 % of the design ran out
+ran with eight threads beside the early steps of another layout, tdbs_ctl
+with eight threads and no other layout beside it, and tdbs_dma took eight
+threads for detailed routing with no other route beside it. The AXI4
+ready and response pins of tdbs_dma reach about 4,000 flops, up to 292 ps
+short of hold at BC behind the unit's clock tree before repair. The resizer's default allowance of 20 % of the design ran out
 after 8,725 hold buffers at clock tree synthesis (worst −171.9 ps left),
 so ``syn/config.mk`` gives tdbs_dma an allowance of 45 %. Its repair then
 inserted 10,605 hold buffers (10.7 % of the area) and met hold. Every

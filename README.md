@@ -85,7 +85,8 @@ pytest-xdist in a virtual environment under `build/`.
 ```
 make venv        # Python environment
 make lint        # Verilator -Wall and slang on each file list
-make elab        # Yosys elaboration checks
+make elab        # Yosys elaboration checks, and the block-pin list
+                 # against the elaborated top
 make test        # model tests, unit and top-level testbenches
 make formal      # SymbiYosys proofs
 make mutants     # mutation campaign (deliberate test bugs on copies)
@@ -207,6 +208,12 @@ values, as in silicon and in the Verilator RTL run, and Yosys's unused-branch
 x constants there are written as 0, while the netlist under test starts from
 X. `GLS_CASE_TIMEOUT` sets each case's wall-clock limit in seconds (7,200 by
 default), and a case that reaches it fails as a time-out.
+
+A unit input that the top drives from a block pin with no flop between keeps
+the block's minimum input delay of 60 ps instead of the unit's 165 ps. These
+inputs are listed in `syn/block_pins.tcl`, with the reset pin of every
+design, and `make elab` fails where the list and the forward cone of the
+block's inputs in the elaborated top disagree (`syn/block_pin_check.py`).
 
 A sub-unit keeps the unit budget on its ports with two exceptions. An input
 that goes into arithmetic straight from a flop of the unit or of a neighbouring
