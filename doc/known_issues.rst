@@ -496,9 +496,9 @@ finished).
 The gate-level runs of ``make gls`` start each routed netlist from X in
 Icarus and run the unit's own cocotb test against its RTL run. On their
 current layouts, tdbs_ingest passes all 20 cases of its bench, tdbs_ctl all
-18 cases of its bench and tdbs_dma all five cases of its main bench
-(test_dma), each on its routed netlist with three jobs or fewer beside the
-other layouts. The dma flush, held-flush, soft-reset and response benches
+19 cases of its bench and tdbs_dma all five cases of its main bench
+(test_dma), each on its routed netlist, tdbs_ctl with six jobs beside a CI
+run and the others with three jobs or fewer beside other layouts. The dma flush, held-flush, soft-reset and response benches
 were not run on the netlist. The ctl bench requires only the control
 outputs and the context in use to be known, because the netlist holds
 unwritten data registers unknown. tdbs_cfar passes its two short cases

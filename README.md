@@ -148,7 +148,7 @@ and the open issues.
 | Whole-block slow-corner timing before placement | 3.0 ns | +1,276.0 ps, no failing endpoint, 1,105,543 cells, on the RTL before the latest repairs | `make synth sta` |
 | Line and branch coverage per unit, on its unit testbenches | 90 % | at least 98.5 % of lines and 97.7 % of branches after exclusions | `make coverage-ci` |
 | Functional coverage bins | every bin | 92 of 92 | `make coverage-ci` |
-| Layout of the units below 60,000 cells | no violation | tdbs_ingest, tdbs_cfar, tdbs_dma and tdbs_ctl: all nets routed, 0 DRC, worst setup +313.9, +209.8, +138.3 and +172.3 ps (WC), worst hold +26.6, +9.1, +4.0 and +41.2 ps (BC), hold from block pins +45.4, not checked, +75.3 and +77.6 ps (BC); tdbs_cube −26.3 ps WC after global routing, missed (detailed route beyond 24 GB); tdbs_grid not laid out | `make pnr pnr-report` |
+| Layout of the units below 60,000 cells | no violation | tdbs_ingest, tdbs_cfar, tdbs_dma and tdbs_ctl: all nets routed, 0 DRC, worst setup +313.9, +209.8, +138.3 and +182.5 ps (WC), worst hold +26.6, +9.1, +4.0 and +40.1 ps (BC), hold from block pins +45.4, not checked, +75.3 and +79.6 ps (BC); tdbs_cube −26.3 ps WC after global routing, missed (detailed route beyond 24 GB); tdbs_grid not laid out | `make pnr pnr-report` |
 | Layout of the sub-unit designs of the six larger units | no violation | 32 of 41 designs clean (doc/known_issues.rst, section 2.4) | `make pnr pnr-report` |
 
 ## Status
@@ -157,7 +157,8 @@ This is not a release. Every unit runs at the top level under the top-level
 testbench, and every feature listed above is exercised by a top-level test.
 Four unit layouts (tdbs_ingest, tdbs_cfar, tdbs_dma and tdbs_ctl) have
 finished clean at full size, tdbs_ingest, tdbs_dma and tdbs_ctl on their
-current RTL with the block's minimum input delay on their block pins.
+current RTL with the block's minimum input delay on every input that a
+block pin drives with no flop between.
 tdbs_ingest and tdbs_ctl pass their unit benches on their routed netlists.
 32 of the 41 sub-unit designs of the six larger units have finished clean,
 among them every sub-unit of tdbs_ego, all laid out before the block-pin
