@@ -171,7 +171,14 @@ The table gives each figure with the make target that measured it.
        run printed it per step: coverage-ci 11.6 minutes (83.6
        core-minutes), the mutants 8.9 minutes (31.0), ``make formal`` 4.4
        minutes (8.6), venv, lint and elab 0.5 minutes (0.8). On two cores
-       that is at least 62 minutes (section 3)
+       that is at least 62 minutes. A later clean-clone run on a host about
+       half as fast (``make formal`` alone took 8.9 minutes and 17.3
+       core-minutes there) took 56 minutes, the first 27 beside a gate-level
+       run, with 264 core-minutes: coverage-ci 26.0 minutes (175.0
+       core-minutes), the mutants 19.6 minutes (69.8), ``make formal`` 8.6
+       minutes (17.0), venv, lint and elab 1.8 minutes (2.5). On two cores
+       of that host that is at least 132 minutes, over the 90-minute goal
+       and the 120-minute limit (section 3)
      - ``bash .ci/run``
 
 2.1 Synthesis and timing
@@ -727,7 +734,10 @@ built and weaknesses found by tests, probes or reasoning.
    * - CI on two cores
      - The two-core CI time is derived, not measured on a two-core
        machine: 124 core-minutes in the 8-core run, so at least 62 minutes,
-       within the 90-minute goal.
+       within the 90-minute goal. On a host about half as fast per core the
+       same tests took 264 core-minutes, so on two cores of such a host CI
+       would take at least 132 minutes, over the 120-minute limit. The run
+       has not been shortened for that case.
        An earlier simulation of the test scheduling from measured test
        times gave about 13 minutes above the bound. The unit and top-level sessions
        of the coverage step now run side by side, so each session's slowest
